@@ -1,0 +1,56 @@
+Scan control
+------------
+
+A scan walks the active firing list. A frame is one pass over entries 0 to
+``FIRING_COUNT`` - 1. Setting ``CTRL.RUN`` scans frames continuously until it
+is cleared, at which point the scan stops at the next frame boundary.
+``CMD.SINGLE`` scans one frame. The frame index counts frames since the core
+reset and appears in every header.
+
+Firing
+  A line is fired at the first round boundary at which all of the following
+  hold: the previous line has issued its last round, its PRI has elapsed since
+  the previous fire (or, with ``CTRL.TRIG_EXT``, a rising edge of ``trig_in``
+  has arrived since the previous line was done), the transmit delays of this
+  line are ready, alignment is acquired, and the scan is not frozen. A line
+  whose PRI elapses before the previous line is done waits and raises
+  ``ERR.PRI_STRETCH``. A trigger edge that arrives before the previous line is
+  done is ignored and raises ``ERR.TRIGGER_EARLY``.
+
+Prefetch
+  While line f receives, entry f+1 is read and its transmit delays are
+  computed. Entry 0 of the next frame is prefetched in the same way, unless a
+  swap is pending.
+
+Frame boundary and swap
+  ``CMD.SWAP`` sets ``STATUS.SWAP_PENDING``. The swap takes place at the next
+  frame boundary, which is reached when the frame's last line has been fired
+  and ``jbf_out`` has consumed that line's end or abort marker, whether it
+  wrote a trailer or dropped the line. At that point the shadow scan
+  registers and scan table are copied to the active ones, the firing-table
+  banks are exchanged, and any prefetched entry and its transmit delays are
+  discarded. Entry 0 is then fetched from the new active bank and its delays
+  are computed before the frame's first firing. No firing takes place between
+  the frame boundary and the completion of that fetch. After the exchange the
+  hardware copies the new active bank into the new shadow bank (1,024 words,
+  ``STATUS.COPY_BUSY``), so that the shadow again reads as the active list.
+  Two swap requests in one frame make one swap. A swap requested while the
+  scan is idle takes effect at once.
+
+Freeze
+  ``CTRL.FREEZE`` stops the scan before the next firing. Clearing it resumes
+  with that firing.
+
+Abort
+  ``CMD.ABORT`` takes effect in the cycle after the write. Every pulser output
+  goes low, the line in flight is closed by an abort marker, square-root
+  results in flight are discarded, and the frame ends: the frame index
+  advances, a pending swap is applied, and the scan continues (if ``RUN`` is
+  set) from entry 0 of the next frame.
+
+Configuration check
+  Each firing entry is checked when it is fetched, together with the scan
+  entry it selects. Mode 3, a depth of 0, or a selected pattern of length 0 is
+  invalid, and so is a ``FIRING_COUNT`` of 0 or above 1,024 at a frame start.
+  The invalid line is not fired, the scan stops and ``ERR.CONFIG_INVALID`` is
+  raised.
