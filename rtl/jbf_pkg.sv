@@ -257,9 +257,17 @@ package jbf_pkg;
     logic signed [31:0] q;
   } beam_sample_t;
 
+  // OutEnd closes a line that has no output samples (depth >> decim_log2 == 0)
+  typedef enum logic [1:0] {
+    OutIdle = 2'd0,
+    OutSample = 2'd1,
+    OutAbort = 2'd2,
+    OutEnd = 2'd3
+  } out_kind_e;
+
   // Output sample after post filtering and gain
   typedef struct packed {
-    beam_kind_e kind;
+    out_kind_e kind;
     logic [BeamW-1:0] beam;
     logic sample_first;
     logic sample_last;

@@ -1,0 +1,220 @@
+Post filter and gain
+--------------------
+
+``jbf_post`` takes the beamformed samples of every beam, decimates them to the
+programmed output rate, applies the output gain and hands 16-bit complex
+samples to ``jbf_out``. One datapath is shared by the four beams. Each beam has
+its own filter state, which is cleared at the start of every line, so that a
+line never depends on the line before it.
+
+The decimation ``D`` is 2 to the power ``POST.decim_log2`` (1, 2, 4 or 8). It is
+built from up to three half-band decimate-by-2 stages that use the HB2
+coefficients of the demodulator (see Demodulation). ``POST.decim_log2``,
+``POST.out_gain`` and the depth and beam count of the line are taken when the
+line is fired, so that each line is filtered with its own settings.
+
+Number formats
+~~~~~~~~~~~~~~
+
+All values are two's complement unless marked unsigned. "LSB" means one least
+significant bit of the 16-bit output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bits
+     - Fraction bits
+     - Unit
+   * - Input I and Q from the beamformer
+     - 32
+     - 16
+     - output LSB
+   * - Filter data (``u`` and ``v`` below)
+     - 24
+     - 7
+     - output LSB
+   * - HB2 coefficient ``h[k]``
+     - 16
+     - 15
+     - 
+   * - ``POST.out_gain``, unsigned
+     - 16
+     - 12
+     - 
+   * - Output I and Q
+     - 16
+     - 0
+     - output LSB
+
+Filter
+~~~~~~
+
+The samples of one beam in one line are numbered ``n`` = 0 to ``depth`` - 1 in
+the order they arrive, with ``n`` = 0 on the sample marked ``sample_first``. Each
+input component ``x[n]`` is first cut to the filter format by dropping nine
+fraction bits::
+
+  u0[n] = floor(x[n] / 2^9)
+
+A half-band stage turns a sequence ``u`` into a sequence at half the rate::
+
+  v[i] = clamp(floor((sum over k of h[k] * u[2i - k] + 2^14) / 2^15),
+               -2^23, 2^23 - 1)
+
+The sum runs over the ``N`` = 31 taps of HB2 (``k`` = 0 to 30) and rounds half
+up. Samples before the start of the line are zero (``u[n]`` = 0 for ``n`` < 0).
+I and Q are filtered separately with the same coefficients. The filter range
+is twice the output range, so the clamp is reached only by inputs near full
+scale whose signs follow the coefficient signs over the whole filter length. A
+clamp in the filter is not reported.
+
+The stages form a cascade, ``u1`` = stage(``u0``), ``u2`` = stage(``u1``) and
+``u3`` = stage(``u2``), and the filter output ``y`` is ``u`` with the index
+``decim_log2``. With a decimation of 1 the filter is bypassed and ``y`` =
+``u0``.
+
+The filter is causal. Output ``m`` is centred on input sample ``D * m - (D - 1)
+* 15``, which is ``2m - 15``, ``4m - 45`` or ``8m - 105`` for decimation 2, 4
+and 8. The output sequence is therefore delayed by ``(D - 1) * 15`` input
+samples against the line, and the first outputs of a line contain the zeros
+before its first sample. When you map output samples to range, use this
+centre. Programming a depth that is longer by ``(D - 1) * 15`` samples keeps
+the deepest part of the line in the output.
+
+Output gain
+~~~~~~~~~~~
+
+Each component of ``y[m]`` is multiplied by the gain ``g`` (``POST.out_gain``),
+rounded half away from zero and saturated to 16 bits::
+
+  p = y[m] * g
+  r = sign(p) * floor((|p| + 2^18) / 2^19)
+  out = clamp(r, -32768, 32767)
+
+``post_all_saturated_q`` is high with an output sample whose I or Q was
+clamped. It raises ``ERR.SATURATED`` and the trailer flag of the line.
+
+Output samples
+~~~~~~~~~~~~~~
+
+A line has ``M`` = ``depth >> decim_log2`` output samples per beam, ``m`` = 0 to
+``M`` - 1. Output ``m`` of every beam is sent when input ``D * m + P`` of that
+beam arrives, with ``P`` given below. Outputs of a round leave in beam order, so
+the output stream is interleaved by sample in the same way as the line packet.
+``sample_first`` marks ``m`` = 0 and ``sample_last`` marks ``m`` = ``M`` - 1 of
+each beam. Input samples after the last kept output are used by no output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``decim_log2``
+     - Stage computed at input ``n``
+     - Output sent at input ``n``
+   * - 0
+     - none
+     - every ``n``
+   * - 1
+     - 1 when ``n`` mod 2 = 0
+     - ``n`` mod 2 = 0 (``P`` = 0)
+   * - 2
+     - 1 when ``n`` mod 2 = 0, 2 when ``n`` mod 4 = 1
+     - ``n`` mod 4 = 1 (``P`` = 1)
+   * - 3
+     - 1 when ``n`` mod 2 = 0, 2 when ``n`` mod 4 = 1, 3 when ``n`` mod 8 = 3
+     - ``n`` mod 8 = 3 (``P`` = 3)
+
+Each input token computes at most one stage, so every token fits in the 16
+cycles that the shared datapath has for it. The stage outputs ``v[i]`` are the
+same as those of the formulas above. The schedule only decides when they are
+computed.
+
+Every token that ``jbf_post`` sends is one of the following kinds
+(``out_sample_t.kind``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Sent
+   * - ``OutSample``
+     - For each kept output sample
+   * - ``OutAbort``
+     - For each ``BeamAbort`` token, in order after the samples before it
+   * - ``OutEnd``
+     - On the last input of the last beam of a line with ``M`` = 0, because
+       such a line has no sample to carry its end
+   * - ``OutIdle``
+     - Otherwise
+
+An abort ends the line at once. The filter state of the aborted line is never
+used again, because the next line starts from cleared state. The latency from
+``sum_post_sample_q`` to ``post_out_sample_q`` is fixed at 21 cycles for every
+kind. A line is matched to its fire event in order, and at most two fired lines
+can wait for their samples.
+
+The unit needs at least 16 cycles between two input samples and one sample per
+beam per round (64 cycles between two samples of the same beam), which is what
+the beamformer delivers. An abort token can follow a sample by a single cycle.
+The output keeps the same spacing, and ``jbf_out`` queues two tokens so that
+an abort right behind a sample is never lost.
+
+Line packets
+~~~~~~~~~~~~
+
+``jbf_out`` builds the packets described in Output stream. The rules below fix
+the points that decide which beats are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Behaviour
+   * - Line becomes the head
+     - A fired line becomes the head when the packet before it has been closed.
+       Its header is written in the first cycle in which two FIFO entries are
+       free.
+   * - No room for the header
+     - The header waits. If the first token of the line (sample, end or abort
+       marker) arrives while two entries are still not free, the line is
+       dropped whole and its tokens are discarded until its end or abort
+       marker.
+   * - Sample beat
+     - Written when the second sample of the beat arrives, or at the end or
+       abort marker if one sample is waiting. The two-free-entries test is made
+       at that moment. A failed test drops both samples of the beat and the
+       rest of the line.
+   * - End of line
+     - The last sample of beam ``B`` - 1 (``sample_last``), an ``OutEnd`` or an
+       ``OutAbort`` token closes the line. The trailer is written in the
+       following cycle.
+   * - Abort marker with no fired line
+     - Ignored.
+
+Samples sent counts the complex samples in the sample beats of the packet, so
+it is even unless the packet ends on a half-filled beat.
+
+A lane, out-of-window or acquisition event belongs to every line that is open
+when it reaches ``jbf_out``, so two lines can carry the same event while one
+drains and the next has been fired. An event counts for a line if it arrives
+no earlier than the cycle of the fire event and at least two cycles before the
+trailer is written. A saturation belongs to the line of the saturated sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Pulsed once
+   * - ``out_seq_line_done_q``
+     - When the trailer is written, or when the end or abort marker of a
+       dropped line is discarded
+   * - ``out_regs_event_q.truncated``
+     - When a line loses its first sample beat
+   * - ``out_regs_event_q.dropped``
+     - When a line is dropped whole
+
+The output FIFO counts the AXI4-Stream output register as one of its 32
+entries. A beat written in cycle ``t`` is presented on the stream no earlier
+than cycle ``t + 2``. A core reset empties the FIFO, forgets every fired line
+and clears the drop count, so that the first packet after the reset starts
+with a header.

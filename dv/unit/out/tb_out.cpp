@@ -1,0 +1,616 @@
+// Output stream unit test
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_out.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kOutSample = 1;
+constexpr int kOutAbort = 2;
+constexpr int kOutEnd = 3;
+constexpr int kUserSample = 0;
+constexpr int kUserHeader = 1;
+constexpr int kUserTrailer = 2;
+constexpr uint64_t kWatchdog = 3000000;
+
+std::string g_test = "out";
+
+[[noreturn]] void fail(const std::string& why) {
+  std::printf("FAIL %s: %s\n", g_test.c_str(), why.c_str());
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+void check(bool condition, const std::string& why) {
+  if (!condition) fail(why);
+}
+
+struct Token {
+  int kind = 0;
+  int beam = 0;
+  int first = 0;
+  int last = 0;
+  uint16_t i = 0;
+  uint16_t q = 0;
+  int sat = 0;
+  int line = -1;
+};
+
+// Flags are checked only when every event is clearly inside or outside the open window
+enum class Flag { kClear, kSet, kEither };
+
+struct Line {
+  int id = 0;
+  uint64_t fire = 0;
+  int frame = 0;
+  int firing = 0;
+  int first_beam = 0;
+  int beams = 1;
+  int depth = 1;
+  int decim = 0;
+  int per_beam = 0;
+  int abort_at = -1;
+  bool orphan_abort_before = false;
+  bool lost = false;
+  uint64_t close = 0;
+  bool saturated = false;
+  std::vector<uint32_t> delivered;
+  Flag lane = Flag::kClear;
+  Flag oow = Flag::kClear;
+  Flag acquired = Flag::kClear;
+};
+
+struct Event {
+  int lane_kind = 0;
+  int lane_index = 0;
+  bool oow = false;
+  int oow_lane = 0;
+  bool acquired = false;
+};
+
+int plusarg_int(const char* name, int fallback) {
+  // The match includes the leading plus and the equals sign
+  const char* match = Verilated::commandArgsPlusMatch(name);
+  const size_t len = std::strlen(name);
+  if (match && std::strlen(match) > len + 2) return std::atoi(match + len + 2);
+  return fallback;
+}
+
+std::string plusarg_str(const char* name, const std::string& fallback) {
+  const char* match = Verilated::commandArgsPlusMatch(name);
+  const size_t len = std::strlen(name);
+  if (match && std::strlen(match) > len + 2) return std::string(match + len + 2);
+  return fallback;
+}
+
+struct Profile {
+  int lines = 20;
+  int max_depth = 40;
+  int abort_percent = 0;
+  int orphan_percent = 0;
+  int short_percent = 0;
+  int event_per_mille = 0;
+  int sat_percent = 5;
+  bool dense = false;
+  int ready_mode = 0;  // 0 always, 1 random, 2 long stalls, 3 two beats per line
+  bool race = false;
+  bool reset_mid = false;
+};
+
+Profile profile_for(const std::string& test) {
+  Profile p;
+  if (test == "basic") {
+    p.lines = 24;
+    p.max_depth = 60;
+  } else if (test == "random_ready") {
+    p.lines = 40;
+    p.ready_mode = 1;
+    p.dense = true;
+  } else if (test == "stall") {
+    p.lines = 150;
+    p.max_depth = 120;
+    p.ready_mode = 2;
+    p.dense = true;
+  } else if (test == "abort") {
+    p.lines = 200;
+    p.abort_percent = 50;
+    p.orphan_percent = 20;
+    p.ready_mode = 2;
+    p.dense = true;
+  } else if (test == "short_lines") {
+    p.lines = 60;
+    p.short_percent = 70;
+    p.abort_percent = 15;
+    p.ready_mode = 1;
+  } else if (test == "flags") {
+    p.lines = 150;
+    p.event_per_mille = 4;
+    p.sat_percent = 3;
+    p.ready_mode = 1;
+  } else if (test == "reset_mid_packet") {
+    p.lines = 30;
+    p.ready_mode = 1;
+    p.dense = true;
+    p.reset_mid = true;
+    p.event_per_mille = 2;
+  } else if (test == "header_race") {
+    // The FIFO frees room for a header in the cycle the first sample arrives, and an abort
+    // follows one cycle later, so two tokens wait while the header is written
+    p.lines = 30;
+    p.max_depth = 40;
+    p.ready_mode = 3;
+    p.dense = true;
+    p.race = true;
+  } else if (test == "mixed") {
+    p.lines = 300;
+    p.max_depth = 100;
+    p.abort_percent = 20;
+    p.orphan_percent = 10;
+    p.short_percent = 15;
+    p.event_per_mille = 2;
+    p.ready_mode = 2;
+    p.dense = true;
+  } else {
+    fail("unknown test " + test);
+  }
+  return p;
+}
+
+class Bench {
+ public:
+  Bench(const Profile& profile, uint32_t seed) : p_(profile), rng_(seed) {}
+
+  int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  // Build lines, their tokens and the event stream
+  void generate() {
+    uint64_t prev_close = 20;
+    uint64_t prev_prev_close = 0;
+    uint64_t prev_fire = 0;
+    for (int k = 0; k < p_.lines + 1; k++) {
+      const bool final_line = k == p_.lines;
+      Line line;
+      line.id = k;
+      line.frame = 0x1200 + k / 8;
+      line.firing = (k % 8) * 3 + 1;
+      line.first_beam = uniform(0, 4095);
+      line.beams = uniform(1, 4);
+      line.decim = uniform(0, 3);
+      if (!final_line && uniform(0, 99) < p_.short_percent) {
+        line.depth = uniform(1, 2 << line.decim);
+      } else {
+        line.depth = uniform(1, p_.max_depth) << line.decim;
+        line.depth += uniform(0, (1 << line.decim) - 1);
+      }
+      line.per_beam = line.depth >> line.decim;
+      const int total = line.per_beam * line.beams;
+      if (p_.race && !final_line) {
+        line.beams = 4;
+        line.depth = 40 << line.decim;
+        line.per_beam = line.depth >> line.decim;
+        line.abort_at = k % 2 == 1 ? 1 : -1;
+      } else if (!final_line && uniform(0, 99) < p_.abort_percent) {
+        const int phase = uniform(0, 2);
+        line.abort_at = phase == 0 ? 0 : (phase == 1 ? uniform(0, total) : total);
+        if (line.abort_at >= total) line.abort_at = std::max(total - 1, 0);
+      }
+
+      // An abort marker with no line open must be ignored
+      uint64_t earliest_fire = std::max(prev_prev_close + 4, prev_fire + 1);
+      if (!final_line && uniform(0, 99) < p_.orphan_percent) {
+        const uint64_t orphan = prev_close + static_cast<uint64_t>(uniform(1, 200));
+        Token tok;
+        tok.kind = kOutAbort;
+        tokens_[orphan] = tok;
+        orphan_count_++;
+        earliest_fire = std::max(earliest_fire, orphan + 4);
+        prev_close = orphan;
+      }
+      uint64_t fire = prev_close > 60 ? prev_close - static_cast<uint64_t>(uniform(0, 60)) : 1;
+      fire = std::max(fire, earliest_fire);
+      if (final_line) {
+        // Let the stream drain so that the last header reports every drop
+        fire = std::max(fire, prev_close + 4000);
+        calm_from_ = prev_close + 100;
+      }
+      line.fire = fire;
+
+      uint64_t cycle = std::max(fire + static_cast<uint64_t>(64 * uniform(1, 3)),
+                                prev_close + static_cast<uint64_t>(16 * uniform(1, 4)));
+      const uint64_t spacing = p_.dense ? 16 : static_cast<uint64_t>(64 << line.decim);
+      race_ready_.insert(cycle - 1);
+      race_ready_.insert(cycle);
+      int t = 0;
+      bool closed = false;
+      uint64_t previous = cycle;
+      for (int m = 0; m < line.per_beam && !closed; m++) {
+        for (int b = 0; b < line.beams; b++, t++) {
+          uint64_t at = cycle + (p_.dense ? 16 * t : spacing * m + 16 * b);
+          Token tok;
+          tok.line = k;
+          if (t == line.abort_at) {
+            // An abort can follow the previous sample by as little as one cycle
+            if (t > 0) at = previous + static_cast<uint64_t>(p_.race ? 1 : uniform(1, 16));
+            tok.kind = kOutAbort;
+            tokens_[at] = tok;
+            line.close = at;
+            line.abort_at = t;
+            closed = true;
+            break;
+          }
+          tok.kind = kOutSample;
+          tok.beam = b;
+          tok.first = m == 0;
+          tok.last = m == line.per_beam - 1;
+          tok.i = static_cast<uint16_t>(uniform(0, 65535));
+          tok.q = static_cast<uint16_t>(uniform(0, 65535));
+          tok.sat = uniform(0, 99) < p_.sat_percent;
+          line.saturated = line.saturated || tok.sat;
+          line.delivered.push_back(static_cast<uint32_t>(tok.q) << 16 | tok.i);
+          tokens_[at] = tok;
+          line.close = at;
+          previous = at;
+        }
+      }
+      if (total == 0) {
+        Token tok;
+        tok.line = k;
+        tok.kind = line.abort_at == 0 ? kOutAbort : kOutEnd;
+        tok.beam = line.beams - 1;
+        tok.last = 1;
+        tokens_[cycle] = tok;
+        line.close = cycle;
+      }
+      if (line.abort_at >= 0 && total > 0 && !closed) line.abort_at = -1;
+      lines_.push_back(line);
+      fires_[fire] = static_cast<int>(lines_.size()) - 1;
+      prev_fire = fire;
+      prev_prev_close = prev_close;
+      prev_close = line.close;
+    }
+    end_ = prev_close + 3000;
+
+    // Sparse events, and the flag windows they imply
+    for (uint64_t c = 1; c < end_ && p_.event_per_mille > 0; c++) {
+      if (uniform(0, 999) >= p_.event_per_mille) continue;
+      Event ev;
+      const int what = uniform(0, 2);
+      if (what == 0) {
+        ev.lane_kind = uniform(1, 5);
+        ev.lane_index = uniform(0, 7);
+      } else if (what == 1) {
+        ev.oow = true;
+        ev.oow_lane = uniform(0, 7);
+      } else {
+        ev.acquired = true;
+      }
+      events_[c] = ev;
+    }
+    for (Line& line : lines_) {
+      for (const auto& [c, ev] : events_) {
+        Flag* flag = nullptr;
+        if (ev.lane_kind >= 1 && ev.lane_kind <= 4) flag = &line.lane;
+        if (ev.oow) flag = &line.oow;
+        if (ev.acquired) flag = &line.acquired;
+        if (flag == nullptr) continue;
+        const bool inside = c >= line.fire + 1 && c + 1 <= line.close;
+        const bool outside = c + 1 < line.fire || c > line.close + 5;
+        if (inside && *flag != Flag::kEither) *flag = Flag::kSet;
+        if (!inside && !outside) *flag = Flag::kEither;
+      }
+    }
+
+    if (p_.reset_mid) {
+      // Reset in the middle of a packet, half way through the run
+      reset_at_ = lines_[lines_.size() / 2].close + 40;
+    }
+  }
+
+  bool tready(uint64_t cycle) {
+    if (calm_from_ != 0 && cycle >= calm_from_) return true;
+    switch (p_.ready_mode) {
+      case 0:
+        return true;
+      case 1:
+        if (cycle % 512 == 0) ready_percent_ = uniform(3, 95);
+        return uniform(0, 99) < ready_percent_;
+      case 3:
+        return race_ready_.count(cycle) != 0;
+      default:
+        if (cycle >= stall_until_) {
+          if (cycle >= run_until_) {
+            stall_until_ = cycle + static_cast<uint64_t>(uniform(200, 3000));
+            run_until_ = stall_until_ + static_cast<uint64_t>(uniform(50, 1500));
+            return false;
+          }
+          return uniform(0, 99) < 90;
+        }
+        return false;
+    }
+  }
+
+  void run(Vtb_out* top) {
+    uint64_t cycle = 0;
+    bool prev_stalled = false;
+    uint64_t prev_data = 0;
+    int prev_user = 0;
+    int prev_last = 0;
+    const uint64_t reset_end = reset_at_ + 5;
+
+    // Start released so that the first cycle gives the reset a falling edge
+    top->rst_n = 1;
+    top->clk = 0;
+    top->eval();
+    for (cycle = 0; cycle < end_; cycle++) {
+      check(cycle < kWatchdog, "watchdog expired");
+      const bool in_reset = cycle < 4 || (reset_at_ != 0 && cycle >= reset_at_ && cycle < reset_end);
+      top->rst_n = !in_reset;
+      top->fire = 0;
+      top->tok_kind = 0;
+      top->tok_saturated = 0;
+      top->lane_event = 0;
+      top->oow_event = 0;
+      top->acquired_event = 0;
+      if (reset_at_ != 0 && cycle == reset_at_) on_reset(cycle);
+
+      // Stimulus before the reset is dropped, as the upstream pipeline is reset too
+      const bool drive = !in_reset && (reset_at_ == 0 || cycle >= reset_end || cycle < reset_at_);
+      auto fire = fires_.find(cycle);
+      if (drive && fire != fires_.end() && !lines_[fire->second].lost) {
+        const Line& line = lines_[fire->second];
+        top->fire = 1;
+        top->decim_log2 = line.decim;
+        top->frame_index = line.frame;
+        top->firing_index = line.firing;
+        top->first_beam = line.first_beam;
+        top->beam_count_m1 = line.beams - 1;
+        top->depth = line.depth;
+      }
+      auto token = tokens_.find(cycle);
+      const bool live_token = token != tokens_.end() &&
+                              (token->second.line < 0 || !lines_[token->second.line].lost);
+      if (drive && live_token) {
+        top->tok_kind = token->second.kind;
+        top->tok_beam = token->second.beam;
+        top->tok_first = token->second.first;
+        top->tok_last = token->second.last;
+        top->tok_i = token->second.i;
+        top->tok_q = token->second.q;
+        top->tok_saturated = token->second.sat;
+      }
+      auto event = events_.find(cycle);
+      if (drive && event != events_.end()) {
+        top->lane_event = event->second.lane_kind;
+        top->lane_index = event->second.lane_index;
+        top->oow_event = event->second.oow;
+        top->oow_lane = event->second.oow_lane;
+        top->acquired_event = event->second.acquired;
+      }
+      const bool ready = tready(cycle);
+      top->axis_tready = ready;
+      top->clk = 0;
+      top->eval();
+
+      // Check the stream before the edge that transfers it
+      if (in_reset) check(!top->axis_tvalid, "TVALID high in reset");
+      if (prev_stalled && !in_reset) {
+        check(top->axis_tvalid, "TVALID withdrawn before transfer");
+        check(top->axis_tdata == prev_data && top->axis_tuser == prev_user &&
+                  top->axis_tlast == prev_last,
+              "beat changed while stalled");
+      }
+      prev_stalled = top->axis_tvalid && !ready && !in_reset;
+      prev_data = top->axis_tdata;
+      prev_user = top->axis_tuser;
+      prev_last = top->axis_tlast;
+      if (top->axis_tvalid && ready && !in_reset) {
+        beat(top->axis_tdata, top->axis_tuser, top->axis_tlast);
+      }
+
+      top->clk = 1;
+      top->eval();
+      if (!in_reset) {
+        line_done_ += top->line_done;
+        truncated_pulses_ += top->truncated;
+        dropped_pulses_ += top->dropped;
+      }
+      if (cycle % 20000 == 0 && cycle != 0) {
+        std::printf("tb_out: cycle %lu, %d packets, %d dropped\n",
+                    static_cast<unsigned long>(cycle), packets_, dropped_lines_);
+      }
+    }
+    finish();
+  }
+
+ private:
+  void on_reset(uint64_t cycle) {
+    std::printf("tb_out: reset at cycle %lu in the middle of packet %d\n",
+                static_cast<unsigned long>(cycle), packets_);
+    // The packet in progress and every line fired before the reset ends are lost
+    if (in_packet_) next_line_ = current_;
+    in_packet_ = false;
+    reset_seen_ = true;
+    for (Line& line : lines_) {
+      if (line.fire <= cycle + 5 && line.id >= next_line_) line.lost = true;
+    }
+    while (next_line_ < static_cast<int>(lines_.size()) && lines_[next_line_].lost) next_line_++;
+    line_done_ = 0;
+    truncated_pulses_ = 0;
+    dropped_pulses_ = 0;
+    truncated_packets_ = 0;
+    dropped_lines_ = 0;
+    first_after_reset_ = next_line_;
+    if (std::getenv("TB_OUT_DEBUG")) {
+      for (const Line& line : lines_) {
+        std::printf("line %d fire %lu close %lu lost %d\n", line.id,
+                    static_cast<unsigned long>(line.fire), static_cast<unsigned long>(line.close),
+                    line.lost);
+      }
+    }
+  }
+
+  void beat(uint64_t data, int user, int last) {
+    check(user != 3, "TUSER 11");
+    check(last == (user == kUserTrailer), "TLAST not on the trailer alone");
+    if (user == kUserHeader) {
+      check(!in_packet_, "header inside a packet");
+      const int frame = static_cast<int>(data & 0xFFFF);
+      const int firing = static_cast<int>(data >> 16 & 0x3FF);
+      int found = -1;
+      for (int k = next_line_; k < static_cast<int>(lines_.size()); k++) {
+        if (!lines_[k].lost && lines_[k].frame == frame && lines_[k].firing == firing) {
+          found = k;
+          break;
+        }
+      }
+      check(found >= 0, "header for an unknown or out-of-order line");
+      const int skipped = found - next_line_;
+      const Line& line = lines_[found];
+      check(static_cast<int>(data >> 26 & 0xFFF) == line.first_beam, "header first beam");
+      check(static_cast<int>(data >> 38 & 0x7) == line.beams, "header beam count");
+      check(static_cast<int>(data >> 41 & 0xFFF) == line.per_beam, "header samples per beam");
+      const int drops = static_cast<int>(data >> 53 & 0xFF);
+      check(drops == std::min(skipped, 255),
+            "header of line " + std::to_string(found) + " reports " + std::to_string(drops) +
+                " drops, expected " + std::to_string(skipped));
+      check((data >> 61) == 0, "header reserved bits");
+      dropped_lines_ += skipped;
+      current_ = found;
+      next_line_ = found + 1;
+      in_packet_ = true;
+      samples_.clear();
+      beats_ = 0;
+      last_upper_ = 0;
+      return;
+    }
+    check(in_packet_, "beat outside a packet");
+    if (user == kUserSample) {
+      samples_.push_back(static_cast<uint32_t>(data));
+      samples_.push_back(static_cast<uint32_t>(data >> 32));
+      last_upper_ = static_cast<uint32_t>(data >> 32);
+      beats_++;
+      return;
+    }
+
+    // Trailer
+    const Line& line = lines_[current_];
+    const int count = static_cast<int>(data & 0xFFFF);
+    const bool truncated = data >> 16 & 1;
+    const bool aborted = data >> 17 & 1;
+    const std::string tag = "line " + std::to_string(current_) + ": ";
+    check(static_cast<int>(data >> 32 & 0xFFFF) == line.frame, tag + "trailer frame index");
+    check(static_cast<int>(data >> 48 & 0x3FF) == line.firing, tag + "trailer firing index");
+    check((data >> 22 & 0x3FF) == 0 && (data >> 58) == 0, tag + "trailer reserved bits");
+    check(beats_ == (count + 1) / 2, tag + "sample beats do not match the count");
+    check(count <= static_cast<int>(line.delivered.size()), tag + "more samples than delivered");
+    if (count % 2 == 1) {
+      check(last_upper_ == 0, tag + "odd count without a zero upper half");
+      check(count == static_cast<int>(line.delivered.size()),
+            tag + "odd count on a truncated packet");
+    }
+    for (int k = 0; k < count; k++) {
+      check(samples_[k] == line.delivered[k], tag + "sample " + std::to_string(k) + " differs");
+    }
+    check(truncated == (count < static_cast<int>(line.delivered.size())),
+          tag + "truncated flag " + std::to_string(truncated) + " with " +
+              std::to_string(count) + " of " + std::to_string(line.delivered.size()));
+    check(aborted == (line.abort_at >= 0), tag + "aborted flag");
+    check(static_cast<bool>(data >> 20 & 1) == line.saturated, tag + "saturated flag");
+    check_flag(line.lane, data >> 18 & 1, tag + "lane event flag");
+    check_flag(line.oow, data >> 19 & 1, tag + "out-of-window flag");
+    check_flag(line.acquired, data >> 21 & 1, tag + "acquired flag");
+    truncated_packets_ += truncated;
+    packets_++;
+    in_packet_ = false;
+  }
+
+  static void check_flag(Flag want, bool got, const std::string& what) {
+    if (want == Flag::kEither) return;
+    check(got == (want == Flag::kSet), what);
+  }
+
+  void finish() {
+    check(!in_packet_, "run ended inside a packet");
+    check(next_line_ == static_cast<int>(lines_.size()), "the final line produced no packet");
+    int closed = 0;
+    for (int k = first_after_reset_; k < static_cast<int>(lines_.size()); k++) {
+      closed += !lines_[k].lost;
+    }
+    check(line_done_ == closed, "line done pulses " + std::to_string(line_done_) + ", lines " +
+                                    std::to_string(closed));
+    check(truncated_pulses_ == truncated_packets_, "truncation pulses do not match trailers");
+    check(dropped_pulses_ == dropped_lines_, "drop pulses do not match header counts");
+    if (p_.ready_mode == 0) {
+      check(truncated_packets_ == 0 && dropped_lines_ == 0, "loss with TREADY always high");
+    }
+    if (p_.ready_mode == 2) {
+      check(truncated_packets_ > 0 && dropped_lines_ > 0, "stalls caused no truncation or drop");
+    }
+    if (p_.race) check(packets_ > p_.lines / 2, "headers lost the race for room");
+    if (p_.reset_mid) check(reset_seen_, "reset was not applied");
+    std::printf("tb_out: %d packets, %d truncated, %d dropped whole, %d orphan aborts\n",
+                packets_, truncated_packets_, dropped_lines_, orphan_count_);
+  }
+
+  Profile p_;
+  std::mt19937 rng_;
+  std::vector<Line> lines_;
+  std::map<uint64_t, int> fires_;
+  std::map<uint64_t, Token> tokens_;
+  std::map<uint64_t, Event> events_;
+  uint64_t end_ = 0;
+  uint64_t reset_at_ = 0;
+  uint64_t calm_from_ = 0;
+  std::set<uint64_t> race_ready_;
+  int ready_percent_ = 50;
+  uint64_t stall_until_ = 0;
+  uint64_t run_until_ = 0;
+
+  bool in_packet_ = false;
+  bool reset_seen_ = false;
+  int current_ = 0;
+  int next_line_ = 0;
+  int first_after_reset_ = 0;
+  std::vector<uint32_t> samples_;
+  int beats_ = 0;
+  uint32_t last_upper_ = 0;
+  int packets_ = 0;
+  int truncated_packets_ = 0;
+  int dropped_lines_ = 0;
+  int orphan_count_ = 0;
+  int line_done_ = 0;
+  int truncated_pulses_ = 0;
+  int dropped_pulses_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  g_test = plusarg_str("test", "mixed");
+  const int seed = plusarg_int("seed", 1);
+  std::printf("tb_out: test %s seed %d\n", g_test.c_str(), seed);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vtb_out>(context.get());
+
+  Bench bench(profile_for(g_test), static_cast<uint32_t>(seed));
+  bench.generate();
+  bench.run(top.get());
+  top->final();
+  std::printf("PASS %s\n", g_test.c_str());
+  return 0;
+}

@@ -1,0 +1,475 @@
+// Post filter unit test
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_post.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kIdle = 0;
+constexpr int kData = 1;
+constexpr int kAbort = 2;
+constexpr int kOutSample = 1;
+constexpr int kOutAbort = 2;
+constexpr int kOutEnd = 3;
+constexpr int kRound = 64;
+constexpr int kSlot = 16;
+constexpr uint64_t kWatchdog = 4000000;
+
+struct Line {
+  int decim = 0;
+  int gain = 4096;
+  int depth = 1;
+  int beams = 1;
+  int abort_at = -1;  // interleaved token index replaced by the abort token
+  std::vector<std::vector<int32_t>> xi, xq;
+};
+
+struct Token {
+  int kind = 0;
+  int beam = 0;
+  int first = 0;
+  int last = 0;
+  int i = 0;
+  int q = 0;
+  int sat = 0;
+  int source = 0;  // interleaved input token that produces it
+};
+
+struct InputEvent {
+  bool fire = false;
+  const Line* line = nullptr;
+  int kind = kIdle;
+  int beam = 0;
+  int first = 0;
+  int last = 0;
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+std::string g_test = "post";
+
+[[noreturn]] void fail(const std::string& why) {
+  std::printf("FAIL %s: %s\n", g_test.c_str(), why.c_str());
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+// Reference model written from the post filter specification
+class PostModel {
+ public:
+  void set_coefficients(const std::vector<int64_t>& coeff, int frac) {
+    coeff_ = coeff;
+    frac_ = frac;
+  }
+
+  static int64_t floor_shift(int64_t value, int shift) {
+    // Arithmetic shift of a signed value is floor division by a power of two
+    return value >> shift;
+  }
+
+  static int64_t clamp(int64_t value, int64_t lo, int64_t hi) {
+    return value < lo ? lo : (value > hi ? hi : value);
+  }
+
+  std::vector<int64_t> stage(const std::vector<int64_t>& u) const {
+    std::vector<int64_t> v;
+    const int taps = static_cast<int>(coeff_.size());
+    for (size_t i = 0; 2 * i < u.size(); i++) {
+      int64_t acc = 0;
+      for (int k = 0; k < taps; k++) {
+        const int64_t n = static_cast<int64_t>(2 * i) - k;
+        if (n >= 0) acc += coeff_[k] * u[n];
+      }
+      const int64_t rounded = floor_shift(acc + (int64_t{1} << (frac_ - 1)), frac_);
+      v.push_back(clamp(rounded, -(int64_t{1} << 23), (int64_t{1} << 23) - 1));
+    }
+    return v;
+  }
+
+  std::vector<int64_t> filter(const std::vector<int32_t>& x, int decim) const {
+    std::vector<int64_t> y;
+    for (int32_t value : x) y.push_back(floor_shift(value, 9));
+    for (int s = 0; s < decim; s++) y = stage(y);
+    return y;
+  }
+
+  static int gain(int64_t y, int g, int* saturated) {
+    const int64_t p = y * g;
+    const int64_t half = int64_t{1} << 18;
+    const int64_t r = p >= 0 ? (p + half) >> 19 : -((-p + half) >> 19);
+    if (r > 32767 || r < -32768) *saturated = 1;
+    return static_cast<int>(clamp(r, -32768, 32767));
+  }
+
+  // Output tokens of one line, in the order they leave the unit
+  std::vector<Token> expect(const Line& line) const {
+    std::vector<Token> out;
+    const int outputs = line.depth >> line.decim;
+    const int phase[4] = {0, 0, 1, 3};
+    const int spacing = 1 << line.decim;
+    std::vector<std::vector<int64_t>> yi, yq;
+    for (int b = 0; b < line.beams; b++) {
+      yi.push_back(filter(line.xi[b], line.decim));
+      yq.push_back(filter(line.xq[b], line.decim));
+    }
+    const int total = line.depth * line.beams;
+    for (int t = 0; t < total; t++) {
+      if (line.abort_at >= 0 && t >= line.abort_at) break;
+      const int j = t / line.beams;
+      const int b = t % line.beams;
+      if (j >= phase[line.decim] && (j - phase[line.decim]) % spacing == 0) {
+        const int m = (j - phase[line.decim]) / spacing;
+        if (m < outputs) {
+          Token tok;
+          tok.kind = kOutSample;
+          tok.beam = b;
+          tok.first = m == 0;
+          tok.last = m == outputs - 1;
+          tok.i = gain(yi[b][m], line.gain, &tok.sat);
+          tok.q = gain(yq[b][m], line.gain, &tok.sat);
+          tok.source = t;
+          out.push_back(tok);
+        }
+      }
+    }
+    if (line.abort_at >= 0) {
+      Token tok;
+      tok.kind = kOutAbort;
+      tok.source = line.abort_at;
+      out.push_back(tok);
+    } else if (outputs == 0) {
+      Token tok;
+      tok.kind = kOutEnd;
+      tok.beam = line.beams - 1;
+      tok.last = 1;
+      tok.source = total - 1;
+      out.push_back(tok);
+    }
+    return out;
+  }
+
+ private:
+  std::vector<int64_t> coeff_;
+  int frac_ = 15;
+};
+
+int plusarg_int(const char* name, int fallback) {
+  // The match includes the leading plus and the equals sign
+  const char* match = Verilated::commandArgsPlusMatch(name);
+  const size_t len = std::strlen(name);
+  if (match && std::strlen(match) > len + 2) return std::atoi(match + len + 2);
+  return fallback;
+}
+
+std::string plusarg_str(const char* name, const std::string& fallback) {
+  const char* match = Verilated::commandArgsPlusMatch(name);
+  const size_t len = std::strlen(name);
+  if (match && std::strlen(match) > len + 2) return std::string(match + len + 2);
+  return fallback;
+}
+
+class Stimulus {
+ public:
+  explicit Stimulus(uint32_t seed) : rng_(seed) {}
+
+  int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  void fill_random(Line* line, int amplitude) {
+    line->xi.assign(line->beams, {});
+    line->xq.assign(line->beams, {});
+    for (int b = 0; b < line->beams; b++) {
+      for (int n = 0; n < line->depth; n++) {
+        line->xi[b].push_back(uniform(-amplitude, amplitude));
+        line->xq[b].push_back(uniform(-amplitude, amplitude));
+      }
+    }
+  }
+
+  void fill_zero(Line* line) {
+    line->xi.assign(line->beams, std::vector<int32_t>(line->depth, 0));
+    line->xq.assign(line->beams, std::vector<int32_t>(line->depth, 0));
+  }
+
+ private:
+  std::mt19937 rng_;
+};
+
+// Lay the lines out on the round schedule: one token per beam per round
+uint64_t schedule(const std::vector<Line>& lines, Stimulus* stim,
+                  std::map<uint64_t, InputEvent>* fires, std::map<uint64_t, InputEvent>* tokens,
+                  std::vector<std::vector<uint64_t>>* token_cycles) {
+  uint64_t last_token = 40;
+  uint64_t prev_last_token = 0;
+  for (const Line& line : lines) {
+    // Fire while the previous line may still be in flight, as the sequencer can
+    uint64_t fire = last_token > 48 ? last_token - static_cast<uint64_t>(stim->uniform(0, 48))
+                                    : last_token + 1;
+    if (fire <= prev_last_token + 4) fire = prev_last_token + 5;
+    while (fires->count(fire) != 0) fire++;
+    InputEvent fe;
+    fe.fire = true;
+    fe.line = &line;
+    (*fires)[fire] = fe;
+
+    uint64_t start = fire + static_cast<uint64_t>(kRound * stim->uniform(1, 3));
+    if (start < last_token + kRound) start = last_token + kRound;
+    start = (start + kRound - 1) / kRound * kRound;
+
+    const int total = line.depth * line.beams;
+    uint64_t cycle = start;
+    token_cycles->emplace_back();
+    for (int t = 0; t < total; t++) {
+      const int j = t / line.beams;
+      const int b = t % line.beams;
+      InputEvent te;
+      if (line.abort_at >= 0 && t == line.abort_at) {
+        // An abort can follow the previous sample by as little as one cycle
+        if (t > 0) cycle += static_cast<uint64_t>(stim->uniform(1, kSlot));
+        token_cycles->back().push_back(cycle);
+        te.kind = kAbort;
+        (*tokens)[cycle] = te;
+        break;
+      }
+      cycle = start + static_cast<uint64_t>(kRound * j + kSlot * b);
+      token_cycles->back().push_back(cycle);
+      te.kind = kData;
+      te.beam = b;
+      te.first = j == 0;
+      te.last = j == line.depth - 1;
+      te.i = line.xi[b][j];
+      te.q = line.xq[b][j];
+      (*tokens)[cycle] = te;
+    }
+    prev_last_token = last_token;
+    last_token = cycle;
+  }
+  return last_token;
+}
+
+std::vector<Line> build_lines(const std::string& test, Stimulus* stim) {
+  std::vector<Line> lines;
+  auto add_line = [&](int decim, int gain, int depth, int beams) -> Line& {
+    Line line;
+    line.decim = decim;
+    line.gain = gain;
+    line.depth = depth;
+    line.beams = beams;
+    lines.push_back(line);
+    return lines.back();
+  };
+
+  if (test.rfind("impulse", 0) == 0) {
+    const int decim = test.back() - '0';
+    for (int beams = 1; beams <= 4; beams++) {
+      Line& line = add_line(decim, 4096, 96, beams);
+      stim->fill_zero(&line);
+      for (int b = 0; b < beams; b++) {
+        line.xi[b][3 + 5 * b] = 1000 << 16;
+        line.xq[b][11 + 3 * b] = -(700 << 16);
+      }
+    }
+  } else if (test.rfind("random", 0) == 0) {
+    const int decim = test.back() - '0';
+    for (int k = 0; k < 6; k++) {
+      Line& line = add_line(decim, stim->uniform(256, 8192), stim->uniform(1, 120),
+                            stim->uniform(1, 4));
+      stim->fill_random(&line, 20000 << 16);
+    }
+  } else if (test == "gain_saturation") {
+    for (int k = 0; k < 8; k++) {
+      Line& line = add_line(k % 4, stim->uniform(4096, 65535), stim->uniform(16, 64),
+                            stim->uniform(1, 4));
+      stim->fill_random(&line, 32767 << 16);
+    }
+    // Exact halves after gain 0.5 and 0.25, both signs
+    Line& tie = add_line(0, 2048, 64, 2);
+    stim->fill_zero(&tie);
+    for (int b = 0; b < 2; b++) {
+      for (int n = 0; n < 64; n++) {
+        const int32_t u = (stim->uniform(-100, 100) * 256 + 128) * (n % 2 ? 1 : -1);
+        tie.xi[b][n] = u * 512;
+        tie.xq[b][n] = (u + stim->uniform(0, 255)) * 512 + stim->uniform(0, 511);
+      }
+    }
+    Line& quarter = add_line(1, 1024, 64, 1);
+    stim->fill_random(&quarter, 4000 << 16);
+  } else if (test == "leakage") {
+    // A loud line, then a silent one that must come out silent
+    for (int decim = 0; decim < 4; decim++) {
+      Line& loud = add_line(decim, 4096, 80, 4);
+      stim->fill_random(&loud, 30000 << 16);
+      Line& quiet = add_line(decim, 65535, 80, 4);
+      stim->fill_zero(&quiet);
+      Line& small = add_line(decim, 4096, 40, 4);
+      stim->fill_random(&small, 10 << 16);
+    }
+  } else if (test == "abort") {
+    for (int k = 0; k < 12; k++) {
+      Line& line = add_line(k % 4, stim->uniform(1024, 16384), stim->uniform(20, 60),
+                            stim->uniform(1, 4));
+      stim->fill_random(&line, 20000 << 16);
+      const int total = line.depth * line.beams;
+      const int where = k % 3;
+      line.abort_at = where == 0 ? 0 : (where == 1 ? stim->uniform(1, total - 2) : total - 1);
+      Line& next = add_line(k % 4, 4096, stim->uniform(10, 40), stim->uniform(1, 4));
+      stim->fill_random(&next, 20000 << 16);
+    }
+  } else if (test == "short_lines") {
+    // Depths below the decimation give lines with no output samples
+    for (int k = 0; k < 24; k++) {
+      Line& line = add_line(k % 4, 4096, stim->uniform(1, 12), stim->uniform(1, 4));
+      stim->fill_random(&line, 20000 << 16);
+      if (k % 5 == 4) line.abort_at = stim->uniform(0, line.depth * line.beams - 1);
+    }
+  } else if (test == "mixed") {
+    for (int k = 0; k < 30; k++) {
+      Line& line = add_line(stim->uniform(0, 3), stim->uniform(1, 65535), stim->uniform(1, 150),
+                            stim->uniform(1, 4));
+      stim->fill_random(&line, stim->uniform(1, 32767) << 16);
+      if (stim->uniform(0, 4) == 0) line.abort_at = stim->uniform(0, line.depth * line.beams - 1);
+    }
+  } else {
+    fail("unknown test " + test);
+  }
+  return lines;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  g_test = plusarg_str("test", "mixed");
+  const int seed = plusarg_int("seed", 1);
+  std::printf("tb_post: test %s seed %d\n", g_test.c_str(), seed);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vtb_post>(context.get());
+
+  // Read the HB2 table the unit is built with
+  top->clk = 0;
+  top->rst_n = 0;
+  top->eval();
+  std::vector<int64_t> coeff;
+  for (int k = 0; k < top->hb2_taps; k++) {
+    coeff.push_back(static_cast<int32_t>(top->hb2_coeff[k]));
+  }
+  PostModel model;
+  model.set_coefficients(coeff, top->hb2_frac);
+  std::printf("tb_post: HB2 has %zu taps, %d fraction bits\n", coeff.size(), top->hb2_frac);
+
+  Stimulus stim(static_cast<uint32_t>(seed));
+  const std::vector<Line> lines = build_lines(g_test, &stim);
+  std::map<uint64_t, InputEvent> fires;
+  std::map<uint64_t, InputEvent> tokens;
+  std::vector<std::vector<uint64_t>> token_cycles;
+  const uint64_t last_token = schedule(lines, &stim, &fires, &tokens, &token_cycles);
+
+  // Expected tokens, each with the cycle of the input that produces it
+  std::vector<Token> expected;
+  std::vector<uint64_t> source_cycle;
+  for (size_t k = 0; k < lines.size(); k++) {
+    const std::vector<Token> part = model.expect(lines[k]);
+    for (const Token& tok : part) {
+      expected.push_back(tok);
+      source_cycle.push_back(token_cycles[k][tok.source]);
+    }
+  }
+  const uint64_t latency = static_cast<uint64_t>((coeff.size() + 1) / 4 + 1 + 12);
+  std::printf("tb_post: %zu lines, %zu expected output tokens\n", lines.size(), expected.size());
+
+  size_t received = 0;
+  int saturations = 0;
+  const uint64_t end = last_token + 200;
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    if (cycle > kWatchdog) fail("watchdog expired");
+    top->rst_n = cycle >= 4;
+    top->fire = 0;
+    top->in_kind = kIdle;
+    top->in_first = 0;
+    top->in_last = 0;
+    auto fire = fires.find(cycle);
+    if (fire != fires.end()) {
+      top->fire = 1;
+      top->decim_log2 = fire->second.line->decim;
+      top->out_gain = fire->second.line->gain;
+      top->depth = fire->second.line->depth;
+      top->beam_count_m1 = fire->second.line->beams - 1;
+    }
+    auto token = tokens.find(cycle);
+    if (token != tokens.end()) {
+      top->in_kind = token->second.kind;
+      top->in_beam = token->second.beam;
+      top->in_first = token->second.first;
+      top->in_last = token->second.last;
+      top->in_i = static_cast<uint32_t>(token->second.i);
+      top->in_q = static_cast<uint32_t>(token->second.q);
+    }
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+
+    // Compare every output token in order
+    if (top->out_kind != 0) {
+      if (received >= expected.size()) fail("unexpected extra output token");
+      const Token& want = expected[received];
+      Token got;
+      got.kind = top->out_kind;
+      got.beam = top->out_beam;
+      got.first = top->out_first;
+      got.last = top->out_last;
+      got.i = static_cast<int16_t>(top->out_i);
+      got.q = static_cast<int16_t>(top->out_q);
+      got.sat = top->saturated;
+      bool match = got.kind == want.kind;
+      if (want.kind == kOutSample) {
+        match = match && got.beam == want.beam && got.first == want.first &&
+                got.last == want.last && got.i == want.i && got.q == want.q &&
+                got.sat == want.sat;
+      } else if (want.kind == kOutEnd) {
+        match = match && got.beam == want.beam && got.last == 1;
+      }
+      if (!match) {
+        char text[256];
+        std::snprintf(text, sizeof(text),
+                      "token %zu: got kind %d beam %d first %d last %d i %d q %d sat %d, "
+                      "want kind %d beam %d first %d last %d i %d q %d sat %d",
+                      received, got.kind, got.beam, got.first, got.last, got.i, got.q, got.sat,
+                      want.kind, want.beam, want.first, want.last, want.i, want.q, want.sat);
+        fail(text);
+      }
+      // The output register is loaded at this edge and is seen from the next cycle
+      const uint64_t seen = cycle + 1;
+      if (seen - source_cycle[received] != latency) {
+        fail("token " + std::to_string(received) + " latency " +
+             std::to_string(seen - source_cycle[received]) + ", want " + std::to_string(latency));
+      }
+      saturations += got.sat;
+      received++;
+      if (received % 200 == 0) std::printf("tb_post: %zu tokens checked\n", received);
+    } else if (top->saturated) {
+      fail("saturation pulse without a sample");
+    }
+  }
+  top->final();
+
+  if (received != expected.size()) {
+    fail("received " + std::to_string(received) + " of " + std::to_string(expected.size()) +
+         " tokens");
+  }
+  if (g_test == "gain_saturation" && saturations == 0) fail("no saturation was exercised");
+  std::printf("tb_post: %zu tokens matched, %d saturated\n", received, saturations);
+  std::printf("PASS %s\n", g_test.c_str());
+  return 0;
+}
