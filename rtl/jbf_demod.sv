@@ -1,0 +1,260 @@
+// Demodulator
+
+module jbf_demod
+  import jbf_pkg::*;
+  import jbf_filter_pkg::*;
+#(
+    parameter int unsigned Lanes = NumLanes,
+    parameter int unsigned Channels = LaneChannels
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // Only nco_step, dc_shift and gain_trim are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                     regs_all_cfg_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sched_t                   afe_all_sched_q,
+    // The channel and zeroed fields repeat what the schedule already says
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  afe_sample_t [ Lanes-1:0] afe_demod_sample_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     seq_all_fire_q,
+    output echo_write_t [ Lanes-1:0] demod_echo_write_q,
+    output logic        [PhaseW-1:0] demod_delay_nco_phase_q
+);
+
+  localparam int unsigned ChannelIdxW = $clog2(Channels);
+  localparam int unsigned SchedStages = 13;
+  localparam int unsigned DrainStage = 21;
+  localparam int unsigned EntryStage = 13;
+  localparam int unsigned RetimeDepth = 3;
+  localparam int unsigned RetimeSelW = 2;
+  localparam int unsigned StepW = 2;
+  localparam int unsigned Steps = 4;
+  localparam int unsigned MacStages = 9;
+  localparam int unsigned FrameW = PhaseW - SlotW;
+
+  typedef struct packed {
+    logic valid;
+    logic [RetimeSelW-1:0] delay;
+    logic [ChannelW-1:0] channel;
+    logic [RoundW-1:0] round;
+  } entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ChannelW-1:0] channel;
+    logic [RoundW-1:0] round;
+  } meta_t;
+
+  sched_t sched_q[1:SchedStages];
+  logic [DrainStage:SchedStages+1] run_q;
+  logic run_q9;
+  logic hb2_clear_q;
+  logic [ChannelIdxW-1:0] channel_d13;
+  logic [SlotW-1:0] slot_d13;
+  logic [SlotW-1:0] phase_d13;
+  entry_t entry_d13;
+  logic b_entry_d13;
+  entry_t pend_q[0:RetimeDepth-1];
+  logic b_push_q14;
+  logic a_push_d;
+  logic a_push_q;
+  logic [RetimeSelW-1:0] a_select_d;
+  logic [RetimeSelW-1:0] a_select_q;
+  meta_t push_meta_d;
+  meta_t push_meta_q;
+  logic step_valid_q;
+  logic [StepW-1:0] step_q;
+  meta_t meta_q[1:MacStages];
+  logic [FrameW-1:0] fire_round_q;
+  logic [PhaseW-1:0] fire_step_q;
+  logic [PhaseW-1:0] frame_d0;
+  logic fire_pending_q;
+  logic signed [IqW-1:0] nco_lane_cos_q6;
+  logic signed [IqW-1:0] nco_lane_nsin_q6;
+  logic signed [IqW-1:0] lane_echo_i_q[Lanes];
+  logic signed [IqW-1:0] lane_echo_q_q[Lanes];
+
+  // Carry the schedule along the lane pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_q <= '{default: '0};
+    end else begin
+      sched_q[1] <= afe_all_sched_q;
+      for (int k = 2; k <= SchedStages; k++) begin
+        sched_q[k] <= sched_q[k-1];
+      end
+    end
+  end
+
+  // Keep the HB2 history until the last pushes of a cadence have been read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+      hb2_clear_q <= 1'b1;
+    end else begin
+      run_q <= {run_q[DrainStage-1:SchedStages+1], sched_q[SchedStages].run};
+      hb2_clear_q <= !sched_q[SchedStages].run && !run_q[DrainStage];
+    end
+  end
+
+  assign run_q9 = sched_q[9].run;
+
+  // Classify the HB1 output arriving next cycle. Even-phase entries arrive at
+  // cycle 17s + 4n of a round and are delayed by 3 - s, so one HB2 MAC of four
+  // steps serves every channel without overlap.
+  assign channel_d13 = sched_q[EntryStage].cycle[ChannelIdxW-1:0];
+  assign slot_d13 = sched_q[EntryStage].cycle[ChannelIdxW+:SlotW];
+  assign phase_d13 = SlotW'(channel_d13);
+
+  always_comb begin
+    entry_d13 = '0;
+    entry_d13.valid = sched_q[EntryStage].run && slot_d13 == phase_d13;
+    entry_d13.channel = ChannelW'(channel_d13);
+    entry_d13.round = sched_q[EntryStage].round;
+    if (Channels == 2) begin
+      entry_d13.delay = RetimeSelW'(2) + RetimeSelW'(slot_d13);
+    end else begin
+      entry_d13.delay = RetimeSelW'(3) - RetimeSelW'(slot_d13);
+    end
+    b_entry_d13 = sched_q[EntryStage].run && slot_d13 == phase_d13 + SlotW'(2);
+  end
+
+  // Hold even-phase entries until their push slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= '{default: '0};
+      b_push_q14 <= 1'b0;
+    end else begin
+      pend_q[0] <= entry_d13;
+      for (int k = 1; k < RetimeDepth; k++) begin
+        pend_q[k] <= pend_q[k-1];
+      end
+      b_push_q14 <= b_entry_d13;
+    end
+  end
+
+  // Decide the push one cycle early so that it leaves a register
+  always_comb begin
+    a_push_d = 1'b0;
+    a_select_d = '0;
+    push_meta_d = '0;
+    if (entry_d13.valid && entry_d13.delay == '0) begin
+      a_push_d = 1'b1;
+      push_meta_d = '{valid: 1'b1, channel: entry_d13.channel, round: entry_d13.round};
+    end
+    for (int k = 0; k < RetimeDepth; k++) begin
+      if (pend_q[k].valid && pend_q[k].delay == RetimeSelW'(k + 1)) begin
+        a_push_d = 1'b1;
+        a_select_d = RetimeSelW'(k + 1);
+        push_meta_d = '{valid: 1'b1, channel: pend_q[k].channel, round: pend_q[k].round};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_push_q <= 1'b0;
+      a_select_q <= '0;
+      push_meta_q <= '0;
+    end else begin
+      a_push_q <= a_push_d;
+      a_select_q <= a_select_d;
+      push_meta_q <= push_meta_d;
+    end
+  end
+
+  // Step the shared HB2 MAC four times per push
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q <= 1'b0;
+      step_q <= '0;
+    end else if (a_push_q) begin
+      step_valid_q <= 1'b1;
+      step_q <= '0;
+    end else if (step_valid_q) begin
+      step_valid_q <= step_q != StepW'(Steps - 1);
+      step_q <= step_q + StepW'(1);
+    end
+  end
+
+  // Follow the pushed sample to the output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_q <= '{default: '0};
+    end else begin
+      meta_q[1] <= a_push_q ? push_meta_q : '0;
+      for (int k = 2; k <= MacStages; k++) begin
+        meta_q[k] <= meta_q[k-1];
+      end
+    end
+  end
+
+  // Number the RF frame, four per round
+  assign frame_d0 = {afe_all_sched_q.round[FrameW-1:0], afe_all_sched_q.cycle[ChannelIdxW+:SlotW]};
+
+  jbf_demod_nco u_nco (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_demod_nco_step(regs_all_cfg_q.nco_step),
+      .ctrl_nco_frame_d0  (frame_d0),
+      .nco_lane_cos_q6    (nco_lane_cos_q6),
+      .nco_lane_nsin_q6   (nco_lane_nsin_q6)
+  );
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    jbf_demod_lane #(
+        .Channels(Channels)
+    ) u_lane (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .afe_lane_valid        (afe_demod_sample_q[lane].valid),
+        .afe_lane_sample       (afe_demod_sample_q[lane].sample),
+        .regs_lane_gain_trim   (regs_all_cfg_q.gain_trim[lane*LaneChannels+:LaneChannels]),
+        .regs_lane_dc_shift    (regs_all_cfg_q.dc_shift),
+        .ctrl_lane_channel_d0  (afe_all_sched_q.cycle[ChannelIdxW-1:0]),
+        .ctrl_lane_run_q1      (sched_q[1].run),
+        .ctrl_lane_run_q2      (sched_q[2].run),
+        .ctrl_lane_run_q9      (run_q9),
+        .ctrl_lane_hb2_clear_q (hb2_clear_q),
+        .nco_lane_cos_q6       (nco_lane_cos_q6),
+        .nco_lane_nsin_q6      (nco_lane_nsin_q6),
+        .ctrl_lane_b_push_q14  (b_push_q14),
+        .ctrl_lane_a_push_q    (a_push_q),
+        .ctrl_lane_a_select_q  (a_select_q),
+        .ctrl_lane_step_valid_q(step_valid_q),
+        .ctrl_lane_step_q      (step_q),
+        .lane_echo_i_q         (lane_echo_i_q[lane]),
+        .lane_echo_q_q         (lane_echo_q_q[lane])
+    );
+
+    assign demod_echo_write_q[lane] = '{
+            valid: meta_q[MacStages].valid,
+            channel: meta_q[MacStages].channel,
+            index: meta_q[MacStages].round,
+            i: lane_echo_i_q[lane],
+            q: lane_echo_q_q[lane]
+        };
+  end
+
+  // Capture the phase of the line's first frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_round_q <= '0;
+      fire_step_q <= '0;
+      fire_pending_q <= 1'b0;
+      demod_delay_nco_phase_q <= '0;
+    end else begin
+      fire_pending_q <= seq_all_fire_q;
+      if (seq_all_fire_q) begin
+        fire_round_q <= afe_all_sched_q.round[FrameW-1:0];
+        fire_step_q  <= regs_all_cfg_q.nco_step;
+      end
+      if (fire_pending_q) begin
+        demod_delay_nco_phase_q <= PhaseW'(fire_step_q * {fire_round_q, SlotW'(0)});
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,377 @@
+// Demodulator lane datapath
+
+module jbf_demod_lane
+  import jbf_pkg::*;
+  import jbf_filter_pkg::*;
+#(
+    parameter int unsigned Channels = LaneChannels,
+    localparam int unsigned ChannelIdxW = $clog2(Channels),
+    localparam int unsigned RetimeDepth = 3,
+    localparam int unsigned RetimeSelW = 2,
+    localparam int unsigned StepW = 2
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      afe_lane_valid,
+    input  logic signed [     SampleW-1:0]            afe_lane_sample,
+    input  logic        [LaneChannels-1:0][GainW-1:0] regs_lane_gain_trim,
+    input  logic        [             3:0]            regs_lane_dc_shift,
+    input  logic        [ ChannelIdxW-1:0]            ctrl_lane_channel_d0,
+    input  logic                                      ctrl_lane_run_q1,
+    input  logic                                      ctrl_lane_run_q2,
+    input  logic                                      ctrl_lane_run_q9,
+    input  logic                                      ctrl_lane_hb2_clear_q,
+    input  logic signed [         IqW-1:0]            nco_lane_cos_q6,
+    input  logic signed [         IqW-1:0]            nco_lane_nsin_q6,
+    input  logic                                      ctrl_lane_b_push_q14,
+    input  logic                                      ctrl_lane_a_push_q,
+    input  logic        [  RetimeSelW-1:0]            ctrl_lane_a_select_q,
+    input  logic                                      ctrl_lane_step_valid_q,
+    input  logic        [       StepW-1:0]            ctrl_lane_step_q,
+    output logic signed [         IqW-1:0]            lane_echo_i_q,
+    output logic signed [         IqW-1:0]            lane_echo_q_q
+);
+
+  // Widths
+  localparam int unsigned MeanFracW = 16;
+  localparam int unsigned MeanW = SampleW + MeanFracW;
+  localparam int unsigned ErrorW = MeanW + 1;
+  localparam int unsigned DcW = SampleW + 1;
+  localparam int unsigned ProductW = DcW + GainW + 1;
+  localparam int unsigned GainFracW = 10;
+  localparam int unsigned TrimW = IqW;
+  localparam int unsigned MixW = 2 * IqW;
+  localparam int unsigned MixFracW = 15;
+  localparam int unsigned HbW = 15;
+  localparam int unsigned PreW = HbW + 1;
+  localparam int unsigned HbProdW = PreW + HbCoeffW;
+  localparam int unsigned AccW = 32;
+  localparam int unsigned OutShift = HbFracW - 2;
+  localparam int unsigned Components = 2;
+
+  // Filter geometry
+  localparam int unsigned Hb1Span = Hb1Taps - 1;
+  localparam int unsigned Hb1Pairs = (Hb1Taps + 1) / 4;
+  localparam int unsigned Hb1Centre = Hb1Span / 2;
+  localparam int unsigned Hb1Len = Hb1Span * Channels;
+  localparam int unsigned Hb2ATaps = (Hb2Taps + 1) / 2;
+  localparam int unsigned Hb2Pairs = Hb2ATaps / 2;
+  localparam int unsigned Hb2ALen = (Hb2ATaps - 1) * Channels + 1;
+  // Pushes are retimed to every fourth cycle, which leaves the centre-phase
+  // sample of every channel at the same depth of the B line.
+  localparam int unsigned Hb2BLen = Channels / 2 + ((Hb2Taps - 3) / 4) * Channels + 1;
+  localparam int unsigned PairsPerStep = 2;
+
+  localparam logic signed [HbW-1:0] HbMax = {1'b0, {(HbW - 1) {1'b1}}};
+  localparam logic signed [HbW-1:0] HbMin = {1'b1, {(HbW - 1) {1'b0}}};
+  localparam logic signed [IqW-1:0] IqMax = {1'b0, {(IqW - 1) {1'b1}}};
+  localparam logic signed [IqW-1:0] IqMin = {1'b1, {(IqW - 1) {1'b0}}};
+
+  // Clip a wider signed value to the filter or output width
+  function automatic logic signed [HbW-1:0] clip_hb(input logic signed [AccW-1:0] value);
+    if (value > AccW'(HbMax)) return HbMax;
+    if (value < AccW'(HbMin)) return HbMin;
+    return HbW'(value);
+  endfunction
+
+  function automatic logic signed [IqW-1:0] clip_iq(input logic signed [AccW-1:0] value);
+    if (value > AccW'(IqMax)) return IqMax;
+    if (value < AccW'(IqMin)) return IqMin;
+    return IqW'(value);
+  endfunction
+
+  logic [StepW-1:0] step_h2_q;
+  logic [StepW-1:0] step_h3_q;
+  logic [StepW-1:0] step_h4_q;
+  logic step_valid_h2_q;
+  logic step_valid_h3_q;
+  logic step_valid_h4_q;
+  logic last_h5_q;
+  logic signed [SampleW-1:0] sample_q1;
+  logic [GainW-1:0] gain_q1;
+  logic signed [MeanW-1:0] mean_q1;
+  logic signed [ErrorW-1:0] error_q2;
+  logic signed [SampleW-1:0] mean_round_q2;
+  logic signed [SampleW-1:0] sample_q2;
+  logic signed [MeanW-1:0] mean_q2;
+  logic [GainW-1:0] gain_q2;
+  logic signed [MeanW-1:0] mean_next_d2;
+  logic signed [MeanW-1:0] mean_q3;
+  logic signed [DcW-1:0] dc_out_q3;
+  logic [GainW-1:0] gain_q3;
+  logic signed [ProductW-1:0] trim_product_q4;
+  logic signed [ProductW-1:0] trim_round_d4;
+  logic signed [TrimW-1:0] trim_q5;
+  logic signed [TrimW-1:0] trim_q6;
+  logic signed [TrimW-1:0] trim_q7;
+  logic signed [IqW-1:0] cos_q7;
+  logic signed [IqW-1:0] nsin_q7;
+
+  // Select the channel's gain trim
+  always_ff @(posedge clk) begin
+    sample_q1 <= afe_lane_valid ? afe_lane_sample : '0;
+    gain_q1   <= regs_lane_gain_trim[ctrl_lane_channel_d0];
+  end
+
+  // Remove the running mean
+  always_ff @(posedge clk) begin
+    error_q2 <= {sample_q1[SampleW-1], sample_q1, MeanFracW'(0)} - ErrorW'(mean_q1);
+    mean_round_q2 <= SampleW'((mean_q1 + MeanW'(1 << (MeanFracW - 1))) >>> MeanFracW);
+    sample_q2 <= sample_q1;
+    gain_q2 <= gain_q1;
+  end
+
+  assign mean_next_d2 = MeanW'(ErrorW'(mean_q2) + (error_q2 >>> regs_lane_dc_shift));
+
+  always_ff @(posedge clk) begin
+    if (!ctrl_lane_run_q2 || regs_lane_dc_shift == '0) begin
+      mean_q3 <= '0;
+    end else begin
+      mean_q3 <= mean_next_d2;
+    end
+    dc_out_q3 <= DcW'(sample_q2) - DcW'(mean_round_q2);
+    gain_q3   <= gain_q2;
+  end
+
+  // Circulate each channel's mean back to its next sample. The loop is exactly one
+  // slot long, so the update may take two stages for any channel count.
+  if (Channels > 2) begin : g_mean_loop
+    logic signed [MeanW-1:0] mean_loop_q[Channels-2];
+
+    always_ff @(posedge clk) begin
+      if (!ctrl_lane_run_q1) begin
+        mean_loop_q <= '{default: '0};
+        mean_q2 <= '0;
+      end else begin
+        mean_loop_q[0] <= mean_q3;
+        for (int k = 1; k < Channels - 2; k++) begin
+          mean_loop_q[k] <= mean_loop_q[k-1];
+        end
+        mean_q2 <= mean_q1;
+      end
+    end
+
+    assign mean_q1 = mean_loop_q[Channels-3];
+  end else begin : g_mean_short
+    always_ff @(posedge clk) begin
+      if (!ctrl_lane_run_q1) begin
+        mean_q2 <= '0;
+      end else begin
+        mean_q2 <= mean_q1;
+      end
+    end
+
+    assign mean_q1 = mean_q3;
+  end
+
+  // Apply the gain trim
+  assign trim_round_d4 = (trim_product_q4 + ProductW'(1 << (GainFracW - 1))) >>> GainFracW;
+
+  always_ff @(posedge clk) begin
+    trim_product_q4 <= dc_out_q3 * signed'({1'b0, gain_q3});
+    trim_q5 <= clip_iq(AccW'(trim_round_d4));
+    trim_q6 <= trim_q5;
+    trim_q7 <= trim_q6;
+  end
+
+  // Take the shared NCO into a register of this lane
+  always_ff @(posedge clk) begin
+    cos_q7  <= nco_lane_cos_q6;
+    nsin_q7 <= nco_lane_nsin_q6;
+  end
+
+  for (genvar comp = 0; comp < Components; comp++) begin : g_comp
+    logic signed [IqW-1:0] lo_q7;
+    logic signed [MixW-1:0] mix_q8;
+    logic signed [HbW-1:0] base_q9;
+    logic signed [HbW-1:0] hb1_line_q[Hb1Len];
+    logic signed [HbW-1:0] hb1_tap_d9[Hb1Taps];
+    logic signed [PreW-1:0] hb1_pre_q10[Hb1Pairs];
+    logic signed [HbW-1:0] hb1_centre_q10;
+    logic signed [HbProdW-1:0] hb1_prod_q11[Hb1Pairs];
+    logic signed [AccW-1:0] hb1_centre_q11;
+    logic signed [AccW-1:0] hb1_sum_a_q12;
+    logic signed [AccW-1:0] hb1_sum_b_q12;
+    logic signed [AccW-1:0] hb1_acc_q13;
+    logic signed [HbW-1:0] half_q14;
+    logic signed [HbW-1:0] retime_q[RetimeDepth];
+    logic signed [HbW-1:0] push_value_d;
+    logic signed [HbW-1:0] hb2_a_line_q[Hb2ALen];
+    logic signed [HbW-1:0] hb2_b_line_q[Hb2BLen];
+    logic signed [HbW-1:0] hb2_centre_q;
+    logic signed [HbW-1:0] hb2_tap_a_d[PairsPerStep];
+    logic signed [HbW-1:0] hb2_tap_b_d[PairsPerStep];
+    logic signed [PreW-1:0] hb2_pre_h2[PairsPerStep];
+    logic signed [HbCoeffW-1:0] hb2_coeff_h2[PairsPerStep];
+    logic signed [HbProdW-1:0] hb2_prod_h3[PairsPerStep];
+    logic signed [AccW-1:0] hb2_sum_h4;
+    logic signed [AccW-1:0] hb2_acc_q;
+    logic signed [AccW-1:0] hb2_centre_term_d;
+    logic signed [IqW-1:0] baseband_q;
+
+    assign lo_q7 = (comp == 0) ? cos_q7 : nsin_q7;
+
+    // Mix down with the shared NCO
+    always_ff @(posedge clk) begin
+      mix_q8  <= trim_q7 * lo_q7;
+      base_q9 <= clip_hb(AccW'((mix_q8 + MixW'(1 << (MixFracW - 1))) >>> MixFracW));
+    end
+
+    // Hold the last ten frames of every channel
+    always_ff @(posedge clk) begin
+      if (!ctrl_lane_run_q9) begin
+        hb1_line_q <= '{default: '0};
+      end else begin
+        hb1_line_q[0] <= base_q9;
+        for (int k = 1; k < Hb1Len; k++) begin
+          hb1_line_q[k] <= hb1_line_q[k-1];
+        end
+      end
+    end
+
+    always_comb begin
+      hb1_tap_d9[0] = base_q9;
+      for (int j = 1; j < Hb1Taps; j++) begin
+        hb1_tap_d9[j] = hb1_line_q[j*Channels-1];
+      end
+    end
+
+    // HB1 symmetric pre-add
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < Hb1Pairs; p++) begin
+        hb1_pre_q10[p] <= PreW'(hb1_tap_d9[2*p]) + PreW'(hb1_tap_d9[Hb1Span-2*p]);
+      end
+      hb1_centre_q10 <= hb1_tap_d9[Hb1Centre];
+    end
+
+    // HB1 products, rounding folded into the centre tap
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < Hb1Pairs; p++) begin
+        hb1_prod_q11[p] <= hb1_pre_q10[p] * signed'(HbCoeffW'(Hb1Coeff[2*p]));
+      end
+      hb1_centre_q11 <= AccW'(signed'({hb1_centre_q10, 1'b1, (HbFracW - 2)'(0)}));
+    end
+
+    // HB1 sum
+    always_ff @(posedge clk) begin
+      hb1_sum_a_q12 <= AccW'(hb1_prod_q11[0]) + AccW'(hb1_prod_q11[1]);
+      hb1_sum_b_q12 <= AccW'(hb1_prod_q11[2]) + hb1_centre_q11;
+      hb1_acc_q13   <= hb1_sum_a_q12 + hb1_sum_b_q12;
+      half_q14      <= clip_hb(hb1_acc_q13 >>> HbFracW);
+    end
+
+    // Retime the HB2 input to one push every four cycles
+    always_ff @(posedge clk) begin
+      retime_q[0] <= half_q14;
+      for (int k = 1; k < RetimeDepth; k++) begin
+        retime_q[k] <= retime_q[k-1];
+      end
+    end
+
+    always_comb begin
+      push_value_d = half_q14;
+      for (int k = 0; k < RetimeDepth; k++) begin
+        if (ctrl_lane_a_select_q == RetimeSelW'(k + 1)) begin
+          push_value_d = retime_q[k];
+        end
+      end
+    end
+
+    // HB2 even-phase and centre-phase histories
+    always_ff @(posedge clk) begin
+      if (ctrl_lane_hb2_clear_q) begin
+        hb2_a_line_q <= '{default: '0};
+      end else if (ctrl_lane_a_push_q) begin
+        hb2_a_line_q[0] <= push_value_d;
+        for (int k = 1; k < Hb2ALen; k++) begin
+          hb2_a_line_q[k] <= hb2_a_line_q[k-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ctrl_lane_hb2_clear_q) begin
+        hb2_b_line_q <= '{default: '0};
+      end else if (ctrl_lane_b_push_q14) begin
+        hb2_b_line_q[0] <= half_q14;
+        for (int k = 1; k < Hb2BLen; k++) begin
+          hb2_b_line_q[k] <= hb2_b_line_q[k-1];
+        end
+      end
+    end
+
+    // Pick this step's two symmetric pairs
+    always_comb begin
+      for (int s = 0; s < PairsPerStep; s++) begin
+        hb2_tap_a_d[s] = '0;
+        hb2_tap_b_d[s] = '0;
+        for (int k = 0; k < Hb2Pairs / PairsPerStep; k++) begin
+          if (ctrl_lane_step_q == StepW'(k)) begin
+            hb2_tap_a_d[s] = hb2_a_line_q[(PairsPerStep*k+s)*Channels];
+            hb2_tap_b_d[s] = hb2_a_line_q[(Hb2ATaps-1-PairsPerStep*k-s)*Channels];
+          end
+        end
+      end
+    end
+
+    // HB2 pre-add, coefficient and centre capture
+    always_ff @(posedge clk) begin
+      for (int s = 0; s < PairsPerStep; s++) begin
+        hb2_pre_h2[s]   <= PreW'(hb2_tap_a_d[s]) + PreW'(hb2_tap_b_d[s]);
+        hb2_coeff_h2[s] <= HbCoeffW'(Hb2Coeff[2*(PairsPerStep*ctrl_lane_step_q+s)]);
+      end
+      if (ctrl_lane_step_valid_q && ctrl_lane_step_q == '0) begin
+        hb2_centre_q <= hb2_b_line_q[Hb2BLen-1];
+      end
+    end
+
+    // HB2 products and pair sum
+    always_ff @(posedge clk) begin
+      for (int s = 0; s < PairsPerStep; s++) begin
+        hb2_prod_h3[s] <= hb2_pre_h2[s] * hb2_coeff_h2[s];
+      end
+      hb2_sum_h4 <= AccW'(hb2_prod_h3[0]) + AccW'(hb2_prod_h3[1]);
+    end
+
+    assign hb2_centre_term_d = AccW'(signed'({hb2_centre_q, 2'b01, (HbFracW - 3)'(0)}));
+
+    // HB2 accumulate, rounding folded into the centre tap
+    always_ff @(posedge clk) begin
+      if (step_valid_h4_q) begin
+        hb2_acc_q <= ((step_h4_q == '0) ? hb2_centre_term_d : hb2_acc_q) + hb2_sum_h4;
+      end
+    end
+
+    // Round and clip the baseband sample
+    always_ff @(posedge clk) begin
+      if (last_h5_q) begin
+        baseband_q <= clip_iq(hb2_acc_q >>> OutShift);
+      end
+    end
+  end
+
+  assign lane_echo_i_q = g_comp[0].baseband_q;
+  assign lane_echo_q_q = g_comp[1].baseband_q;
+
+  // Follow the HB2 step through the MAC stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_h2_q <= '0;
+      step_h3_q <= '0;
+      step_h4_q <= '0;
+      step_valid_h2_q <= 1'b0;
+      step_valid_h3_q <= 1'b0;
+      step_valid_h4_q <= 1'b0;
+      last_h5_q <= 1'b0;
+    end else begin
+      step_h2_q <= ctrl_lane_step_q;
+      step_h3_q <= step_h2_q;
+      step_h4_q <= step_h3_q;
+      step_valid_h2_q <= ctrl_lane_step_valid_q;
+      step_valid_h3_q <= step_valid_h2_q;
+      step_valid_h4_q <= step_valid_h3_q;
+      last_h5_q <= step_valid_h4_q && step_h4_q == StepW'(Hb2Pairs / PairsPerStep - 1);
+    end
+  end
+
+endmodule
