@@ -203,9 +203,11 @@ output sample n = r - L, where L is the line's read lag (see Geometry). The
 line ends after round L + depth - 1.
 
 The demodulator decimates each channel by four with a per-channel phase
-stagger. Channel c emits one baseband sample per round, at the end of slot
-(c mod 4). Baseband sample k of a line is the one emitted in round k of that
-line. Its content is defined in Demodulation.
+stagger. Channel c completes one baseband sample per round, from the frame of
+slot (c mod 4), and writes it into the echo ring between 26 and 86 cycles
+after the round starts, so partly in the next round. Baseband sample k of a
+line is the one completed in round k of that line. Its content is defined in
+Demodulation.
 
 
 Receive front
@@ -340,14 +342,21 @@ Trailer beat:
 
 A line is open at ``jbf_out`` from its fire event until its end or abort
 marker has been processed. Flags raised while a line is open belong to that
-line.
+line. Two lines can be open at once, because a line can be fired while the
+previous one drains. A lane, out-of-window or acquisition event then marks
+both, while a saturation marks only the line of its sample. A line with no
+output samples (``depth >> decim_log2`` = 0) closes right after its header, so
+its packet is a header and a trailer with a count of 0. An abort marker that
+arrives with no line fired is ignored.
 
 The output FIFO holds 32 beats and always keeps one entry free for the
-trailer of the open packet. A header is written only if two entries are free.
-Otherwise the line is dropped whole, ``DROP_COUNT`` increments, the
+trailer of the open packet. A header waits for two free entries until the
+line's first sample or marker arrives. If two entries are still not free at
+that point, the line is dropped whole, ``DROP_COUNT`` increments, the
 ``DROPPED`` sticky flag is raised, and the next header reports the count. A
-sample beat is written only if two entries are free. Otherwise it and the rest
-of the line's samples are dropped, the trailer reports the truncation and the
+sample beat is tested when it is complete and is written only if two entries
+are free. Otherwise both of its samples and the rest of the line's samples are
+dropped, the trailer reports the truncation and the
 number of samples actually sent, ``TRUNC_COUNT`` increments once per line and
 the ``TRUNCATED`` sticky flag is raised. Line start and line end travel
 in-band with the samples, so a packet closes only when its own last sample or
@@ -452,8 +461,8 @@ Limits
    * - Limit
      - Value
    * - Spread of in-aperture delays within one output sample of one beam
-     - 256 baseband samples less the pipeline margin given in Echo ring (about
-       41 mm of path)
+     - 250 baseband samples, about 41 mm of path (251 window positions, see
+       Echo ring)
    * - Front-end skew on arrival
      - 2 frames
    * - Frame-index window for slip and missing decisions
