@@ -1,0 +1,766 @@
+// Register file unit testbench
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vjbf_regs.h"
+#include "verilated.h"
+
+#include "../../../sw/jbf_regs.h"
+
+namespace {
+
+constexpr uint64_t kWatchdogCycles = 2000000;
+
+std::unique_ptr<VerilatedContext> context;
+std::unique_ptr<Vjbf_regs> dut;
+uint64_t cycle_count = 0;
+std::string test_name;
+std::mt19937 rng;
+
+[[noreturn]] void fail(const std::string& reason) {
+  std::printf("FAIL %s: %s\n", test_name.c_str(), reason.c_str());
+  dut->final();
+  std::exit(1);
+}
+
+void check(bool condition, const std::string& what) {
+  if (!condition) {
+    fail(what);
+  }
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// Step one clock cycle; inputs change only between edges
+void tick() {
+  dut->clk = 0;
+  dut->eval();
+  context->timeInc(1);
+  dut->clk = 1;
+  dut->eval();
+  context->timeInc(1);
+  if (++cycle_count > kWatchdogCycles) {
+    fail("watchdog expired");
+  }
+}
+
+// Bit access into wide packed ports
+template <typename Wide>
+uint64_t get_bits(const Wide& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((wide[bit / 32] >> (bit % 32)) & 1u) {
+      value |= 1ull << i;
+    }
+  }
+  return value;
+}
+
+// Layout of cfg_t, most significant field first
+struct CfgLayout {
+  std::map<std::string, int> lsb;
+  std::map<std::string, int> width;
+  int total = 0;
+
+  CfgLayout() {
+    const std::vector<std::pair<std::string, int>> fields = {
+        {"firing_count", 11}, {"array_type", 2},  {"element_last", 7},  {"curve_radius", 24},
+        {"element_x", 2688},  {"element_z", 2688}, {"channel_map", 896}, {"dead_mask", 128},
+        {"nco_step", 16},     {"dc_shift", 4},     {"gain_trim", 1536},  {"fnumber", 8},
+        {"window", 2},        {"tukey_taper", 8},  {"cos_limit", 16},    {"read_lag", 12},
+        {"sys_offset", 24},   {"decim_log2", 2},   {"out_gain", 16},     {"tx_aperture", 21},
+        {"pattern_valid", 4}, {"pattern", 384},    {"scan", 1024}};
+    for (const auto& field : fields) {
+      total += field.second;
+    }
+    int top = total;
+    for (const auto& field : fields) {
+      top -= field.second;
+      lsb[field.first] = top;
+      width[field.first] = field.second;
+    }
+  }
+};
+
+const CfgLayout layout;
+
+uint64_t cfg_field(const std::string& name, int index = 0, int element_width = -1) {
+  int w = element_width < 0 ? layout.width.at(name) : element_width;
+  return get_bits(dut->regs_all_cfg_q, layout.lsb.at(name) + index * w, w);
+}
+
+// APB master
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+  int waits = 0;
+};
+
+ApbResult apb_access(bool write, uint32_t address, uint32_t data, uint32_t strobe) {
+  ApbResult result;
+  dut->apb_psel = 1;
+  dut->apb_penable = 0;
+  dut->apb_pwrite = write;
+  dut->apb_paddr = address;
+  dut->apb_pwdata = write ? data : rng();
+  dut->apb_pstrb = write ? strobe : 0;
+  dut->apb_pprot = rng() & 7;
+  tick();
+  dut->apb_penable = 1;
+  for (;;) {
+    dut->eval();
+    if (dut->apb_pready) {
+      break;
+    }
+    result.waits++;
+    tick();
+  }
+  result.data = dut->apb_prdata;
+  result.error = dut->apb_pslverr;
+  tick();
+  dut->apb_psel = 0;
+  dut->apb_penable = 0;
+  dut->apb_paddr = rng();
+  return result;
+}
+
+uint32_t read_reg(uint32_t address) {
+  ApbResult result = apb_access(false, address, 0, 0);
+  check(!result.error, "unexpected error reading " + hex(address));
+  return result.data;
+}
+
+void write_reg(uint32_t address, uint32_t data, uint32_t strobe = 0xF) {
+  ApbResult result = apb_access(true, address, data, strobe);
+  check(!result.error, "unexpected error writing " + hex(address));
+}
+
+void idle(int cycles) {
+  for (int i = 0; i < cycles; i++) {
+    tick();
+  }
+}
+
+// Clear every input and reset the block
+void reset() {
+  dut->rst_n = 0;
+  dut->apb_psel = 0;
+  dut->apb_penable = 0;
+  dut->apb_pwrite = 0;
+  dut->apb_paddr = 0;
+  dut->apb_pwdata = 0;
+  dut->apb_pstrb = 0;
+  dut->apb_pprot = 0;
+  dut->seq_regs_fire_req_q = 0;
+  dut->seq_regs_fire_addr_q = 0;
+  dut->seq_regs_swap_apply_q = 0;
+  dut->seq_regs_scanning_q = 0;
+  dut->seq_regs_frozen_q = 0;
+  for (int i = 0; i < 5; i++) {
+    dut->seq_regs_line_q[i] = 0;
+  }
+  dut->seq_regs_event_q = 0;
+  dut->afe_regs_event_q = 0;
+  dut->afe_regs_lane_up_q = 0;
+  dut->afe_regs_sched_q = 0;
+  dut->echo_regs_oow_q = 0;
+  dut->post_regs_saturated_q = 0;
+  dut->out_regs_event_q = 0;
+  for (int i = 0; i < 4; i++) {
+    tick();
+    check(!dut->apb_pready, "pready high in reset");
+  }
+  dut->rst_n = 1;
+  tick();
+}
+
+// Register map model written from the register table
+enum class Access { kRw, kRo, kW1c, kW1p, kCount };
+
+struct RegModel {
+  uint32_t address;
+  Access access;
+  uint32_t reset;
+  uint32_t mask;
+  const char* name;
+};
+
+std::vector<RegModel> build_map() {
+  std::vector<RegModel> map = {
+      {JBF_ID, Access::kRo, JBF_ID_VALUE, 0xFFFFFFFF, "ID"},
+      {JBF_CTRL, Access::kRw, 0, 0x7, "CTRL"},
+      {JBF_CMD, Access::kW1p, 0, 0xF, "CMD"},
+      {JBF_STATUS, Access::kRo, 0, 0xFF1F, "STATUS"},
+      {JBF_ERR, Access::kW1c, 0, 0x3FF, "ERR"},
+      {JBF_IRQ_EN, Access::kRw, 0, 0x3FF, "IRQ_EN"},
+      {JBF_LANE_ERR, Access::kW1c, 0, 0xFFFFFFFF, "LANE_ERR"},
+      {JBF_LANE_SILENT, Access::kW1c, 0, 0xFF, "LANE_SILENT"},
+      {JBF_LANE_EN, Access::kRw, JBF_LANE_EN_RESET, 0xFF, "LANE_EN"},
+      {JBF_POSITION, Access::kRo, 0, 0x03FFFFFF, "POSITION"},
+      {JBF_OOW_COUNT, Access::kCount, 0, 0xFFFFFFFF, "OOW_COUNT"},
+      {JBF_DROP_COUNT, Access::kCount, 0, 0xFFFFFFFF, "DROP_COUNT"},
+      {JBF_TRUNC_COUNT, Access::kCount, 0, 0xFFFFFFFF, "TRUNC_COUNT"},
+      {JBF_ACQ_COUNT, Access::kCount, 0, 0xFFFFFFFF, "ACQ_COUNT"},
+      {JBF_FIRING_COUNT, Access::kRw, JBF_FIRING_COUNT_RESET, JBF_FIRING_COUNT_MASK,
+       "FIRING_COUNT"},
+      {JBF_ARRAY, Access::kRw, JBF_ARRAY_RESET, JBF_ARRAY_TYPE_MASK | JBF_ARRAY_LAST_MASK,
+       "ARRAY"},
+      {JBF_CURVE_RADIUS, Access::kRw, 0, JBF_CURVE_RADIUS_MASK, "CURVE_RADIUS"},
+      {JBF_NCO_STEP, Access::kRw, 0, JBF_NCO_STEP_MASK, "NCO_STEP"},
+      {JBF_DEMOD, Access::kRw, 0, JBF_DEMOD_DC_SHIFT_MASK, "DEMOD"},
+      {JBF_APOD, Access::kRw, JBF_APOD_RESET,
+       JBF_APOD_FNUMBER_MASK | JBF_APOD_WINDOW_MASK | JBF_APOD_TUKEY_MASK, "APOD"},
+      {JBF_APOD_COS, Access::kRw, 0, JBF_APOD_COS_MASK, "APOD_COS"},
+      {JBF_READ_LAG, Access::kRw, 0, JBF_READ_LAG_MASK, "READ_LAG"},
+      {JBF_SYS_OFFSET, Access::kRw, 0, JBF_SYS_OFFSET_MASK, "SYS_OFFSET"},
+      {JBF_POST, Access::kRw, JBF_POST_RESET, JBF_POST_DECIM_MASK | JBF_POST_GAIN_MASK, "POST"},
+      {JBF_TX_APERTURE, Access::kRw, 0, JBF_TX_APERTURE_MASK, "TX_APERTURE"},
+  };
+  for (uint32_t p = 0; p < JBF_PATTERN_COUNT; p++) {
+    map.push_back({JBF_PATTERN_LO(p), Access::kRw, 0, 0xFFFFFFFF, "PATTERN_LO"});
+    map.push_back({JBF_PATTERN_HI(p), Access::kRw, 0, 0xFFFFFFFF, "PATTERN_HI"});
+    map.push_back({JBF_PATTERN_TIME(p), Access::kRw, 0,
+                   JBF_PATTERN_TIME_LENGTH_MASK | JBF_PATTERN_TIME_HALF_CYCLE_MASK,
+                   "PATTERN_TIME"});
+    map.push_back(
+        {JBF_PATTERN_CENTROID(p), Access::kRw, 0, JBF_PATTERN_CENTROID_MASK, "PATTERN_CENTROID"});
+  }
+  for (uint32_t w = 0; w < JBF_CHAN_MAP_WORDS; w++) {
+    map.push_back({JBF_CHAN_MAP(w), Access::kRw, JBF_CHAN_MAP_RESET(w), 0x7F7F7F7F, "CHAN_MAP"});
+  }
+  for (uint32_t w = 0; w < JBF_DEAD_MASK_WORDS; w++) {
+    map.push_back({JBF_DEAD_MASK(w), Access::kRw, 0, 0xFFFFFFFF, "DEAD_MASK"});
+  }
+  for (uint32_t w = 0; w < JBF_GAIN_TRIM_WORDS; w++) {
+    map.push_back({JBF_GAIN_TRIM(w), Access::kRw, JBF_GAIN_TRIM_RESET,
+                   JBF_GAIN_TRIM_EVEN_MASK | JBF_GAIN_TRIM_ODD_MASK, "GAIN_TRIM"});
+  }
+  for (uint32_t e = 0; e < JBF_ELEMENTS; e++) {
+    map.push_back({JBF_ELEMENT_X(e), Access::kRw, 0, JBF_ELEMENT_POS_MASK, "ELEMENT_X"});
+    map.push_back({JBF_ELEMENT_Z(e), Access::kRw, 0, JBF_ELEMENT_POS_MASK, "ELEMENT_Z"});
+  }
+  for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
+    map.push_back({JBF_SCAN_WORD0(s), Access::kRw, 0,
+                   JBF_SCAN_BEAMS_M1_MASK | JBF_SCAN_MLA_SPACING_MASK | JBF_SCAN_DEPTH_MASK |
+                       JBF_SCAN_PATTERN_MASK,
+                   "SCAN_WORD0"});
+    map.push_back({JBF_SCAN_WORD1(s), Access::kRw, 0, JBF_SCAN_PRI_MASK | JBF_SCAN_TX_ANGLE_MASK,
+                   "SCAN_WORD1"});
+  }
+  return map;
+}
+
+bool is_scan_register(uint32_t address) { return address >= 0x100 && address < 0x1000; }
+
+uint32_t strobe_mask(uint32_t strobe) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++) {
+    if (strobe & (1u << b)) {
+      mask |= 0xFFu << (8 * b);
+    }
+  }
+  return mask;
+}
+
+// Pulse the swap as the sequencer would
+void apply_swap() {
+  dut->seq_regs_swap_apply_q = 1;
+  tick();
+  dut->seq_regs_swap_apply_q = 0;
+}
+
+void wait_copy_done() {
+  for (int i = 0; i < 2000 && dut->regs_seq_copy_busy_q; i++) {
+    tick();
+  }
+  check(!dut->regs_seq_copy_busy_q, "copy-back never finished");
+}
+
+// Read one active firing entry through the sequencer port
+uint32_t seq_read(uint32_t index) {
+  dut->seq_regs_fire_req_q = 1;
+  dut->seq_regs_fire_addr_q = index;
+  tick();
+  dut->seq_regs_fire_req_q = 0;
+  dut->eval();
+  check(!dut->regs_seq_fire_valid_q, "firing entry one cycle early");
+  tick();
+  dut->eval();
+  check(dut->regs_seq_fire_valid_q, "firing entry not valid two cycles after the request");
+  return dut->regs_seq_fire_entry_q;
+}
+
+// Reset values of every register
+void test_reset() {
+  auto map = build_map();
+  std::printf("reading %zu registers after reset\n", map.size());
+  for (const auto& reg : map) {
+    uint32_t value = read_reg(reg.address);
+    check(value == reg.reset, std::string(reg.name) + " at " + hex(reg.address) + " reads " +
+                                  hex(value) + ", expected " + hex(reg.reset));
+  }
+  check(dut->regs_all_ctrl_q != 0, "lane enable should reset to all ones");
+  check(cfg_field("firing_count") == 1, "active FIRING_COUNT reset");
+  check(cfg_field("element_last") == 127, "active element_last reset");
+  check(cfg_field("fnumber") == 0x20, "active F-number reset");
+  check(cfg_field("out_gain") == 0x1000, "active output gain reset");
+  for (int s = 0; s < 128; s++) {
+    check(cfg_field("channel_map", s, 7) == static_cast<uint64_t>(s), "active channel map reset");
+    check(cfg_field("gain_trim", s, 12) == 0x400, "active gain trim reset");
+  }
+  check(!dut->irq, "irq high after reset");
+}
+
+// Every register with random data and random strobes
+void test_access() {
+  auto map = build_map();
+  std::map<uint32_t, uint32_t> expect;
+  for (const auto& reg : map) {
+    expect[reg.address] = reg.reset;
+  }
+  for (int pass = 0; pass < 3; pass++) {
+    std::printf("access pass %d\n", pass);
+    for (const auto& reg : map) {
+      uint32_t data = rng();
+      uint32_t strobe = pass == 0 ? 0xF : (rng() & 0xF);
+      if (reg.access == Access::kW1c || reg.access == Access::kW1p) {
+        continue;
+      }
+      write_reg(reg.address, data, strobe);
+      if (reg.access == Access::kRw) {
+        uint32_t bytes = strobe_mask(strobe);
+        expect[reg.address] = ((expect[reg.address] & ~bytes) | (data & bytes)) & reg.mask;
+      } else if (reg.access == Access::kCount) {
+        expect[reg.address] = 0;
+      }
+    }
+    std::vector<size_t> order(map.size());
+    for (size_t i = 0; i < order.size(); i++) {
+      order[i] = i;
+    }
+    std::shuffle(order.begin(), order.end(), rng);
+    for (size_t i : order) {
+      const auto& reg = map[i];
+      uint32_t value = read_reg(reg.address);
+      if (reg.address == JBF_STATUS || reg.access == Access::kW1c ||
+          reg.access == Access::kW1p) {
+        continue;
+      }
+      check(value == expect[reg.address], std::string(reg.name) + " at " + hex(reg.address) +
+                                              " reads " + hex(value) + ", expected " +
+                                              hex(expect[reg.address]));
+    }
+  }
+
+  // The active copy must not move until the swap
+  uint32_t firing_count = expect[JBF_FIRING_COUNT];
+  check(cfg_field("firing_count") == 1, "active copy changed before the swap");
+  std::printf("applying a swap\n");
+  apply_swap();
+  wait_copy_done();
+  check(cfg_field("firing_count") == firing_count, "FIRING_COUNT not copied at the swap");
+  uint32_t array = expect[JBF_ARRAY];
+  check(cfg_field("array_type") == (array & 3), "array type not copied");
+  check(cfg_field("element_last") == ((array >> 8) & 0x7F), "element_last not copied");
+  for (uint32_t e = 0; e < JBF_ELEMENTS; e++) {
+    check(cfg_field("element_x", e, 21) == expect[JBF_ELEMENT_X(e)], "element_x not copied");
+    check(cfg_field("element_z", e, 21) == expect[JBF_ELEMENT_Z(e)], "element_z not copied");
+    check(cfg_field("channel_map", e, 7) == ((expect[JBF_CHAN_MAP(e / 4)] >> (8 * (e % 4))) & 0x7F),
+          "channel map not copied");
+    check(cfg_field("dead_mask", e, 1) == ((expect[JBF_DEAD_MASK(e / 32)] >> (e % 32)) & 1),
+          "dead mask not copied");
+    uint32_t trim = expect[JBF_GAIN_TRIM(e / 2)] >> (16 * (e % 2));
+    check(cfg_field("gain_trim", e, 12) == (trim & 0xFFF), "gain trim not copied");
+  }
+  for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
+    uint64_t word0 = expect[JBF_SCAN_WORD0(s)];
+    uint64_t word1 = expect[JBF_SCAN_WORD1(s)];
+    check(cfg_field("scan", s, 64) == (word0 | (word1 << 32)), "scan entry not copied");
+  }
+  for (uint32_t p = 0; p < JBF_PATTERN_COUNT; p++) {
+    uint64_t pattern = get_bits(dut->regs_all_cfg_q, layout.lsb.at("pattern") + p * 96, 32);
+    uint64_t levels = get_bits(dut->regs_all_cfg_q, layout.lsb.at("pattern") + p * 96 + 32, 64);
+    uint64_t expect_levels =
+        expect[JBF_PATTERN_LO(p)] | (static_cast<uint64_t>(expect[JBF_PATTERN_HI(p)]) << 32);
+    check(levels == expect_levels, "pattern levels not copied");
+    uint32_t time = expect[JBF_PATTERN_TIME(p)];
+    check(((pattern >> 26) & 0x3F) == (time & 0x3F), "pattern length not copied");
+    check(((pattern >> 16) & 0x3FF) == ((time >> 16) & 0x3FF), "half-cycle not copied");
+    check((pattern & 0xFFFF) == expect[JBF_PATTERN_CENTROID(p)], "centroid not copied");
+    check(cfg_field("pattern_valid", p, 1) == ((time & 0x3F) != 0), "pattern validity wrong");
+  }
+  check(cfg_field("sys_offset") == expect[JBF_SYS_OFFSET], "SYS_OFFSET not copied");
+  check(cfg_field("tx_aperture") == expect[JBF_TX_APERTURE], "TX_APERTURE not copied");
+  check(cfg_field("out_gain") == (expect[JBF_POST] >> 16), "output gain not copied");
+  check(cfg_field("read_lag") == expect[JBF_READ_LAG], "READ_LAG not copied");
+
+  // Control registers drive the control outputs directly
+  write_reg(JBF_CTRL, 0x5);
+  write_reg(JBF_LANE_EN, 0x3C);
+  uint32_t ctrl = dut->regs_all_ctrl_q;
+  check(((ctrl >> 13) & 1) == 1 && ((ctrl >> 12) & 1) == 0 && ((ctrl >> 11) & 1) == 1,
+        "CTRL not driven to the control output");
+  check(((ctrl >> 3) & 0xFF) == 0x3C, "LANE_EN not driven to the control output");
+}
+
+// Command pulses and the swap request
+void test_command() {
+  const char* names[] = {"single", "abort", "swap", "reacquire"};
+  const int ctrl_bits[] = {2, 1, -1, 0};
+  for (int c = 0; c < 4; c++) {
+    std::printf("command %s\n", names[c]);
+    dut->apb_psel = 1;
+    dut->apb_penable = 0;
+    dut->apb_pwrite = 1;
+    dut->apb_paddr = JBF_CMD;
+    dut->apb_pwdata = 1u << c;
+    dut->apb_pstrb = 0xF;
+    tick();
+    dut->apb_penable = 1;
+    dut->eval();
+    check(dut->apb_pready, "CMD write must complete without wait");
+    tick();
+    dut->apb_psel = 0;
+    dut->apb_penable = 0;
+    dut->eval();
+    if (ctrl_bits[c] >= 0) {
+      check(((dut->regs_all_ctrl_q >> ctrl_bits[c]) & 1) == 1,
+            std::string(names[c]) + " pulse missing in the cycle after the write");
+    }
+    tick();
+    dut->eval();
+    check((dut->regs_all_ctrl_q & 7) == 0, "command pulse longer than one cycle");
+  }
+  check(dut->regs_seq_swap_pending_q, "SWAP did not set the pending flag");
+  check(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK, "STATUS.SWAP_PENDING clear");
+  check(read_reg(JBF_CMD) == 0, "CMD must read zero");
+  apply_swap();
+  check(!dut->regs_seq_swap_pending_q, "swap did not clear the pending flag");
+  check(read_reg(JBF_STATUS) & JBF_STATUS_COPY_BUSY_MASK, "COPY_BUSY clear after the swap");
+  wait_copy_done();
+  check(!(read_reg(JBF_STATUS) & JBF_STATUS_COPY_BUSY_MASK), "COPY_BUSY stuck");
+
+  // Strobe 0 on a command write pulses nothing
+  write_reg(JBF_CMD, JBF_CMD_SWAP_MASK, 0x0);
+  idle(2);
+  check(!dut->regs_seq_swap_pending_q, "command without strobe took effect");
+}
+
+// Sticky flags, counters, status and interrupt
+void test_sticky() {
+  write_reg(JBF_IRQ_EN, JBF_ERR_ALL_MASK);
+  uint32_t err_model = 0;
+  uint32_t lane_model = 0;
+  uint32_t silent_model = 0;
+  uint64_t oow_model = 0;
+  uint64_t drop_model = 0;
+  uint64_t trunc_model = 0;
+  uint64_t acq_model = 0;
+  for (int round = 0; round < 200; round++) {
+    // Raise random events for a few cycles
+    int cycles = 1 + rng() % 4;
+    for (int c = 0; c < cycles; c++) {
+      uint32_t slip = (rng() % 6 == 0) ? (rng() & 0xFF) : 0;
+      uint32_t missing = (rng() % 6 == 0) ? (rng() & 0xFF) : 0;
+      uint32_t lost = (rng() % 6 == 0) ? (rng() & 0xFF) : 0;
+      uint32_t overflow = (rng() % 6 == 0) ? (rng() & 0xFF) : 0;
+      uint32_t silent = (rng() % 8 == 0) ? (rng() & 0xFF) : 0;
+      uint32_t acquired = rng() % 8 == 0;
+      uint32_t oow = (rng() % 4 == 0) ? (rng() & 0xFF) : 0;
+      uint32_t saturated = rng() % 8 == 0;
+      uint32_t truncated = rng() % 8 == 0;
+      uint32_t dropped = rng() % 8 == 0;
+      uint32_t seq_events = (rng() % 4 == 0) ? (rng() & 7) : 0;
+      uint64_t afe = (static_cast<uint64_t>(slip) << 33) | (static_cast<uint64_t>(missing) << 25) |
+                     (static_cast<uint64_t>(lost) << 17) | (static_cast<uint64_t>(overflow) << 9) |
+                     (static_cast<uint64_t>(silent) << 1) | acquired;
+      dut->afe_regs_event_q = afe;
+      dut->echo_regs_oow_q = oow;
+      dut->post_regs_saturated_q = saturated;
+      dut->out_regs_event_q = (truncated << 1) | dropped;
+      dut->seq_regs_event_q = seq_events;
+      tick();
+      lane_model |= slip | (missing << 8) | (lost << 16) | (overflow << 24);
+      silent_model |= silent;
+      if (acquired) err_model |= JBF_ERR_ACQUIRED_MASK;
+      if (silent) err_model |= JBF_ERR_SILENT_MASK;
+      if (oow) err_model |= JBF_ERR_OUT_OF_WINDOW_MASK;
+      if (truncated) err_model |= JBF_ERR_TRUNCATED_MASK;
+      if (dropped) err_model |= JBF_ERR_DROPPED_MASK;
+      if (seq_events & 4) err_model |= JBF_ERR_PRI_STRETCH_MASK;
+      if (seq_events & 2) err_model |= JBF_ERR_TRIGGER_EARLY_MASK;
+      if (seq_events & 1) err_model |= JBF_ERR_CONFIG_INVALID_MASK;
+      if (saturated) err_model |= JBF_ERR_SATURATED_MASK;
+      if (slip | missing | lost | overflow) err_model |= JBF_ERR_LANE_MASK;
+      oow_model += __builtin_popcount(oow);
+      drop_model += dropped;
+      trunc_model += truncated;
+      acq_model += acquired;
+    }
+    dut->afe_regs_event_q = 0;
+    dut->echo_regs_oow_q = 0;
+    dut->post_regs_saturated_q = 0;
+    dut->out_regs_event_q = 0;
+    dut->seq_regs_event_q = 0;
+
+    check(read_reg(JBF_ERR) == err_model, "ERR " + hex(read_reg(JBF_ERR)) + " expected " +
+                                              hex(err_model));
+    check(read_reg(JBF_LANE_ERR) == lane_model, "LANE_ERR mismatch");
+    check(read_reg(JBF_LANE_SILENT) == silent_model, "LANE_SILENT mismatch");
+    check(read_reg(JBF_OOW_COUNT) == oow_model, "OOW_COUNT mismatch");
+    check(read_reg(JBF_DROP_COUNT) == drop_model, "DROP_COUNT mismatch");
+    check(read_reg(JBF_TRUNC_COUNT) == trunc_model, "TRUNC_COUNT mismatch");
+    check(read_reg(JBF_ACQ_COUNT) == acq_model, "ACQ_COUNT mismatch");
+    uint32_t irq_enable = rng() & JBF_ERR_ALL_MASK;
+    write_reg(JBF_IRQ_EN, irq_enable);
+    idle(1);
+    dut->eval();
+    check(dut->irq == ((err_model & irq_enable) != 0), "irq does not follow ERR and IRQ_EN");
+
+    // Clear a random subset, with random strobes
+    uint32_t clear = rng();
+    uint32_t strobe = rng() & 0xF;
+    write_reg(JBF_ERR, clear, strobe);
+    err_model &= ~(clear & strobe_mask(strobe));
+    clear = rng();
+    strobe = rng() & 0xF;
+    write_reg(JBF_LANE_ERR, clear, strobe);
+    lane_model &= ~(clear & strobe_mask(strobe));
+    clear = rng();
+    write_reg(JBF_LANE_SILENT, clear);
+    silent_model &= ~clear & 0xFF;
+    if (rng() % 4 == 0) {
+      write_reg(JBF_OOW_COUNT, rng(), rng() & 0xF);
+      oow_model = 0;
+    }
+    if (rng() % 4 == 0) {
+      write_reg(JBF_ACQ_COUNT, 0, 0);
+      acq_model = 0;
+    }
+    if (round % 50 == 0) {
+      std::printf("sticky round %d: ERR %s LANE_ERR %s\n", round, hex(err_model).c_str(),
+                  hex(lane_model).c_str());
+    }
+  }
+
+  // An event in the cycle of its clear stays set
+  dut->afe_regs_event_q = 1;
+  ApbResult result = apb_access(true, JBF_ERR, JBF_ERR_ACQUIRED_MASK, 0xF);
+  dut->afe_regs_event_q = 0;
+  check(!result.error, "ERR write failed");
+  check(read_reg(JBF_ERR) & JBF_ERR_ACQUIRED_MASK, "flag raised during its clear was lost");
+
+  // Status inputs and position
+  dut->afe_regs_sched_q = 1u << 22;
+  dut->seq_regs_scanning_q = 1;
+  dut->seq_regs_frozen_q = 0;
+  dut->afe_regs_lane_up_q = 0xA5;
+  uint32_t status = read_reg(JBF_STATUS);
+  check(status == (JBF_STATUS_ACQUIRED_MASK | JBF_STATUS_SCANNING_MASK | (0xA5u << 8)),
+        "STATUS " + hex(status));
+  // line_desc_t: frame index in bits 149:134, firing index in 133:124
+  dut->seq_regs_line_q[4] = (0x1234u << 6) | (0x2ABu >> 4);
+  dut->seq_regs_line_q[3] = (0x2ABu & 0xF) << 28;
+  uint32_t position = read_reg(JBF_POSITION);
+  check(position == (0x1234u | (0x2ABu << 16)), "POSITION " + hex(position));
+}
+
+// Unmapped addresses and partial table writes
+void test_errors() {
+  std::vector<std::pair<uint32_t, uint32_t>> holes = {
+      {0x0038, 0x00FC}, {0x012C, 0x013C}, {0x0180, 0x01FC}, {0x0290, 0x02FC},
+      {0x0880, 0x0FFC}, {0x2000, 0xFFFC}};
+  uint32_t before = read_reg(JBF_FIRING_COUNT);
+  for (int i = 0; i < 400; i++) {
+    auto hole = holes[rng() % holes.size()];
+    uint32_t address = hole.first + 4 * (rng() % ((hole.second - hole.first) / 4 + 1));
+    bool write = rng() & 1;
+    ApbResult result = apb_access(write, address, rng(), 0xF);
+    check(result.error, "no pslverr for unmapped " + hex(address));
+    check(result.waits == 0, "unmapped access waited");
+    if (!write) {
+      check(result.data == 0, "unmapped read returned data");
+    }
+  }
+  check(read_reg(JBF_FIRING_COUNT) == before, "unmapped write had an effect");
+  std::printf("unmapped addresses: pslverr every time\n");
+
+  // Partial-strobe table writes fail and leave the entry alone
+  for (uint32_t f = 0; f < 8; f++) {
+    write_reg(JBF_FIRING(f), 0x11110000u + f);
+  }
+  for (int i = 0; i < 50; i++) {
+    uint32_t f = rng() % 8;
+    uint32_t strobe = rng() % 15;
+    ApbResult result = apb_access(true, JBF_FIRING(f), 0xDEADBEEF, strobe);
+    check(result.error, "no pslverr for a partial-strobe table write");
+  }
+  for (uint32_t f = 0; f < 8; f++) {
+    check(read_reg(JBF_FIRING(f)) == 0x11110000u + f, "partial write changed the table");
+  }
+
+  // A register write with partial strobes is accepted
+  write_reg(JBF_SYS_OFFSET, 0x00ABCDEF, 0x2);
+  check(read_reg(JBF_SYS_OFFSET) == 0x0000CD00, "byte strobe on a register not honoured");
+  std::printf("partial table writes rejected, register strobes honoured\n");
+}
+
+// Firing table banks, sequencer reads and copy-back
+void test_table() {
+  std::vector<uint32_t> list_a(JBF_FIRING_ENTRIES);
+  std::vector<uint32_t> list_b(JBF_FIRING_ENTRIES);
+  for (auto& word : list_a) word = rng();
+  for (auto& word : list_b) word = rng();
+
+  std::printf("writing list A into the shadow bank\n");
+  for (uint32_t f = 0; f < JBF_FIRING_ENTRIES; f++) {
+    write_reg(JBF_FIRING(f), list_a[f]);
+  }
+  for (int i = 0; i < 64; i++) {
+    uint32_t f = rng() % JBF_FIRING_ENTRIES;
+    ApbResult result = apb_access(false, JBF_FIRING(f), 0, 0);
+    check(!result.error && result.data == list_a[f], "shadow readback of entry " +
+                                                         std::to_string(f));
+    check(result.waits == 1, "table read must take exactly one wait state");
+  }
+
+  std::printf("swap: list A becomes active, copy-back with sequencer reads\n");
+  apply_swap();
+  check(dut->regs_seq_copy_busy_q, "copy-back not running");
+  // Sequencer reads during the copy-back have priority and see list A
+  int seq_reads = 0;
+  while (dut->regs_seq_copy_busy_q && seq_reads < 40) {
+    uint32_t f = rng() % JBF_FIRING_ENTRIES;
+    uint32_t entry = seq_read(f);
+    check(entry == list_a[f], "sequencer read of active entry " + std::to_string(f) +
+                                  " during copy-back");
+    seq_reads++;
+    idle(rng() % 3);
+  }
+  check(seq_reads > 10, "copy-back too short to overlap the sequencer reads");
+  // A table access during the copy-back waits for it
+  check(dut->regs_seq_copy_busy_q, "copy-back finished too early for the wait check");
+  ApbResult waited = apb_access(false, JBF_FIRING(5), 0, 0);
+  check(!dut->regs_seq_copy_busy_q, "table read completed during the copy-back");
+  check(waited.data == list_a[5], "table read after the copy-back");
+  check(waited.waits > 1, "table read did not wait for the copy-back");
+  std::printf("table read waited %d cycles for the copy-back\n", waited.waits);
+
+  // Register accesses do not wait during the copy-back
+  apply_swap();
+  check(dut->regs_seq_copy_busy_q, "copy-back not running");
+  ApbResult fast = apb_access(false, JBF_ID, 0, 0);
+  check(fast.waits == 0 && fast.data == JBF_ID_VALUE, "register read waited during copy-back");
+  wait_copy_done();
+
+  // After the copy-back the shadow reads as the active list
+  for (uint32_t f = 0; f < JBF_FIRING_ENTRIES; f++) {
+    check(read_reg(JBF_FIRING(f)) == list_a[f], "shadow after copy-back, entry " +
+                                                    std::to_string(f));
+  }
+  std::printf("shadow equals the active list after the copy-back\n");
+
+  // Write list B, active still reads A, then swap to B
+  for (uint32_t f = 0; f < JBF_FIRING_ENTRIES; f++) {
+    write_reg(JBF_FIRING(f), list_b[f]);
+  }
+  for (int i = 0; i < 32; i++) {
+    uint32_t f = rng() % JBF_FIRING_ENTRIES;
+    check(seq_read(f) == list_a[f], "active bank changed by a shadow write");
+  }
+  apply_swap();
+  wait_copy_done();
+  for (int i = 0; i < 64; i++) {
+    uint32_t f = rng() % JBF_FIRING_ENTRIES;
+    check(seq_read(f) == list_b[f], "active bank after the second swap");
+    check(read_reg(JBF_FIRING(f)) == list_b[f], "shadow after the second copy-back");
+  }
+
+  // A table write issued just before the swap lands in the new active list
+  dut->apb_psel = 1;
+  dut->apb_penable = 0;
+  dut->apb_pwrite = 1;
+  dut->apb_paddr = JBF_FIRING(7);
+  dut->apb_pwdata = 0x77777777;
+  dut->apb_pstrb = 0xF;
+  tick();
+  dut->seq_regs_swap_apply_q = 1;
+  dut->apb_penable = 1;
+  dut->eval();
+  check(dut->apb_pready, "table write must complete without wait");
+  tick();
+  dut->seq_regs_swap_apply_q = 0;
+  dut->apb_psel = 0;
+  dut->apb_penable = 0;
+  wait_copy_done();
+  check(seq_read(7) == 0x77777777, "write just before the swap lost from the active list");
+  check(read_reg(JBF_FIRING(7)) == 0x77777777, "write just before the swap lost from the shadow");
+  std::printf("table tests done\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  dut = std::make_unique<Vjbf_regs>(context.get());
+
+  const char* arg = context->commandArgsPlusMatch("test=");
+  std::string test = (arg && *arg) ? std::string(arg).substr(6) : "reset";
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 0) : 1;
+  rng.seed(seed);
+  test_name = "regs_" + test;
+  const char* name_arg = context->commandArgsPlusMatch("name=");
+  if (name_arg && *name_arg) {
+    test_name = std::string(name_arg).substr(6);
+  }
+  std::printf("test %s seed %u\n", test_name.c_str(), seed);
+
+  reset();
+  if (test == "reset") {
+    test_reset();
+  } else if (test == "access") {
+    test_access();
+  } else if (test == "command") {
+    test_command();
+  } else if (test == "sticky") {
+    test_sticky();
+  } else if (test == "errors") {
+    test_errors();
+  } else if (test == "table") {
+    test_table();
+  } else {
+    fail("unknown test " + test);
+  }
+
+  // Reset in the middle of traffic, then access at once
+  dut->apb_psel = 1;
+  dut->apb_paddr = JBF_LANE_EN;
+  dut->apb_pwrite = 1;
+  dut->apb_pwdata = 0;
+  dut->apb_pstrb = 0xF;
+  tick();
+  reset();
+  check(read_reg(JBF_LANE_EN) == JBF_LANE_EN_RESET, "LANE_EN after a reset in mid-transfer");
+  check(read_reg(JBF_ID) == JBF_ID_VALUE, "first access after reset");
+
+  std::printf("PASS %s (%llu cycles)\n", test_name.c_str(),
+              static_cast<unsigned long long>(cycle_count));
+  dut->final();
+  return 0;
+}

@@ -1,0 +1,939 @@
+// Scan sequencer unit testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_seq.h"
+#include "verilated.h"
+
+#include "../../../sw/jbf_regs.h"
+
+namespace {
+
+constexpr uint64_t kWatchdogCycles = 3000000;
+constexpr uint64_t kNever = ~0ull;
+
+std::unique_ptr<VerilatedContext> context;
+std::unique_ptr<Vtb_seq> dut;
+uint64_t cycle_count = 0;
+std::string test_name;
+std::mt19937 rng;
+
+[[noreturn]] void fail(const std::string& reason) {
+  std::printf("FAIL %s: %s (cycle %llu)\n", test_name.c_str(), reason.c_str(),
+              static_cast<unsigned long long>(cycle_count));
+  dut->final();
+  std::exit(1);
+}
+
+void check(bool condition, const std::string& what) {
+  if (!condition) {
+    fail(what);
+  }
+}
+
+uint32_t random_range(uint32_t low, uint32_t high) { return low + rng() % (high - low + 1); }
+
+// One firing list as software writes it
+struct List {
+  uint32_t count = 1;
+  std::vector<uint32_t> firing = std::vector<uint32_t>(JBF_FIRING_ENTRIES, 0);
+  uint64_t scan[JBF_SCAN_ENTRIES] = {};
+  int id = 0;
+};
+
+uint64_t scan_of(const List& list, uint32_t firing_word) {
+  return list.scan[JBF_FIELD_GET(JBF_FIRING_SCAN_INDEX, firing_word)];
+}
+
+uint32_t pri_of(uint64_t scan) { return static_cast<uint32_t>(scan >> 32) & 0xFFFF; }
+uint32_t depth_of(uint64_t scan) { return JBF_FIELD_GET(JBF_SCAN_DEPTH, static_cast<uint32_t>(scan)); }
+uint32_t beams_of(uint64_t scan) {
+  return JBF_FIELD_GET(JBF_SCAN_BEAMS_M1, static_cast<uint32_t>(scan)) + 1;
+}
+
+// Decoded line descriptor
+struct Line {
+  uint32_t frame;
+  uint32_t index;
+  uint32_t first_beam;
+  uint32_t fire_round;
+  uint32_t firing;
+  uint64_t scan;
+};
+
+template <typename Wide>
+uint64_t bits(const Wide& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((wide[bit / 32] >> (bit % 32)) & 1u) {
+      value |= 1ull << i;
+    }
+  }
+  return value;
+}
+
+template <typename Wide>
+Line decode_line(const Wide& wide) {
+  Line line;
+  line.scan = bits(wide, 0, 64);
+  line.firing = static_cast<uint32_t>(bits(wide, 64, 32));
+  line.fire_round = static_cast<uint32_t>(bits(wide, 96, 16));
+  line.first_beam = static_cast<uint32_t>(bits(wide, 112, 12));
+  line.index = static_cast<uint32_t>(bits(wide, 124, 10));
+  line.frame = static_cast<uint32_t>(bits(wide, 134, 16));
+  return line;
+}
+
+// Environment knobs set by each test
+struct Knobs {
+  uint32_t prep_min = 20;
+  uint32_t prep_max = 300;
+  uint32_t out_min = 5;
+  uint32_t out_max = 200;
+  uint64_t hold_out_until = 0;
+};
+
+Knobs knobs;
+
+// Inputs the sequencer sees in one cycle
+struct Inputs {
+  bool run;
+  uint32_t cycle;
+  uint32_t round;
+  bool trig;
+  bool tx_ready;
+  bool delay_done;
+  bool out_done;
+  bool ctrl_run;
+  bool ctrl_freeze;
+  bool ctrl_trig_ext;
+  bool single_pulse;
+  bool abort_pulse;
+  bool swap_pending;
+  bool copy_busy;
+};
+
+// Reference model of the scan rules, written from the control specification
+struct Model {
+  List shadow;
+  List active;
+  uint32_t frame = 0;
+  uint32_t next = 0;
+  uint32_t first_beam = 0;
+  bool single_pending = false;
+  bool stopped = false;
+  bool in_flight = false;
+  uint32_t outstanding = 0;
+  uint64_t boundaries_since = kNever;
+  bool trig_armed = false;
+  bool trig_prev = false;
+  bool run_prev = false;
+
+  // Transmit model
+  bool prep_valid = false;
+  Line prep_line{};
+  uint64_t prep_seen = 0;
+  uint64_t ready_at = kNever;
+
+  // Delay and output models
+  uint64_t line_end = kNever;
+  std::deque<uint64_t> out_done_at;
+  int frame_list = -1;
+  std::vector<int> frame_lists;
+  uint64_t swap_requested_at = kNever;
+  uint64_t last_apply = kNever;
+
+  // Counts
+  uint64_t fires = 0;
+  uint64_t aborts = 0;
+  uint64_t applies = 0;
+  uint64_t early_triggers = 0;
+  uint64_t stretches = 0;
+  uint64_t config_errors = 0;
+  uint64_t abort_phase[4] = {};
+};
+
+const char* kAbortPhases[4] = {"waiting", "preparing", "line in flight", "draining"};
+
+Model model;
+Inputs previous{};
+bool expect_fire_previous = false;
+bool expect_abort_previous = false;
+bool expect_early_previous = false;
+bool previous_valid = false;
+bool sched_run = false;
+uint32_t sched_cycle = 0;
+uint32_t sched_round = 0;
+bool trig_level = false;
+uint32_t delay_done_pending = 0;
+
+bool entry_valid(const List& list, uint32_t index, bool frame_start) {
+  uint32_t word = list.firing[index];
+  uint64_t scan = scan_of(list, word);
+  if (JBF_FIELD_GET(JBF_FIRING_MODE, word) == 3 || depth_of(scan) == 0) {
+    return false;
+  }
+  if (frame_start && (list.count == 0 || list.count > JBF_FIRING_ENTRIES)) {
+    return false;
+  }
+  return true;
+}
+
+Line expected_line() {
+  Line line;
+  line.frame = model.frame & 0xFFFF;
+  line.index = model.next;
+  line.first_beam = model.first_beam & 0xFFF;
+  line.firing = model.active.firing[model.next];
+  line.scan = scan_of(model.active, line.firing);
+  line.fire_round = 0;
+  return line;
+}
+
+bool same_line(const Line& a, const Line& b) {
+  return a.frame == b.frame && a.index == b.index && a.first_beam == b.first_beam &&
+         a.firing == b.firing && a.scan == b.scan;
+}
+
+std::string describe(const Line& line) {
+  char text[160];
+  std::snprintf(text, sizeof text, "frame %u firing %u first_beam %u entry 0x%08x scan 0x%016llx",
+                line.frame, line.index, line.first_beam, line.firing,
+                static_cast<unsigned long long>(line.scan));
+  return text;
+}
+
+bool tx_ready_for_next(uint64_t at) {
+  return model.prep_valid && model.ready_at <= at && same_line(model.prep_line, expected_line());
+}
+
+// The spec firing rule at a round boundary
+bool expected_fire(const Inputs& in, uint64_t at) {
+  bool boundary = in.run && in.cycle == 0;
+  bool abort = in.abort_pulse || (model.in_flight && !in.run);
+  bool frame_start = model.next == 0;
+  bool wanted = !model.stopped && (!frame_start || in.ctrl_run || model.single_pending);
+  uint32_t pri = std::max<uint32_t>(1, pri_of(expected_line().scan));
+  bool timing = in.ctrl_trig_ext
+                    ? model.trig_armed
+                    : (model.boundaries_since == kNever || model.boundaries_since + 1 >= pri);
+  return boundary && !abort && tx_ready_for_next(at - 1) && !model.in_flight && timing &&
+         !in.ctrl_freeze && wanted && !(frame_start && in.swap_pending);
+}
+
+// Apply what the design decided in the previous cycle, and check it
+void update_model(const Inputs& in, uint64_t at) {
+  bool fire = dut->seq_all_fire_q;
+  bool abort = dut->seq_all_abort_q;
+  bool apply = dut->seq_regs_swap_apply_q;
+  bool prep = dut->seq_tx_prep_valid_q;
+  uint32_t events = dut->seq_regs_event_q;
+
+  check(abort == expect_abort_previous, abort ? "unexpected abort" : "missing abort");
+  if (fire != expect_fire_previous) {
+    Line want = expected_line();
+    fail(std::string(fire ? "unexpected fire" : "missing fire") + ", next expected " +
+         describe(want));
+  }
+  check(!((events >> 1) & 1) == !expect_early_previous, "TRIGGER_EARLY event mismatch");
+  check(!(fire && abort), "fire and abort together");
+
+  bool in_flight_before = model.in_flight;
+  bool frame_start_before = model.next == 0;
+
+  if (fire) {
+    Line line = decode_line(dut->seq_all_line_q);
+    Line want = expected_line();
+    check(same_line(line, want), "fired " + describe(line) + ", expected " + describe(want));
+    check(line.fire_round == previous.round, "fire_round is not the round of the boundary");
+    if (frame_start_before) {
+      model.frame_list = model.active.id;
+      model.frame_lists.push_back(model.active.id);
+      // Every frame that starts after a swap request uses the new list
+      check(model.swap_requested_at == kNever || model.swap_requested_at > at,
+            "frame started after a swap request without the swap");
+    }
+    check(model.frame_list == model.active.id, "frame mixes two lists");
+    model.fires++;
+    model.in_flight = true;
+    model.outstanding++;
+    model.boundaries_since = 0;
+    model.trig_armed = false;
+    model.line_end = at + 64ull * depth_of(line.scan);
+    if (frame_start_before) {
+      model.single_pending = false;
+    }
+    if (model.next + 1 >= model.active.count) {
+      model.next = 0;
+      model.frame++;
+      model.first_beam = 0;
+    } else {
+      model.next++;
+      model.first_beam += beams_of(line.scan);
+    }
+    model.prep_valid = false;
+    model.ready_at = kNever;
+  } else if (abort) {
+    model.aborts++;
+    int phase = 0;
+    if (model.in_flight) {
+      phase = 2;
+    } else if (model.outstanding > 0) {
+      phase = 3;
+    } else if (model.prep_valid && model.ready_at > at) {
+      phase = 1;
+    }
+    model.abort_phase[phase]++;
+    if (model.in_flight) {
+      uint64_t when = at + random_range(knobs.out_min, knobs.out_max);
+      if (!model.out_done_at.empty()) {
+        when = std::max(when, model.out_done_at.back() + 1);
+      }
+      model.out_done_at.push_back(when);
+    }
+    model.in_flight = false;
+    model.line_end = kNever;
+    delay_done_pending = 2;
+    if (model.next != 0) {
+      model.frame++;
+    }
+    model.next = 0;
+    model.first_beam = 0;
+    model.prep_valid = false;
+    model.ready_at = kNever;
+  } else if (in.delay_done) {
+    model.in_flight = false;
+  }
+
+  if (in.out_done && model.outstanding > 0) {
+    model.outstanding--;
+  }
+  if (in.run && in.cycle == 0 && !fire && model.boundaries_since != kNever) {
+    model.boundaries_since++;
+  }
+
+  // Trigger arming
+  bool rise = in.trig && !model.trig_prev;
+  model.trig_prev = in.trig;
+  if (fire || !in.ctrl_trig_ext) {
+    model.trig_armed = false;
+  } else if (rise && !in_flight_before) {
+    model.trig_armed = true;
+  }
+
+  // Start requests
+  if (in.single_pulse) {
+    model.single_pending = true;
+  }
+  if (in.single_pulse || (in.ctrl_run && !model.run_prev)) {
+    model.stopped = false;
+  }
+  model.run_prev = in.ctrl_run;
+
+  // Swap
+  if (apply) {
+    check(in_flight_before == false && model.outstanding == 0,
+          "swap before every fired line left the output");
+    check(model.next == 0, "swap inside a frame");
+    model.active = model.shadow;
+    model.applies++;
+    model.swap_requested_at = kNever;
+    model.stopped = false;
+    model.prep_valid = false;
+    model.ready_at = kNever;
+    model.last_apply = at;
+  }
+
+  // First cycle a swap is seen pending
+  if (in.swap_pending && !apply && model.last_apply + 1 != at &&
+      model.swap_requested_at == kNever) {
+    model.swap_requested_at = at;
+  }
+
+  // Transmit preparation
+  if (prep) {
+    Line line = decode_line(dut->seq_tx_prep_line_q);
+    Line want = expected_line();
+    check(same_line(line, want), "prepared " + describe(line) + ", expected " + describe(want));
+    check(entry_valid(model.active, model.next, model.next == 0), "invalid entry prepared");
+    model.prep_valid = true;
+    model.prep_line = line;
+    model.prep_seen = at;
+    model.ready_at = at + random_range(knobs.prep_min, knobs.prep_max);
+  }
+
+  // Events
+  if (events & 4) {
+    model.stretches++;
+  }
+  if (events & 2) {
+    model.early_triggers++;
+  }
+  if (events & 1) {
+    check(!entry_valid(model.active, model.next, model.next == 0),
+          "CONFIG_INVALID for a valid entry");
+    model.config_errors++;
+    model.stopped = true;
+    model.single_pending = false;
+    if (model.next != 0) {
+      model.frame++;
+    }
+    model.next = 0;
+    model.first_beam = 0;
+  }
+}
+
+// One clock cycle of environment, checks and design
+void cycle() {
+  uint64_t at = cycle_count;
+
+  // Drive the round schedule, the trigger and the models
+  Inputs in{};
+  in.run = sched_run;
+  in.cycle = sched_cycle;
+  in.round = sched_round;
+  in.trig = trig_level;
+  in.tx_ready = model.prep_valid && model.ready_at <= at;
+  in.delay_done = false;
+  if (model.line_end == at) {
+    in.delay_done = true;
+    model.line_end = kNever;
+    uint64_t when = at + random_range(knobs.out_min, knobs.out_max);
+    when = std::max(when, knobs.hold_out_until);
+    if (!model.out_done_at.empty()) {
+      when = std::max(when, model.out_done_at.back() + 1);
+    }
+    model.out_done_at.push_back(when);
+  }
+  if (delay_done_pending > 0 && --delay_done_pending == 0) {
+    in.delay_done = true;
+  }
+  in.out_done = !model.out_done_at.empty() && model.out_done_at.front() <= at;
+  if (in.out_done) {
+    model.out_done_at.pop_front();
+  }
+  dut->sched_run = in.run;
+  dut->sched_cycle = in.cycle;
+  dut->sched_round = in.round;
+  dut->trig_sync = in.trig;
+  dut->tx_seq_ready_q = in.tx_ready;
+  dut->delay_seq_line_done_q = in.delay_done;
+  dut->out_seq_line_done_q = in.out_done;
+  dut->clk = 0;
+  dut->eval();
+
+  // Sequencer inputs coming from the register file
+  uint32_t ctrl = dut->regs_all_ctrl_q;
+  in.ctrl_run = (ctrl >> 13) & 1;
+  in.ctrl_freeze = (ctrl >> 12) & 1;
+  in.ctrl_trig_ext = (ctrl >> 11) & 1;
+  in.single_pulse = (ctrl >> 2) & 1;
+  in.abort_pulse = (ctrl >> 1) & 1;
+  in.swap_pending = dut->regs_seq_swap_pending_q;
+  in.copy_busy = dut->regs_seq_copy_busy_q;
+
+  if (previous_valid) {
+    update_model(previous, at - 1);
+  }
+  check(dut->seq_afe_idle_q == !model.in_flight, "seq_afe_idle_q disagrees with the line state");
+
+  expect_fire_previous = expected_fire(in, at);
+  expect_abort_previous = in.abort_pulse || (model.in_flight && !in.run);
+  expect_early_previous = in.ctrl_trig_ext && in.trig && !model.trig_prev && model.in_flight;
+  previous = in;
+  previous_valid = true;
+
+  dut->clk = 1;
+  dut->eval();
+  context->timeInc(2);
+
+  // Advance the schedule
+  if (sched_run) {
+    sched_cycle = (sched_cycle + 1) % 64;
+    if (sched_cycle == 0) {
+      sched_round = (sched_round + 1) & 0xFFFF;
+    }
+  }
+  if (++cycle_count > kWatchdogCycles) {
+    fail("watchdog expired");
+  }
+}
+
+void run_cycles(uint64_t count) {
+  for (uint64_t i = 0; i < count; i++) {
+    cycle();
+  }
+}
+
+void run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  for (uint64_t i = 0; i < limit; i++) {
+    if (done()) {
+      return;
+    }
+    cycle();
+  }
+  fail("timed out waiting for " + what);
+}
+
+// APB master running the environment every cycle
+uint32_t apb_access(bool write, uint32_t address, uint32_t data) {
+  dut->apb_psel = 1;
+  dut->apb_penable = 0;
+  dut->apb_pwrite = write;
+  dut->apb_paddr = address;
+  dut->apb_pwdata = data;
+  dut->apb_pstrb = 0xF;
+  cycle();
+  dut->apb_penable = 1;
+  for (int waits = 0;; waits++) {
+    dut->clk = 0;
+    dut->eval();
+    if (dut->apb_pready) {
+      break;
+    }
+    check(waits < 2000, "APB transfer never completed");
+    cycle();
+  }
+  uint32_t result = dut->apb_prdata;
+  check(!dut->apb_pslverr, "APB error");
+  cycle();
+  dut->apb_psel = 0;
+  dut->apb_penable = 0;
+  return result;
+}
+
+void write_reg(uint32_t address, uint32_t data) { apb_access(true, address, data); }
+uint32_t read_reg(uint32_t address) { return apb_access(false, address, 0); }
+
+void command(uint32_t bits) { write_reg(JBF_CMD, bits); }
+
+uint32_t ctrl_value = 0;
+void set_ctrl(uint32_t value) {
+  ctrl_value = value;
+  write_reg(JBF_CTRL, value);
+}
+
+// Random list with valid entries
+List make_list(int id, uint32_t count, uint32_t max_depth, uint32_t max_pri) {
+  List list;
+  list.id = id;
+  list.count = count;
+  for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
+    uint32_t word0 = JBF_FIELD(JBF_SCAN_BEAMS_M1, rng() % 4) |
+                     JBF_FIELD(JBF_SCAN_MLA_SPACING, rng() & 0xFF) |
+                     JBF_FIELD(JBF_SCAN_DEPTH, random_range(1, max_depth)) |
+                     JBF_FIELD(JBF_SCAN_PATTERN, rng() % 4);
+    uint32_t word1 = JBF_FIELD(JBF_SCAN_PRI, random_range(0, max_pri)) |
+                     JBF_FIELD(JBF_SCAN_TX_ANGLE, rng() & 0x1FF);
+    list.scan[s] = word0 | (static_cast<uint64_t>(word1) << 32);
+  }
+  for (uint32_t f = 0; f < count; f++) {
+    list.firing[f] = JBF_FIELD(JBF_FIRING_MODE, rng() % 3) |
+                     JBF_FIELD(JBF_FIRING_SCAN_INDEX, rng() % 16) |
+                     JBF_FIELD(JBF_FIRING_ORIGIN, rng() & 0x3FF) |
+                     JBF_FIELD(JBF_FIRING_ANGLE, rng() & 0x1FF) |
+                     JBF_FIELD(JBF_FIRING_FOCUS, rng() & 0x7F);
+  }
+  return list;
+}
+
+// Write a list into the shadow copy
+void load_shadow(const List& list) {
+  write_reg(JBF_FIRING_COUNT, list.count);
+  for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
+    write_reg(JBF_SCAN_WORD0(s), static_cast<uint32_t>(list.scan[s]));
+    write_reg(JBF_SCAN_WORD1(s), static_cast<uint32_t>(list.scan[s] >> 32));
+  }
+  for (uint32_t f = 0; f < list.count; f++) {
+    write_reg(JBF_FIRING(f), list.firing[f]);
+  }
+  model.shadow = list;
+}
+
+void reset() {
+  dut->rst_n = 0;
+  dut->apb_psel = 0;
+  dut->apb_penable = 0;
+  dut->apb_pwrite = 0;
+  dut->apb_paddr = 0;
+  dut->apb_pwdata = 0;
+  dut->apb_pstrb = 0;
+  for (int i = 0; i < 4; i++) {
+    dut->clk = 0;
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  model = Model();
+  previous_valid = false;
+  sched_run = true;
+  sched_cycle = 0;
+  sched_round = 0;
+  // Patterns valid so that every entry passes the check
+  for (uint32_t p = 0; p < JBF_PATTERN_COUNT; p++) {
+    write_reg(JBF_PATTERN_TIME(p), JBF_FIELD(JBF_PATTERN_TIME_LENGTH, 1 + p) |
+                                       JBF_FIELD(JBF_PATTERN_TIME_HALF_CYCLE, 4));
+  }
+}
+
+// Start-up: list A active, run
+void start_list(const List& list) {
+  load_shadow(list);
+  command(JBF_CMD_SWAP_MASK);
+  run_until([] { return model.applies > 0 && !dut->regs_seq_copy_busy_q; }, 5000,
+            "the idle swap");
+}
+
+void wait_fires(uint64_t count, uint64_t limit = 400000) {
+  uint64_t target = model.fires + count;
+  run_until([&] { return model.fires >= target; }, limit, "fires");
+}
+
+void report(const char* what) {
+  std::printf("%s: %llu fires, frame %u, %llu swaps, %llu aborts\n", what,
+              static_cast<unsigned long long>(model.fires), model.frame,
+              static_cast<unsigned long long>(model.applies),
+              static_cast<unsigned long long>(model.aborts));
+}
+
+void test_basic() {
+  List a = make_list(1, 5, 4, 8);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int i = 0; i < 6; i++) {
+    wait_fires(5);
+    report("running");
+  }
+  check(model.frame >= 5, "frames did not advance");
+  uint32_t position = read_reg(JBF_POSITION);
+  check((position & 0xFFFF) <= model.frame, "POSITION frame index");
+  set_ctrl(0);
+  run_until([] { return model.next == 0 && !model.in_flight; }, 100000, "stop at frame end");
+  uint64_t fires = model.fires;
+  run_cycles(3000);
+  check(model.fires == fires, "fired after RUN was cleared at the frame boundary");
+}
+
+// Swap requests at every phase of a frame
+void test_swap() {
+  List lists[2] = {make_list(1, 4, 3, 4), make_list(2, 3, 3, 4)};
+  start_list(lists[0]);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int round = 0; round < 24; round++) {
+    int id = model.active.id == 1 ? 2 : 1;
+    List next = make_list(id, random_range(1, 6), 3, 4);
+    load_shadow(next);
+    // Wait a random number of cycles to hit a random phase
+    run_cycles(rng() % 900);
+    command(JBF_CMD_SWAP_MASK);
+    if (round % 3 == 0) {
+      run_cycles(rng() % 200);
+      command(JBF_CMD_SWAP_MASK);
+    }
+    uint64_t applies = model.applies;
+    run_until([&] { return model.applies > applies; }, 200000, "the swap");
+    check(model.applies == applies + 1, "two requests made two swaps");
+    wait_fires(random_range(1, 8));
+    if (round % 6 == 0) {
+      report("swapping");
+    }
+  }
+  // Swap while idle applies at once
+  set_ctrl(0);
+  run_until([] { return model.next == 0 && !model.in_flight && model.outstanding == 0; }, 200000,
+            "idle");
+  load_shadow(make_list(model.active.id == 1 ? 2 : 1, 2, 2, 2));
+  uint64_t applies = model.applies;
+  command(JBF_CMD_SWAP_MASK);
+  run_cycles(10);
+  check(model.applies == applies + 1, "idle swap did not apply at once");
+}
+
+// Prefetched entry 0 is discarded by a swap
+void test_swap_freeze() {
+  List a = make_list(1, 3, 2, 2);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int round = 0; round < 10; round++) {
+    // Stop on the last line of a frame, entry 0 prefetched
+    run_until([] { return model.next == 0 && model.in_flight; }, 200000, "the last line");
+    set_ctrl(JBF_CTRL_RUN_MASK | JBF_CTRL_FREEZE_MASK);
+    run_until([] { return model.prep_valid && model.ready_at < cycle_count && !model.in_flight &&
+                          model.outstanding == 0; },
+              200000, "entry 0 prefetched");
+    load_shadow(make_list(model.active.id == 1 ? 2 : 1, random_range(1, 4), 2, 2));
+    uint64_t applies = model.applies;
+    command(JBF_CMD_SWAP_MASK);
+    run_until([&] { return model.applies > applies; }, 20000, "the swap while frozen");
+    run_cycles(rng() % 500);
+    set_ctrl(JBF_CTRL_RUN_MASK);
+    wait_fires(1);
+    check(model.frame_list == model.active.id, "entry 0 of the old list fired after the swap");
+  }
+  report("swap while frozen");
+}
+
+// The last line dropped whole by the output stage delays the swap
+void test_swap_drop() {
+  List a = make_list(1, 3, 2, 2);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int round = 0; round < 8; round++) {
+    run_until([] { return model.next == model.active.count - 1 && !model.in_flight; }, 200000,
+              "the last entry");
+    knobs.hold_out_until = cycle_count + 3000;
+    load_shadow(make_list(model.active.id == 1 ? 2 : 1, random_range(2, 4), 2, 2));
+    uint64_t applies = model.applies;
+    command(JBF_CMD_SWAP_MASK);
+    run_until([&] { return model.applies > applies; }, 50000, "the swap after the drop");
+    check(cycle_count >= knobs.hold_out_until, "swap before the output consumed the last line");
+    knobs.hold_out_until = 0;
+    wait_fires(2);
+  }
+  report("swap after drop");
+}
+
+// PRI shorter and longer than the line
+void test_stretch() {
+  List a = make_list(1, 4, 1, 1);
+  for (auto& scan : a.scan) {
+    scan = (scan & ~(0xFFFFull << 32) & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
+           JBF_FIELD(JBF_SCAN_DEPTH, 6) | (2ull << 32);
+  }
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  wait_fires(12);
+  check(model.stretches > 0, "no PRI_STRETCH with a PRI shorter than the line");
+  check(read_reg(JBF_ERR) & JBF_ERR_PRI_STRETCH_MASK, "ERR.PRI_STRETCH not set");
+  set_ctrl(0);
+  run_until([] { return !model.in_flight && model.next == 0 && model.outstanding == 0; }, 100000,
+            "idle");
+  List b = make_list(2, 4, 2, 1);
+  for (auto& scan : b.scan) {
+    scan = (scan & ~(0xFFFFull << 32) & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
+           JBF_FIELD(JBF_SCAN_DEPTH, 2) | (9ull << 32);
+  }
+  knobs.prep_max = 100;
+  load_shadow(b);
+  command(JBF_CMD_SWAP_MASK);
+  run_cycles(20);
+  write_reg(JBF_ERR, JBF_ERR_ALL_MASK);
+  uint64_t stretches = model.stretches;
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  wait_fires(12);
+  check(model.stretches == stretches, "PRI_STRETCH with a PRI longer than the line");
+  report("stretch");
+}
+
+// External trigger, early edges ignored
+void test_trigger() {
+  List a = make_list(1, 4, 3, 1);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK | JBF_CTRL_TRIG_EXT_MASK);
+  uint64_t edges = 0;
+  for (int i = 0; i < 120; i++) {
+    run_cycles(random_range(20, 400));
+    trig_level = true;
+    run_cycles(random_range(1, 30));
+    trig_level = false;
+    edges++;
+  }
+  run_cycles(2000);
+  check(model.fires > 20, "too few triggered fires");
+  check(model.early_triggers > 5, "no early triggers in the run");
+  check(model.fires + model.early_triggers <= edges, "more fires than trigger edges");
+  check(read_reg(JBF_ERR) & JBF_ERR_TRIGGER_EARLY_MASK, "ERR.TRIGGER_EARLY not set");
+  std::printf("trigger: %llu edges, %llu fires, %llu early\n",
+              static_cast<unsigned long long>(edges), static_cast<unsigned long long>(model.fires),
+              static_cast<unsigned long long>(model.early_triggers));
+}
+
+// Freeze at random points
+void test_freeze() {
+  List a = make_list(1, 6, 3, 3);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int i = 0; i < 40; i++) {
+    run_cycles(random_range(50, 1500));
+    set_ctrl(JBF_CTRL_RUN_MASK | JBF_CTRL_FREEZE_MASK);
+    run_cycles(random_range(50, 1500));
+    if (!model.in_flight) {
+      check(read_reg(JBF_STATUS) & JBF_STATUS_FROZEN_MASK, "STATUS.FROZEN clear while frozen");
+    }
+    set_ctrl(JBF_CTRL_RUN_MASK);
+  }
+  report("freeze");
+}
+
+// Abort at every phase, with and without a pending swap
+void test_abort() {
+  List a = make_list(1, 5, 4, 3);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int i = 0; i < 60; i++) {
+    run_cycles(random_range(1, 1200));
+    if (i % 4 == 1) {
+      load_shadow(make_list(model.active.id == 1 ? 2 : 1, random_range(1, 5), 4, 3));
+      command(JBF_CMD_SWAP_MASK);
+      run_cycles(rng() % 300);
+    }
+    if (i % 15 == 7) {
+      // Abort with the scan stopped at a frame boundary
+      set_ctrl(0);
+      run_until([] { return model.next == 0 && !model.in_flight && model.outstanding == 0; },
+                200000, "idle");
+      run_cycles(rng() % 100);
+      command(JBF_CMD_ABORT_MASK);
+      run_cycles(rng() % 100);
+      set_ctrl(JBF_CTRL_RUN_MASK);
+      continue;
+    }
+    command(JBF_CMD_ABORT_MASK);
+    if (i % 10 == 0) {
+      report("abort");
+    }
+  }
+  wait_fires(5);
+  check(model.aborts >= 60, "aborts not seen");
+  check(model.fires > 60, "too few fires between the aborts");
+  for (int phase = 0; phase < 4; phase++) {
+    std::printf("aborts while %s: %llu\n", kAbortPhases[phase],
+                static_cast<unsigned long long>(model.abort_phase[phase]));
+    check(model.abort_phase[phase] > 0, std::string("no abort while ") + kAbortPhases[phase]);
+  }
+}
+
+// One frame on SINGLE
+void test_single() {
+  List a = make_list(1, 4, 2, 2);
+  start_list(a);
+  for (int i = 0; i < 5; i++) {
+    uint64_t fires = model.fires;
+    command(JBF_CMD_SINGLE_MASK);
+    run_until([&] { return model.fires == fires + 4; }, 100000, "the single frame");
+    run_cycles(4000);
+    check(model.fires == fires + 4, "SINGLE fired more than one frame");
+  }
+  report("single");
+}
+
+// Invalid entries stop the scan
+void test_config() {
+  List a = make_list(1, 5, 2, 2);
+  a.firing[3] = (a.firing[3] & ~JBF_FIRING_MODE_MASK) | 3u;
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  run_until([] { return model.config_errors > 0; }, 100000, "CONFIG_INVALID");
+  check(model.fires == 3, "entries before the invalid one not fired exactly once");
+  run_cycles(5000);
+  check(model.fires == 3, "the scan did not stop");
+  check(read_reg(JBF_ERR) & JBF_ERR_CONFIG_INVALID_MASK, "ERR.CONFIG_INVALID not set");
+
+  // A zero list length is invalid at the frame start
+  List b = make_list(2, 3, 2, 2);
+  b.count = 0;
+  load_shadow(b);
+  command(JBF_CMD_SWAP_MASK);
+  run_cycles(20);
+  set_ctrl(0);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  uint64_t errors = model.config_errors;
+  run_until([&] { return model.config_errors > errors; }, 100000, "CONFIG_INVALID for count 0");
+
+  // A valid list restarts on SINGLE
+  List c = make_list(3, 2, 2, 2);
+  load_shadow(c);
+  command(JBF_CMD_SWAP_MASK);
+  set_ctrl(0);
+  command(JBF_CMD_SINGLE_MASK);
+  wait_fires(2);
+  report("config");
+}
+
+// Loss of the cadence during a line aborts it
+void test_reacquire() {
+  List a = make_list(1, 4, 5, 2);
+  start_list(a);
+  set_ctrl(JBF_CTRL_RUN_MASK);
+  for (int i = 0; i < 12; i++) {
+    run_until([] { return model.in_flight; }, 100000, "a line");
+    run_cycles(rng() % 60);
+    uint64_t aborts = model.aborts;
+    bool in_flight = model.in_flight;
+    sched_run = false;
+    run_cycles(random_range(1, 300));
+    sched_run = true;
+    sched_cycle = 0;
+    sched_round = 0;
+    check(model.aborts == aborts + (in_flight ? 1 : 0),
+          "loss of the cadence must abort exactly the line in flight");
+    wait_fires(2);
+  }
+  report("reacquire");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  dut = std::make_unique<Vtb_seq>(context.get());
+
+  const char* arg = context->commandArgsPlusMatch("test=");
+  std::string test = (arg && *arg) ? std::string(arg).substr(6) : "basic";
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 0) : 1;
+  rng.seed(seed);
+  test_name = "seq_" + test;
+  const char* name_arg = context->commandArgsPlusMatch("name=");
+  if (name_arg && *name_arg) {
+    test_name = std::string(name_arg).substr(6);
+  }
+  std::printf("test %s seed %u\n", test_name.c_str(), seed);
+
+  reset();
+  if (test == "basic") {
+    test_basic();
+  } else if (test == "swap") {
+    test_swap();
+  } else if (test == "swap_freeze") {
+    test_swap_freeze();
+  } else if (test == "swap_drop") {
+    test_swap_drop();
+  } else if (test == "stretch") {
+    test_stretch();
+  } else if (test == "trigger") {
+    test_trigger();
+  } else if (test == "freeze") {
+    test_freeze();
+  } else if (test == "abort") {
+    test_abort();
+  } else if (test == "single") {
+    test_single();
+  } else if (test == "config") {
+    test_config();
+  } else if (test == "reacquire") {
+    test_reacquire();
+  } else {
+    fail("unknown test " + test);
+  }
+
+  std::printf("PASS %s (%llu cycles, %llu fires, %llu swaps, %llu aborts)\n", test_name.c_str(),
+              static_cast<unsigned long long>(cycle_count),
+              static_cast<unsigned long long>(model.fires),
+              static_cast<unsigned long long>(model.applies),
+              static_cast<unsigned long long>(model.aborts));
+  dut->final();
+  return 0;
+}
