@@ -15,7 +15,10 @@ Firing
   line are ready, alignment is acquired, and the scan is not frozen. A line
   whose PRI elapses before the previous line is done waits and raises
   ``ERR.PRI_STRETCH``. A trigger edge that arrives before the previous line is
-  done is ignored and raises ``ERR.TRIGGER_EARLY``.
+  done is ignored and raises ``ERR.TRIGGER_EARLY``. A trigger edge with no
+  line in flight arms the next firing, even while the scan is idle. The PRI is
+  that of the line being fired, with a minimum of one round.
+  ``ERR.PRI_STRETCH`` is raised at most once per line.
 
 Prefetch
   While line f receives, entry f+1 is read and its transmit delays are
@@ -34,7 +37,8 @@ Frame boundary and swap
   the frame boundary and the completion of that fetch. After the exchange the
   hardware copies the new active bank into the new shadow bank (1,024 words,
   ``STATUS.COPY_BUSY``), so that the shadow again reads as the active list.
-  Two swap requests in one frame make one swap. A swap requested while the
+  Two swap requests in one frame make one swap. A request written in the
+  cycle in which a swap is applied stays pending for the next frame. A swap requested while the
   scan is idle takes effect at once.
 
 Freeze
@@ -42,15 +46,20 @@ Freeze
   with that firing.
 
 Abort
-  ``CMD.ABORT`` takes effect in the cycle after the write. Every pulser output
-  goes low, the line in flight is closed by an abort marker, square-root
-  results in flight are discarded, and the frame ends: the frame index
-  advances, a pending swap is applied, and the scan continues (if ``RUN`` is
-  set) from entry 0 of the next frame.
+  ``CMD.ABORT`` takes effect at once. Every pulser output is low from the
+  third cycle after the write completes (the command register, the sequencer
+  and the pulser output registers each take one). The line in flight is
+  closed by an abort marker, square-root results in flight are discarded, and
+  the frame ends: a pending swap is applied, and the scan continues (if
+  ``RUN`` is set) from entry 0 of the next frame. The frame index advances
+  only if the aborted frame had already fired a line, so that no index is
+  skipped. A loss of the round schedule during a line (a re-acquisition) is
+  handled exactly like ``CMD.ABORT``.
 
 Configuration check
   Each firing entry is checked when it is fetched, together with the scan
   entry it selects. Mode 3, a depth of 0, or a selected pattern of length 0 is
   invalid, and so is a ``FIRING_COUNT`` of 0 or above 1,024 at a frame start.
   The invalid line is not fired, the scan stops and ``ERR.CONFIG_INVALID`` is
-  raised.
+  raised. The frame index advances as for an abort. The scan restarts on
+  ``CMD.SINGLE``, a rising edge of ``CTRL.RUN``, or an applied swap.

@@ -1,11 +1,17 @@
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned byte addresses. Reserved bits
+All registers are 32 bits wide at word-aligned byte addresses. Byte strobes
+are honoured on registers, including W1C and W1P bits, which act only where
+their byte is strobed. A read returns the state in the setup cycle of the
+transfer. Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a
+counter clears it, whatever the strobes, and an event in the cycle of the
+clearing write is counted after the clear. Reserved bits
 read as zero and ignore writes. An access to an address not listed below
 completes with ``apb_pslverr`` high and has no effect; a read returns zero.
-APB transfers complete in one wait-free access phase, except table accesses
-during the copy-back after a swap, which wait. ``sw/jbf_regs.h`` gives every
+APB transfers complete in one wait-free access phase, except firing-table
+reads, which take one wait state, and table accesses during the copy-back
+after a swap, which wait until it ends. ``sw/jbf_regs.h`` gives every
 address and field below for software.
 
 Access types: RW read-write, RO read-only, WO write-only (reads return zero),
@@ -47,7 +53,9 @@ These registers act directly and are not shadowed.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``ACQUIRED``. [1] ``SCANNING``. [2] ``FROZEN``. [3]
+     - [0] ``ACQUIRED``: the round schedule runs. [1] ``SCANNING``. [2]
+       ``FROZEN``: ``FREEZE`` is set, the scan is active and no line is in
+       flight. [3]
        ``SWAP_PENDING``. [4] ``COPY_BUSY``. [15:8] ``LANE_UP``: lane
        delivering aligned frames
    * - 0x0010
@@ -57,7 +65,8 @@ These registers act directly and are not shadowed.
      - Sticky flags: [0] ``ACQUIRED``, [1] ``SILENT``, [2]
        ``OUT_OF_WINDOW``, [3] ``TRUNCATED``, [4] ``DROPPED``, [5]
        ``PRI_STRETCH``, [6] ``TRIGGER_EARLY``, [7] ``CONFIG_INVALID``, [8]
-       ``SATURATED``, [9] ``LANE`` (any bit of ``LANE_ERR``)
+       ``SATURATED``, [9] ``LANE``: set by every event that sets a
+       ``LANE_ERR`` bit (it is its own sticky bit)
    * - 0x0014
      - ``IRQ_EN``
      - RW
