@@ -1,0 +1,105 @@
+// Asynchronous FIFO checker
+
+`ifndef SYNTHESIS
+
+module jbf_afifo_checker #(
+    parameter  int unsigned Depth = 8,
+    localparam int unsigned AddrW = $clog2(Depth),
+    localparam int unsigned PtrW  = AddrW + 1
+) (
+    input logic            wr_clk,
+    input logic            wr_side_rst_n,
+    input logic            wr_full,
+    input logic            wr_accept,
+    input logic [PtrW-1:0] wr_ptr_bin_q,
+    input logic [PtrW-1:0] wr_ptr_gray_q,
+    input logic [PtrW-1:0] wr_rd_ptr_gray,
+    input logic            rd_clk,
+    input logic            rd_side_rst_n,
+    input logic            rd_pop,
+    input logic            rd_up,
+    input logic            rd_valid,
+    input logic [PtrW-1:0] rd_ptr_bin_q,
+    input logic [PtrW-1:0] rd_ptr_gray_q,
+    input logic [PtrW-1:0] rd_count
+);
+
+  function automatic logic [PtrW-1:0] gray_to_bin(input logic [PtrW-1:0] gray);
+    logic [PtrW-1:0] bin;
+    bin[PtrW-1] = gray[PtrW-1];
+    for (int i = int'(PtrW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  logic [PtrW-1:0] wr_seen_count;
+  logic [PtrW-1:0] wr_ptr_gray_prev_q;
+  logic [PtrW-1:0] rd_ptr_gray_prev_q;
+  logic [PtrW-1:0] wr_ptr_step;
+  logic [PtrW-1:0] rd_ptr_step;
+  logic [PtrW-1:0] true_count;
+
+  // Keep the previous pointers
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_ptr_gray_prev_q <= '0;
+    end else begin
+      wr_ptr_gray_prev_q <= wr_ptr_gray_q;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_ptr_gray_prev_q <= '0;
+    end else begin
+      rd_ptr_gray_prev_q <= rd_ptr_gray_q;
+    end
+  end
+
+  assign wr_seen_count = wr_ptr_bin_q - gray_to_bin(wr_rd_ptr_gray);
+  assign wr_ptr_step = wr_ptr_gray_q ^ wr_ptr_gray_prev_q;
+  assign rd_ptr_step = rd_ptr_gray_q ^ rd_ptr_gray_prev_q;
+  assign true_count = wr_ptr_bin_q - rd_ptr_bin_q;
+
+  // Write side
+  a_no_write_when_full :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) wr_full |-> !wr_accept);
+
+  a_write_count_bounded :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) wr_seen_count <= PtrW'(Depth));
+
+  a_write_gray_one_bit :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) $onehot0(wr_ptr_step));
+
+  a_write_gray_matches :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n)
+      wr_ptr_gray_q == (wr_ptr_bin_q ^ (wr_ptr_bin_q >> 1)));
+
+  // Read side
+  a_no_read_when_empty :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_pop |-> rd_valid);
+
+  a_read_count_bounded :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_count <= PtrW'(Depth));
+
+  a_read_up_holds :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_up |=> rd_up);
+
+  a_read_gray_one_bit :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) $onehot0(rd_ptr_step));
+
+  a_read_gray_matches :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
+      rd_ptr_gray_q == (rd_ptr_bin_q ^ (rd_ptr_bin_q >> 1)));
+
+  // Across both sides, the writer never overruns the reader
+  a_no_overrun :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n)
+      true_count <= PtrW'(Depth));
+
+endmodule
+
+bind jbf_afifo jbf_afifo_checker #(.Depth(Depth)) u_checker (.*);
+
+`endif
