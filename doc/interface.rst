@@ -213,49 +213,195 @@ Demodulation.
 Receive front
 -------------
 
-Each lane has a FIFO of 8 frames. An entry holds the 16 samples and the frame
-index.
+Each lane has an asynchronous FIFO of 8 frames (16 in a build with fewer than
+16 channels, where the clock crossing takes a larger share of the slot). An
+entry holds the 16 samples and the frame index. Once alignment is acquired,
+the receive front releases one frame per lane in every slot, expecting index
+k+1 after k, and presents channel c of that frame in cycle c of the slot.
 
 Acquisition
   Acquisition starts when the core leaves reset, on the ``REACQUIRE``
-  command, and when every enabled lane is lost at once. The block waits until
-  every enabled lane presents a frame. A lane that presents nothing for 64
-  frame periods (1,024 core cycles) is left out, raises its ``LANE_SILENT``
-  flag and is treated as lost. Frames are then dropped until the heads of all
-  remaining lanes carry the same index k, and the cadence starts with two
-  frames of slack: the first release takes place two frame periods later and
-  releases index k. Every acquisition increments ``ACQ_COUNT``, sets
-  ``STATUS.ACQUIRED`` and raises the ``ACQUIRED`` sticky flag, because the
-  firing-to-sample latency can differ by one core cycle after a
-  re-acquisition (see Limits).
+  command, and when every enabled lane is lost at once. It takes the lanes
+  enabled in ``LANE_EN`` at its start. The block waits until every enabled
+  lane presents a frame. Meanwhile each lane keeps only its newest frame, so
+  that old frames in a FIFO do not count toward the slack. A lane that
+  presents nothing for 64 frame periods (1,024 core cycles) is left out,
+  raises its ``LANE_SILENT`` flag and is treated as lost. Frames are then
+  dropped until the heads of all remaining lanes carry the same index k, and
+  the cadence starts with two frames of slack: the first release takes place
+  two frame periods later and releases index k. Every acquisition increments
+  ``ACQ_COUNT``, sets ``STATUS.ACQUIRED`` and raises the ``ACQUIRED`` sticky
+  flag, because the firing-to-sample latency can differ by one core cycle
+  after a re-acquisition (see Limits).
 
 Steady state
-  One frame per lane is released every 16 core cycles. Each release expects
-  index k+1 after k. For each lane, with d the index at its FIFO head minus
-  the expected index, modulo 256 and read as a signed number:
+  One frame per lane is released every 16 core cycles. For each lane, with d
+  the index at its FIFO head minus the expected index, modulo 256 and read as
+  a signed number, the release is decided as follows.
 
-  * d = 0: the frame is released.
-  * -8 <= d < 0 (slip, behind): the head frames are dropped until the head
-    matches or the FIFO is empty. The lane delivers the matching frame if
-    one is found, else a zero frame. ``LANE_ERR.SLIP`` is raised.
-  * 0 < d <= 8, or the FIFO is empty (missing): the lane delivers a zero
-    frame and keeps its head. ``LANE_ERR.MISSING`` is raised.
-  * Otherwise the lane is lost. It delivers zero frames, raises
-    ``LANE_ERR.LOST`` and drops frames whose index is outside the window.
-    When its head comes back inside -8 <= d <= 8 while no line is in flight,
-    the lane rejoins at the next release.
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 35 35
+
+     * - Head
+       - Lane delivers
+       - Event
+     * - d = 0
+       - the head frame
+       - none
+     * - d from -8 to -1 (behind)
+       - a zero frame, the head is dropped
+       - ``SLIP``
+     * - d from 1 to 8 (ahead), or FIFO empty
+       - a zero frame, the head is kept
+       - ``MISSING``
+     * - any other d, or FIFO in reset
+       - zero frames from now on
+       - ``LOST``
+
+  Between releases, a frame that reaches the head of an up lane's FIFO with
+  d from -8 to -1 is dropped at once, one frame per core cycle. The next
+  release then raises ``SLIP`` instead of ``MISSING`` or no event, whatever
+  it delivers, unless the lane is lost. In a normal stream the frame behind a
+  dropped one matches, so a slipped lane usually delivers the right frame. A
+  lane that is lost at a release also drops its head if the head is outside
+  the window.
+
+  A lost lane drops every frame that is behind the expected index or more
+  than 8 ahead of it. At a release at which its head is within d from 0 to 8
+  and ``seq_afe_idle_q`` was high in the previous cycle (no line in flight),
+  the lane rejoins and that release is decided by the table above. A lane
+  whose front end is in reset is lost at the next release. It rejoins like
+  any lost lane once its FIFO is out of reset and its frames are inside the
+  window.
 
   A frame that arrives while the FIFO is full is discarded and raises
-  ``LANE_ERR.OVERFLOW``. Every lane event also marks the line in flight (the
-  trailer's lane-event flag). A lane that is not enabled in ``LANE_EN``
-  delivers zero frames and raises nothing.
+  ``LANE_ERR.OVERFLOW``. With two frames of skew between front ends, plus any
+  phase difference of less than a frame, no frame is refused. Every lane
+  event also marks the line in flight (the trailer's lane-event flag). A lane
+  that is not enabled in ``LANE_EN`` delivers zero frames, drops every frame
+  it receives and raises nothing. If no enabled lane is up after a release, a
+  new acquisition starts.
 
 Channel map and dead elements
   Data is never permuted. The channel map gives, for each lane-channel slot
-  (lane x 16 + channel), the array element it carries. The dead-element
-  mask is indexed by element. A dead element's samples are replaced by zero
-  before demodulation, its apodization weight is treated as dead (see
-  Apodization), and it never fires.
+  (lane x 16 + channel), the array element it carries. The dead-element mask
+  is indexed by element. A dead element's samples are replaced by zero before
+  demodulation, its apodization weight is treated as dead (see Apodization),
+  and it never fires. The map and mask are read on every sample, so a change
+  takes effect within three core cycles. They change only at a frame
+  boundary, when a swap is applied.
+
+Outputs of the receive front
+  Every output is registered. In cycle c of each slot, lane l's sample is
+  channel c of the frame released for that slot, and ``afe_all_sched_q`` is
+  aligned with it.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 70
+
+     * - Field
+       - Value
+     * - ``sched.run``
+       - High from the first sample of the first slot of an acquisition
+         until the next acquisition starts or the core is reset
+     * - ``sched.cycle``
+       - Slot x 16 + c, from 0 to 63, and zero while ``run`` is low
+     * - ``sched.round``
+       - Round number, 16 bits, from zero at each acquisition, wrapping, and
+         zero while ``run`` is low
+     * - ``sample.valid``
+       - Equal to ``sched.run``
+     * - ``sample.channel``
+       - c while valid, else zero
+     * - ``sample.zeroed``
+       - High while valid if the lane delivered a zero frame for the slot, or
+         if the element ``channel_map[l x 16 + c]`` is dead
+     * - ``sample.sample``
+       - The 14-bit sample, or zero if ``zeroed`` is high or ``valid`` is
+         low
+     * - ``event.slip``, ``.missing``, ``.lost``
+       - One-cycle pulse with the first sample (c = 0) of the slot that the
+         release decided
+     * - ``event.acquired``
+       - One-cycle pulse with the first sample of round 0
+     * - ``event.silent``
+       - One-cycle pulse when a lane is left out
+     * - ``event.overflow``
+       - One-cycle pulse for each refused frame
+     * - ``lane_up``
+       - Lane delivering aligned frames. It changes with the first sample of
+         the slot whose release changed it
+
+Timing of the receive front
+  The following numbers let you reproduce every output cycle by cycle. Cycle
+  n is the core clock period that starts at core clock edge n, and an input
+  "in cycle n" is the value sampled at edge n+1. C is the slot length (16, or
+  2 in the formal build).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 55 45
+
+     * - Step
+       - Timing
+     * - FIFO write side leaves reset
+       - at the second frame clock edge after ``afe_rst_n[i]`` and the core
+         reset are both high
+     * - FIFO core side leaves reset
+       - at the second core clock edge after both are high
+     * - Write side accepts frames
+       - from the third frame clock edge after the core side has left reset
+     * - Core side reports the FIFO up
+       - from the second core clock edge after the write side has left reset
+     * - Either reset asserted
+       - both sides cleared at once, FIFO down
+     * - Frame written on a frame clock edge
+       - at the head of the FIFO from the second core clock edge after it
+     * - Write side's view of the read position
+       - as it was 2 frame clock edges earlier. The FIFO looks full when as
+         many frames as it holds are outstanding by that view
+     * - Refused frame to ``event.overflow``
+       - in the cycle that starts at the sixth core clock edge after the
+         frame clock edge
+     * - First acquisition after the core reset
+       - starts in cycle 0, the first cycle after the reset is released. The
+         wait begins in cycle 1
+     * - ``REACQUIRE`` in cycle n
+       - the wait begins in cycle n+2, with ``LANE_EN`` as in cycle n+1
+     * - Timeout
+       - in the 64C-th cycle of the wait and search, counted from the first
+         wait cycle, and again every 64C cycles until the match.
+         ``event.silent`` follows three cycles later
+     * - Release decision for slot s
+       - cycle D. The first decision is 2C cycles after the match cycle
+     * - Samples of the slot
+       - channel c in cycle D+3+c, events and ``lane_up`` in cycle D+3
+     * - Channel map, dead mask
+       - sampled at edges D+2+c and D+3+c
+     * - All lanes lost at decision D
+       - the wait begins in cycle D+2 and ``run`` falls in cycle D+5
+
+  The acquisition proceeds in steps, one rule per core cycle.
+
+  #. Wait. A lane drops its head in every cycle in which it holds more than
+     one frame. It has presented once it has held a frame during this
+     acquisition, and a FIFO going into reset clears this. The wait ends, and
+     the search begins in the next cycle, when every lane still taking part
+     has presented and has held at most one frame in some cycle of the wait.
+  #. Search. A target index T is kept. Each lane registers its head index
+     and whether the head is ahead of T (any head is ahead while T is not
+     set) or equal to it. In a cycle in which T did not change in the
+     previous cycle, T takes the registered head of the lowest-numbered lane
+     that is ahead. A lane drops its head in every cycle in which the head is
+     behind T. The comparisons are of the 8-bit difference read as a signed
+     number.
+  #. Match. The match cycle is a search cycle in which T is set, T did not
+     change in the previous cycle, and every lane's registered head equals T.
+     The expected index becomes T.
+  #. Timeout. A lane that has not presented by a timeout cycle is left out.
+     If no lane has presented, a new acquisition starts at once.
 
 
 .. include:: spec/demod.rst
