@@ -1,0 +1,246 @@
+Beamforming
+-----------
+
+``jbf_sum`` turns the window pairs of one slot into one beamformed sample. Each
+lane interpolates the four taps of a pair to the exact delay, rotates the
+result by the pair's phase, multiplies it by the apodization weight and adds
+it to the slot's lane sum. At the end of the slot the lane sums enter a
+registered adder tree shared by the beams, and the tree output is
+renormalized for the elements that were dead or out of window. One
+``beam_sample_t`` per beam and round leaves on ``sum_post_sample_q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``echo_sum_pair_q``
+     - in
+     - ``window_pair_t`` per lane
+     - Weighted pairs with their four taps, channel order
+   * - ``sum_post_sample_q``
+     - out
+     - ``beam_sample_t``
+     - One sample per beam and round, ``BeamAbort`` tokens
+
+The pair stream follows the rules of the Apodization section: all lanes in
+step, and the ``PairData`` tokens of a slot on consecutive cycles for channels
+0 to ``Channels`` - 1.
+
+Number formats
+~~~~~~~~~~~~~~
+
+"Ring LSB" is one least significant bit of the 16-bit I or Q of the echo ring.
+Values are two's complement unless marked unsigned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bits
+     - Fraction bits
+     - Unit
+   * - Taps ``x_t``, I and Q
+     - 16
+     - 0
+     - ring LSB
+   * - Interpolation coefficient ``H``
+     - 16
+     - 14
+     -
+   * - Interpolated sample ``v``
+     - 16
+     - 0
+     - ring LSB
+   * - Cosine and sine
+     - 16
+     - 15 (amplitude 32767)
+     -
+   * - Weight ``w``, unsigned
+     - 16
+     - 15
+     -
+   * - Weighted rotation ``c``, ``s``
+     - 16
+     - 15
+     -
+   * - Pair term ``r``
+     - 25
+     - 8
+     - ring LSB
+   * - Beam sample I and Q
+     - 32
+     - 8
+     - ring LSB
+
+Pair term
+~~~~~~~~~
+
+A pair is live when it is ``PairData``, ``in_aperture`` is set, and neither
+``dead`` nor ``out_of_window`` is set. Its weight is ``w`` = ``weight`` when it
+is live and 0 otherwise.
+
+Interpolation
+  Tap ``t`` holds ring index ``window_index + t``. The interpolated point lies
+  ``mu = fraction / 256`` after tap 1. The kernel is the 4-tap least-squares
+  fit to an ideal fractional delay over the band of plus and minus 0.35 of the
+  baseband rate. For each ``mu``, ``h(mu)`` solves ``G h = g`` with
+  ``G[t][k] = 0.7 sinc(0.7 (t - k))``, ``g[t] = 0.7 sinc(0.7 (t - 1 - mu))`` and
+  ``sinc(x) = sin(pi x) / (pi x)``. The kernel passes tap 1 unchanged at
+  ``mu`` = 0 and is symmetric, ``h_t(mu) = h_(3-t)(1 - mu)``. Its worst error
+  against an ideal delay inside the band is 0.19, at the band edge and
+  ``mu`` = 0.5. The tables ``InterpTap0`` to ``InterpTap3`` in
+  ``rtl/jbf_interp_pkg.sv`` hold ``H[f][t] = round(2^14 h_t(f / 256))`` for
+  ``f`` = 0 to 255. The interpolated sample is, for I and Q separately::
+
+    v = clamp(floor((sum over t of H[fraction][t] * x_t + 2^13) / 2^14),
+              -32768, 32767)
+
+Rotation
+  The rotation ``exp(+j theta)`` uses the top 12 bits of the phase,
+  ``p = floor(phase / 16)``, at ``theta = 2 pi (p + 0.5) / 4096``, so the
+  angle is within ``pi / 4096`` of ``2 pi phase / 65536``. The first octant is
+  tabulated at half-step angles, ``K[j] = round(32767 cos(2 pi (j + 0.5) /
+  4096))`` and ``S[j] = round(32767 sin(2 pi (j + 0.5) / 4096))`` for ``j`` = 0
+  to 511 (``CosTable0`` and ``SinTable0`` hold ``j`` below 256, ``CosTable1``
+  and ``SinTable1`` the rest). With ``o = floor(p / 512)``, ``i = p mod 512``
+  and ``j = 511 - i`` for odd ``o`` (``j = i`` otherwise):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - ``o``
+       - 0
+       - 1
+       - 2
+       - 3
+       - 4
+       - 5
+       - 6
+       - 7
+     * - cosine
+       - ``K[j]``
+       - ``S[j]``
+       - ``-S[j]``
+       - ``-K[j]``
+       - ``-K[j]``
+       - ``-S[j]``
+       - ``S[j]``
+       - ``K[j]``
+     * - sine
+       - ``S[j]``
+       - ``K[j]``
+       - ``K[j]``
+       - ``S[j]``
+       - ``-S[j]``
+       - ``-K[j]``
+       - ``-K[j]``
+       - ``-S[j]``
+
+Weighting
+  The weight is folded into the rotation, and the rotated sample is rounded to
+  8 fraction bits::
+
+    c   = floor((w * cosine + 2^14) / 2^15)
+    s   = floor((w * sine + 2^14) / 2^15)
+    y_I = v_I c - v_Q s
+    y_Q = v_I s + v_Q c
+    r   = floor((y + 64) / 128)              for I and Q
+
+Slot sum
+~~~~~~~~
+
+A slot sum is formed for every slot whose channel 0 token arrived after the
+last ``PairAbort``. Over the ``Lanes`` x ``Channels`` pairs of the slot::
+
+  S_I, S_Q = sum of r_I, r_Q
+  all      = sum of weight over PairData pairs with in_aperture set
+  live     = sum of w
+
+These sums are exact. ``all`` and ``live`` are below 2^23, and ``|S|`` stays
+below 2^31 for any input.
+
+Renormalization
+~~~~~~~~~~~~~~~
+
+The sample is scaled by ``all / live`` so that dead and out-of-window elements
+do not lower the gain of the beam:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - I (and Q alike)
+   * - ``live`` = 0
+     - 0
+   * - ``all`` = ``live``
+     - ``S_I``, exactly
+   * - otherwise
+     - ``clamp(floor(S_I * g * 2^(e - 15)), -2^31, 2^31 - 1)``
+
+In the last case, with ``recip`` as defined under Apodization (24-bit
+operand)::
+
+  (Y, s_l) = recip(live)
+  s_a = floor(log2 all)
+  a   = floor(all * 2^15 / 2^s_a)
+  g   = floor(a * Y / 2^15)
+  e   = min(s_a - s_l, 22)
+
+``g * 2^(e - 15)`` is within 2e-4 of ``all / live``. The clamp is not reached,
+because ``|I|`` cannot exceed about ``363 * all``.
+
+Output
+~~~~~~
+
+The beam sample of a slot leaves on ``sum_post_sample_q`` with kind
+``BeamData``, the slot's ``beam``, ``sample_first`` and ``sample_last``, and I
+and Q as above. It appears 26 + ceil(log2(``Lanes``)) cycles after the pair of
+channel ``Channels`` - 1 was on ``echo_sum_pair_q``, which is 29 cycles in the
+full build. In other cycles the kind is ``BeamIdle``.
+
+A ``PairAbort`` discards the slot in progress. It produces one ``BeamAbort``
+token, with beam, flags, I and Q zero, at the same latency after the
+``PairAbort``. Every sample whose slot was complete before the abort leaves
+ahead of it.
+
+The sample is ``256 (all / live) sum(w / 2^15 exp(j theta) v)`` in ring LSB.
+With ``out_gain`` at 1.0 in ``jbf_post``, one output LSB is 256 ring LSB, so a
+coherent echo at full scale on 128 elements at weight 1.0 gives half of the
+output range.
+
+Accuracy
+~~~~~~~~
+
+The widths above keep the arithmetic error well below the error of the
+quantized delay (``fraction`` in 1/256 of a sample) and phase. The unit test
+measures the beamformed IQ against a double-precision model of the same
+algorithm, which uses the unquantized delay, phase, weight, kernel and
+``all / live``. The echoes come from a 128-element linear array of 0.3 mm
+pitch at 5 MHz, with a Gaussian pulse, four beams 1,000 fine units apart and
+three dead elements in the aperture.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Samples
+     - SNR
+   * - Six point targets
+     - 1,600
+     - 75.2 dB
+   * - Speckle, 6,000 random scatterers
+     - 1,600
+     - 72.9 dB
+
+The requirement is 70 dB. Most of the error comes from the 1/256-sample delay
+of the pair and the 12-bit rotation angle. When the reference uses the
+quantized delay, the speckle figure is 75.9 dB, and when it also uses the
+quantized angle, 81.2 dB, which is the error of the arithmetic above.
+
+The unit test (``dv/unit/sum``) also checks every output bit-exactly against a
+C++ model of this section, on random taps, weights, flags and phases, on
+full-scale taps that saturate ``v``, on slots with very small live weight, and
+with aborts at random points of a slot.

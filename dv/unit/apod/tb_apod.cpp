@@ -1,0 +1,661 @@
+// Apodization unit test
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_apod.h"
+#include "verilated.h"
+
+namespace {
+
+// Build size, overridden with -D for the reduced builds
+#ifndef JBF_LANES
+#define JBF_LANES 8
+#define JBF_CHANNELS 16
+#define JBF_BEAMS 4
+#endif
+constexpr int kLanes = JBF_LANES;
+constexpr int kChannels = JBF_CHANNELS;
+constexpr int kBeams = JBF_BEAMS;
+constexpr int kRoundCycles = 4 * kChannels;
+constexpr int kElements = 128;
+constexpr int kLatency = 15;
+constexpr long kWatchdogCycles = 2000000;
+
+// Packed field layout
+constexpr int kPairW = 87;
+constexpr int kWeightedW = 105;
+constexpr int kCoordW = 21;
+
+enum PairKind { kPairIdle = 0, kPairData = 1, kPairAbort = 2 };
+enum Window { kRect = 0, kHann = 1, kTukey = 2 };
+enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
+
+void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    int index = lsb + bit;
+    uint32_t mask = 1u << (index % 32);
+    if ((value >> bit) & 1) {
+      words[index / 32] |= mask;
+    } else {
+      words[index / 32] &= ~mask;
+    }
+  }
+}
+
+uint64_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int index = lsb + bit;
+    value |= static_cast<uint64_t>((words[index / 32] >> (index % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+struct Pair {
+  int kind = kPairIdle;
+  int beam = 0;
+  int channel = 0;
+  int sample = 0;
+  int first = 0;
+  int last = 0;
+  int window_index = 0;
+  int tap_before_start = 0;
+  int fraction = 0;
+  int phase = 0;
+  int range = 0;
+};
+
+// Field offsets of pair_t, least significant first
+void pack_pair(uint32_t* words, int lsb, const Pair& pair) {
+  put_bits(words, lsb + 0, 21, pair.range);
+  put_bits(words, lsb + 21, 16, pair.phase);
+  put_bits(words, lsb + 37, 8, pair.fraction);
+  put_bits(words, lsb + 45, 4, pair.tap_before_start);
+  put_bits(words, lsb + 49, 16, pair.window_index);
+  put_bits(words, lsb + 65, 1, pair.last);
+  put_bits(words, lsb + 66, 1, pair.first);
+  put_bits(words, lsb + 67, 12, pair.sample);
+  put_bits(words, lsb + 79, 4, pair.channel);
+  put_bits(words, lsb + 83, 2, pair.beam);
+  put_bits(words, lsb + 85, 2, pair.kind);
+}
+
+Pair unpack_pair(const uint32_t* words, int lsb) {
+  Pair pair;
+  pair.range = get_bits(words, lsb + 0, 21);
+  pair.phase = get_bits(words, lsb + 21, 16);
+  pair.fraction = get_bits(words, lsb + 37, 8);
+  pair.tap_before_start = get_bits(words, lsb + 45, 4);
+  pair.window_index = get_bits(words, lsb + 49, 16);
+  pair.last = get_bits(words, lsb + 65, 1);
+  pair.first = get_bits(words, lsb + 66, 1);
+  pair.sample = get_bits(words, lsb + 67, 12);
+  pair.channel = get_bits(words, lsb + 79, 4);
+  pair.beam = get_bits(words, lsb + 83, 2);
+  pair.kind = get_bits(words, lsb + 85, 2);
+  return pair;
+}
+
+bool same_pair(const Pair& a, const Pair& b) {
+  return a.kind == b.kind && a.beam == b.beam && a.channel == b.channel && a.sample == b.sample &&
+         a.first == b.first && a.last == b.last && a.window_index == b.window_index &&
+         a.tap_before_start == b.tap_before_start && a.fraction == b.fraction &&
+         a.phase == b.phase && a.range == b.range;
+}
+
+struct Config {
+  int array_type = kLinear;
+  int64_t curve_radius = 0;
+  int fnumber = 32;
+  int window = kHann;
+  int taper = 128;
+  int cos_limit = 0;
+  int64_t element_x[kElements] = {};
+  int64_t element_z[kElements] = {};
+  int channel_map[kElements] = {};
+  bool dead[kElements] = {};
+  int element_last = kElements - 1;
+};
+
+struct Geometry {
+  int64_t point_x = 0;
+  int64_t point_z = 0;
+  int64_t center_x = 0;
+  int64_t center_z = 0;
+};
+
+struct Expected {
+  Pair pair;
+  int in_aperture = 0;
+  int dead = 0;
+  int weight = 0;
+  bool lateral = false;
+};
+
+// Reference model written from the Apodization section
+struct Recip {
+  uint32_t mantissa;
+  int shift;
+};
+
+Recip reference_recip(uint32_t value) {
+  static const uint32_t kSeed[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
+                                     21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
+  uint64_t x = value == 0 ? 1 : value;
+  int lead = 63 - __builtin_clzll(x);
+  uint64_t mant = ((x << 15) >> lead) & 0xFFFF;
+  uint64_t y = kSeed[(mant >> 11) & 15];
+  for (int step = 0; step < 2; step++) {
+    uint64_t product = mant * y;
+    uint64_t error = (((1ull << 31) - 1 - product) >> 15) & 0xFFFF;
+    y = ((y * error) >> 15) & 0xFFFF;
+  }
+  return {static_cast<uint32_t>(y), lead};
+}
+
+int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? (value >> shift) : -((-value + (1ll << shift) - 1) >> shift);
+}
+
+int64_t saturate_normal(int64_t value) {
+  if (value > 32767) return 32767;
+  if (value < -32767) return -32767;
+  return value;
+}
+
+struct WindowTable {
+  int value[256];
+  int slope[256];
+  WindowTable() {
+    int table[257];
+    for (int i = 0; i <= 256; i++) {
+      table[i] = static_cast<int>(std::floor(32768.0 * 0.5 * (1.0 + std::cos(M_PI * i / 256.0)) + 0.5));
+    }
+    for (int i = 0; i < 256; i++) {
+      value[i] = table[i];
+      slope[i] = table[i + 1] - table[i];
+    }
+  }
+};
+
+class ApodModel {
+ public:
+  explicit ApodModel(const Config& cfg) : cfg_(cfg) {
+    bool curved = cfg.array_type == kCurved;
+    int bits = 0;
+    for (int b = 0; b < 24; b++) {
+      if ((cfg.curve_radius >> b) & 1) bits = b + 1;
+    }
+    shift_ = 0;
+    int64_t scaled = 16384;
+    if (curved) {
+      shift_ = bits > 15 ? bits - 15 : 0;
+      scaled = (cfg.curve_radius >> shift_) & 0x7FFF;
+    }
+    cos_scaled_ = ((static_cast<int64_t>(cfg.cos_limit) * scaled) >> 16) & 0x7FFF;
+    threshold_ = 65536 - cfg.taper * 256;
+    taper_recip_ = reference_recip(cfg.taper);
+    for (int e = 0; e < kElements; e++) {
+      if (curved) {
+        normal_x_[e] = saturate_normal(floor_shift(cfg.element_x[e], shift_));
+        normal_z_[e] = saturate_normal(floor_shift(cfg.element_z[e] + cfg.curve_radius, shift_));
+      } else {
+        normal_x_[e] = 0;
+        normal_z_[e] = 16384;
+      }
+    }
+  }
+
+  Expected evaluate(int lane, const Pair& pair, const Geometry& geom) const {
+    Expected out;
+    out.pair = pair;
+    if (pair.kind != kPairData) return out;
+    int element = cfg_.channel_map[lane * 16 + pair.channel];
+    int64_t ex = cfg_.element_x[element];
+    int64_t ez = cfg_.element_z[element];
+    out.dead = cfg_.dead[element] ? 1 : 0;
+
+    // Aperture and directivity
+    int64_t lateral = std::llabs(ex - geom.center_x);
+    int64_t aperture = lateral * cfg_.fnumber;
+    int64_t dx = floor_shift(geom.point_x - ex, 6);
+    int64_t dz = floor_shift(geom.point_z - ez, 6);
+    int64_t dot = dx * normal_x_[element] + dz * normal_z_[element];
+    int64_t limit = cos_scaled_ * (pair.range >> 6);
+    out.lateral = aperture <= (static_cast<int64_t>(pair.sample) << 11);
+    bool directive = dot >= limit;
+    out.in_aperture = (out.lateral && directive) ? 1 : 0;
+
+    // Normalized position
+    Recip nu_recip = reference_recip(pair.sample);
+    uint64_t nu_aperture;
+    if (nu_recip.shift >= 4) {
+      nu_aperture = (static_cast<uint64_t>(aperture) >> (nu_recip.shift - 4)) & 0xFFFF;
+    } else {
+      nu_aperture = (static_cast<uint64_t>(aperture) << (4 - nu_recip.shift)) & 0xFFFF;
+    }
+    uint64_t nu_product = nu_aperture * nu_recip.mantissa;
+    int64_t nu = (nu_product >> 30) != 0 ? 0xFFFF : ((nu_product >> 14) & 0xFFFF);
+
+    // Taper position
+    int64_t offset = nu - threshold_;
+    uint64_t taper_product = static_cast<uint64_t>(offset & 0xFFFF) * taper_recip_.mantissa;
+    uint64_t taper_arg = taper_product >> (7 + (taper_recip_.shift & 7));
+    if (taper_arg > 0xFFFF) taper_arg = 0xFFFF;
+
+    int64_t argument = nu;
+    bool flat = true;
+    if (cfg_.window == kHann) {
+      flat = false;
+    } else if (cfg_.window == kTukey) {
+      argument = static_cast<int64_t>(taper_arg);
+      flat = offset <= 0;
+    }
+    static const WindowTable table;
+    int index = static_cast<int>(argument >> 8);
+    int step = static_cast<int>(argument & 0xFF);
+    int64_t weight = table.value[index] + floor_shift(static_cast<int64_t>(table.slope[index]) * step, 8);
+    if (flat) weight = 0x8000;
+    out.weight = out.in_aperture ? static_cast<int>(weight & 0xFFFF) : 0;
+    return out;
+  }
+
+ private:
+  Config cfg_;
+  int shift_ = 0;
+  int64_t cos_scaled_ = 0;
+  int64_t threshold_ = 0;
+  Recip taper_recip_{};
+  int64_t normal_x_[kElements] = {};
+  int64_t normal_z_[kElements] = {};
+};
+
+// Harness
+struct Options {
+  std::string test = "random";
+  std::string name;
+  uint64_t seed = 1;
+};
+
+class Harness {
+ public:
+  explicit Harness(const Options& options)
+      : options_(options), rng_(options.seed), top_(new Vtb_apod) {}
+
+  ~Harness() { top_->final(); }
+
+  bool run() {
+    reset();
+    int configs = 24;
+    for (int index = 0; index < configs && failures_ == 0; index++) {
+      Config cfg = make_config(index);
+      apply_config(cfg);
+      ApodModel model(cfg);
+      idle_cycles(200);
+      run_line(cfg, model, index);
+      idle_cycles(kLatency + 8);
+      std::printf("[%8ld] config %d done: array %d window %d F %d taper %d cos %d, %ld pairs checked\n",
+                  cycle_, index, cfg.array_type, cfg.window, cfg.fnumber, cfg.taper, cfg.cos_limit,
+                  checked_);
+    }
+    return failures_ == 0 && check_coverage();
+  }
+
+  std::string reason() const { return reason_; }
+
+ private:
+  Config make_config(int index) {
+    Config cfg;
+    std::uniform_int_distribution<int> coin(0, 1);
+    const std::string& test = options_.test;
+    if (test == "curved" || (test == "random" && index % 3 == 1)) {
+      cfg.array_type = kCurved;
+    } else if (test == "phased" || (test == "random" && index % 3 == 2)) {
+      cfg.array_type = kPhased;
+    } else {
+      cfg.array_type = kLinear;
+    }
+    cfg.window = index % 3;
+    if (test == "hann") cfg.window = kHann;
+    if (test == "tukey") cfg.window = kTukey;
+    cfg.taper = std::uniform_int_distribution<int>(0, 255)(rng_);
+    if (index % 12 == 1) cfg.taper = 0;
+    cfg.fnumber = std::uniform_int_distribution<int>(12, 48)(rng_);
+    if (index % 12 == 5 && test == "random") cfg.fnumber = 0;
+    cfg.cos_limit = coin(rng_) ? std::uniform_int_distribution<int>(20000, 60000)(rng_) : 0;
+    if (cfg.array_type == kCurved) cfg.cos_limit = std::uniform_int_distribution<int>(40000, 62000)(rng_);
+
+    // Element positions in fine units (128 per RF sample, about 41 um)
+    double pitch = std::uniform_real_distribution<double>(500.0, 1200.0)(rng_);
+    if (cfg.array_type == kCurved) {
+      cfg.curve_radius = std::uniform_int_distribution<int64_t>(100000, 400000)(rng_);
+      double step = pitch / cfg.curve_radius;
+      for (int e = 0; e < kElements; e++) {
+        double angle = (e - 63.5) * step;
+        cfg.element_x[e] = std::llround(cfg.curve_radius * std::sin(angle));
+        cfg.element_z[e] = std::llround(cfg.curve_radius * std::cos(angle)) - cfg.curve_radius;
+      }
+    } else {
+      cfg.curve_radius = std::uniform_int_distribution<int64_t>(0, (1 << 24) - 1)(rng_);
+      for (int e = 0; e < kElements; e++) {
+        cfg.element_x[e] = std::llround((e - 63.5) * pitch);
+        cfg.element_z[e] = 0;
+      }
+    }
+
+    // Channel map and dead elements, one of them near the centre
+    std::vector<int> order(kElements);
+    for (int e = 0; e < kElements; e++) order[e] = e;
+    std::shuffle(order.begin(), order.end(), rng_);
+    for (int slot = 0; slot < kElements; slot++) cfg.channel_map[slot] = order[slot];
+    for (int e = 0; e < kElements; e++) cfg.dead[e] = std::uniform_int_distribution<int>(0, 15)(rng_) == 0;
+    cfg.dead[std::uniform_int_distribution<int>(56, 71)(rng_)] = true;
+    return cfg;
+  }
+
+  void apply_config(const Config& cfg) {
+    top_->array_type = cfg.array_type;
+    top_->curve_radius = static_cast<uint32_t>(cfg.curve_radius);
+    top_->fnumber = cfg.fnumber;
+    top_->window = cfg.window;
+    top_->tukey_taper = cfg.taper;
+    top_->cos_limit = cfg.cos_limit;
+    for (int e = 0; e < kElements; e++) {
+      put_bits(&top_->element_x[0], e * kCoordW, kCoordW, static_cast<uint64_t>(cfg.element_x[e]));
+      put_bits(&top_->element_z[0], e * kCoordW, kCoordW, static_cast<uint64_t>(cfg.element_z[e]));
+      put_bits(&top_->channel_map[0], e * 7, 7, cfg.channel_map[e]);
+      put_bits(&top_->dead_mask[0], e, 1, cfg.dead[e] ? 1 : 0);
+    }
+  }
+
+  void reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    clear_inputs();
+    for (int i = 0; i < 4; i++) tick();
+    top_->rst_n = 1;
+    tick();
+  }
+
+  void clear_inputs() {
+    for (int lane = 0; lane < kLanes; lane++) pack_pair(&top_->pair_in[0], lane * kPairW, Pair());
+    put_bits(&top_->beam_in[0], 86, 1, 0);
+  }
+
+  void idle_cycles(int count) {
+    for (int i = 0; i < count; i++) {
+      clear_inputs();
+      step();
+    }
+  }
+
+  // One clock with output checking
+  void step() {
+    tick();
+    check_outputs();
+  }
+
+  void tick() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+    if (cycle_ > kWatchdogCycles) {
+      fail("watchdog expired");
+    }
+  }
+
+  void fail(const std::string& why) {
+    if (failures_ == 0) reason_ = why;
+    failures_++;
+  }
+
+  void check_outputs() {
+    auto found = expected_.find(cycle_);
+    for (int lane = 0; lane < kLanes; lane++) {
+      int lsb = lane * kWeightedW;
+      Pair got = unpack_pair(&top_->pair_out[0], lsb + 18);
+      int in_aperture = get_bits(&top_->pair_out[0], lsb + 17, 1);
+      int dead = get_bits(&top_->pair_out[0], lsb + 16, 1);
+      int weight = get_bits(&top_->pair_out[0], lsb, 16);
+      if (found == expected_.end()) {
+        if (got.kind != kPairIdle || in_aperture != 0 || dead != 0 || weight != 0) {
+          fail("unexpected token or flags at cycle " + std::to_string(cycle_));
+        }
+        continue;
+      }
+      const Expected& want = found->second[lane];
+      bool ok = got.kind == want.pair.kind;
+      if (want.pair.kind != kPairIdle) {
+        ok = ok && same_pair(got, want.pair) && in_aperture == want.in_aperture &&
+             dead == want.dead && weight == want.weight;
+      }
+      if (!ok) {
+        char text[256];
+        std::snprintf(text, sizeof text,
+                      "cycle %ld lane %d beam %d channel %d sample %d: got kind %d ap %d dead %d "
+                      "weight %d, expected kind %d ap %d dead %d weight %d",
+                      cycle_, lane, want.pair.beam, want.pair.channel, want.pair.sample, got.kind,
+                      in_aperture, dead, weight, want.pair.kind, want.in_aperture, want.dead,
+                      want.weight);
+        std::printf("mismatch: %s\n", text);
+        fail(text);
+      }
+      if (want.pair.kind == kPairData) checked_++;
+    }
+    if (found != expected_.end()) expected_.erase(found);
+  }
+
+  Geometry beam_geometry(const Config& cfg, int beam, int sample, double origin, double angle) {
+    Geometry geom;
+    double ox = origin + beam * 2000.0;
+    double oz = 0.0;
+    double direction = angle;
+    if (cfg.array_type == kCurved) {
+      double arc = origin / static_cast<double>(cfg.curve_radius) + beam * 0.02;
+      ox = cfg.curve_radius * std::sin(arc);
+      oz = cfg.curve_radius * std::cos(arc) - cfg.curve_radius;
+      direction = arc + angle;
+    }
+    geom.point_x = std::llround(ox + 256.0 * sample * std::sin(direction));
+    geom.point_z = std::llround(oz + 256.0 * sample * std::cos(direction));
+    if (cfg.array_type == kCurved) {
+      geom.center_x = std::llround(ox);
+      geom.center_z = std::llround(oz);
+    } else {
+      int64_t low = std::min(cfg.element_x[0], cfg.element_x[cfg.element_last]);
+      int64_t high = std::max(cfg.element_x[0], cfg.element_x[cfg.element_last]);
+      geom.center_x = std::min(std::max(geom.point_x, low), high);
+    }
+    return geom;
+  }
+
+  void drive_geometry(int beam, const Geometry& geom) {
+    uint32_t* words = &top_->beam_in[0];
+    put_bits(words, 0, 21, static_cast<uint64_t>(geom.center_z));
+    put_bits(words, 21, 21, static_cast<uint64_t>(geom.center_x));
+    put_bits(words, 42, 21, static_cast<uint64_t>(geom.point_z));
+    put_bits(words, 63, 21, static_cast<uint64_t>(geom.point_x));
+    put_bits(words, 84, 2, beam);
+    put_bits(words, 86, 1, 1);
+  }
+
+  // One or two lines of rounds with per-round geometry
+  void run_line(const Config& cfg, const ApodModel& model, int index) {
+    std::uniform_int_distribution<int> any(0, 65535);
+    int beams = std::uniform_int_distribution<int>(1, kBeams)(rng_);
+    int lead = std::uniform_int_distribution<int>(2 * kChannels, kRoundCycles)(rng_);
+    int rounds = 40;
+    int start_sample = (options_.test == "near" || index % 8 == 0) ? 0 :
+        std::uniform_int_distribution<int>(1, 600)(rng_);
+    int sample_step = (options_.test == "near" || index % 8 == 0) ? 1 :
+        std::uniform_int_distribution<int>(1, 40)(rng_);
+    bool abort_line = (options_.test == "abort") || index % 6 == 3;
+    int abort_round = abort_line ? std::uniform_int_distribution<int>(5, rounds - 5)(rng_) : -1;
+    int abort_cycle = std::uniform_int_distribution<int>(0, kChannels * beams - 1)(rng_);
+    double origin = std::uniform_real_distribution<double>(-20000.0, 20000.0)(rng_);
+    double angle_limit = cfg.array_type == kPhased ? 0.78 : 0.35;
+    double angle = std::uniform_real_distribution<double>(-angle_limit, angle_limit)(rng_);
+
+    // Geometry per round and beam, then the schedule of one line
+    int lines = abort_line ? 2 : 1;
+    for (int line = 0; line < lines; line++) {
+      std::map<long, std::pair<int, Geometry>> geometry_at;
+      std::vector<std::vector<Geometry>> geometry(rounds, std::vector<Geometry>(beams));
+      long base = cycle_ + 80;
+      for (int round = 0; round < rounds; round++) {
+        int sample = start_sample + round * sample_step;
+        for (int beam = 0; beam < beams; beam++) {
+          geometry[round][beam] = beam_geometry(cfg, beam, sample, origin, angle);
+          geometry_at[base + round * kRoundCycles + beam * kChannels - lead] = {beam, geometry[round][beam]};
+        }
+      }
+      std::vector<int> previous(kLanes * kChannels * 4, -1);
+      long end = base + rounds * kRoundCycles;
+      bool aborted = false;
+      for (long now = cycle_; now < end && !aborted; now = cycle_) {
+        clear_inputs();
+        auto geo = geometry_at.find(now);
+        if (geo != geometry_at.end()) drive_geometry(geo->second.first, geo->second.second);
+        long offset = now - base;
+        if (offset >= 0) {
+          int round = static_cast<int>(offset / kRoundCycles);
+          int slot = static_cast<int>((offset % kRoundCycles) / kChannels);
+          int channel = static_cast<int>(offset % kChannels);
+          bool abort_now = line == 0 && round == abort_round && (offset % kRoundCycles) == abort_cycle;
+          std::vector<Expected> want(kLanes);
+          if (abort_now) {
+            for (int lane = 0; lane < kLanes; lane++) {
+              Pair pair;
+              pair.kind = kPairAbort;
+              pair.beam = slot;
+              pair.channel = any(rng_) % kChannels;
+              pair.sample = any(rng_) & 0xFFF;
+              pair.range = any(rng_);
+              pack_pair(&top_->pair_in[0], lane * kPairW, pair);
+              want[lane].pair = pair;
+            }
+            expected_[now + kLatency] = want;
+            aborted = true;
+          } else if (slot < beams) {
+            int sample = start_sample + round * sample_step;
+            const Geometry& geom = geometry[round][slot];
+            for (int lane = 0; lane < kLanes; lane++) {
+              Pair pair;
+              pair.kind = kPairData;
+              pair.beam = slot;
+              pair.channel = channel;
+              pair.sample = sample;
+              pair.first = round == 0;
+              pair.last = round == rounds - 1;
+              pair.window_index = any(rng_);
+              pair.tap_before_start = any(rng_) & 15;
+              pair.fraction = any(rng_) & 255;
+              pair.phase = any(rng_);
+              int element = cfg.channel_map[lane * 16 + channel];
+              double ddx = static_cast<double>(geom.point_x - cfg.element_x[element]);
+              double ddz = static_cast<double>(geom.point_z - cfg.element_z[element]);
+              pair.range = static_cast<int>(std::floor(std::sqrt(ddx * ddx + ddz * ddz)));
+              if (pair.range > (1 << 21) - 1) pair.range = (1 << 21) - 1;
+              pack_pair(&top_->pair_in[0], lane * kPairW, pair);
+              want[lane] = model.evaluate(lane, pair, geom);
+              tally(cfg, lane, pair, want[lane], previous);
+            }
+            expected_[now + kLatency] = want;
+          }
+        }
+        step();
+        if (failures_ != 0) return;
+      }
+      if (aborted) {
+        idle_cycles(std::uniform_int_distribution<int>(1, 90)(rng_));
+        start_sample = std::uniform_int_distribution<int>(0, 50)(rng_);
+      }
+    }
+  }
+
+  void tally(const Config& cfg, int lane, const Pair& pair, const Expected& want,
+             std::vector<int>& previous) {
+    int key = (lane * kChannels + pair.channel) * 4 + pair.beam;
+    if (previous[key] == 0 && want.in_aperture == 1) entered_++;
+    previous[key] = want.in_aperture;
+    if (want.in_aperture && want.dead && want.weight > 0) dead_in_aperture_++;
+    if (want.lateral && !want.in_aperture && cfg.array_type == kCurved) directivity_cut_++;
+    if (want.in_aperture && want.weight > 0 && want.weight < 0x8000) tapered_[cfg.window]++;
+    if (want.in_aperture) in_aperture_[cfg.window]++;
+  }
+
+  bool check_coverage() {
+    std::printf("coverage: entered %ld, dead in aperture %ld, directivity cut %ld, "
+                "tapered hann %ld tukey %ld, in aperture rect %ld hann %ld tukey %ld\n",
+                entered_, dead_in_aperture_, directivity_cut_, tapered_[kHann], tapered_[kTukey],
+                in_aperture_[kRect], in_aperture_[kHann], in_aperture_[kTukey]);
+    const std::string& test = options_.test;
+    if (entered_ == 0) return fail_coverage("no element entered the aperture mid-line");
+    if (dead_in_aperture_ == 0) return fail_coverage("no dead element inside the aperture");
+    if ((test == "curved" || test == "random") && directivity_cut_ == 0) {
+      return fail_coverage("directivity never excluded an element");
+    }
+    if (test == "random" && (in_aperture_[kRect] == 0 || tapered_[kHann] == 0 || tapered_[kTukey] == 0)) {
+      return fail_coverage("not every window was exercised");
+    }
+    if (checked_ == 0) return fail_coverage("no pair checked");
+    return true;
+  }
+
+  bool fail_coverage(const std::string& why) {
+    reason_ = why;
+    return false;
+  }
+
+  Options options_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vtb_apod> top_;
+  long cycle_ = 0;
+  long checked_ = 0;
+  int failures_ = 0;
+  std::string reason_;
+  std::map<long, std::vector<Expected>> expected_;
+  long entered_ = 0;
+  long dead_in_aperture_ = 0;
+  long directivity_cut_ = 0;
+  long tapered_[3] = {};
+  long in_aperture_[3] = {};
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Options options;
+  if (const char* match = Verilated::commandArgsPlusMatch("test=")) {
+    if (std::strlen(match) > 6) options.test = std::string(match + 6);
+  }
+  if (const char* match = Verilated::commandArgsPlusMatch("seed=")) {
+    if (std::strlen(match) > 6) options.seed = std::strtoull(match + 6, nullptr, 10);
+  }
+  if (const char* match = Verilated::commandArgsPlusMatch("name=")) {
+    if (std::strlen(match) > 6) options.name = std::string(match + 6);
+  }
+  std::string name = options.name.empty() ? "apod_" + options.test : options.name;
+  std::printf("%s: seed %llu\n", name.c_str(), static_cast<unsigned long long>(options.seed));
+  Harness harness(options);
+  bool ok = harness.run();
+  if (ok) {
+    std::printf("PASS %s\n", name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s: %s\n", name.c_str(), harness.reason().c_str());
+  return 1;
+}
