@@ -1,0 +1,469 @@
+Geometry
+--------
+
+``jbf_delay`` computes the receive focusing of every channel-beam pair. For
+each output sample of each beam it finds the point on the beam line, the
+transmit time to that point and the receive range from the point to the
+element of every channel. From these it forms the window position in the echo
+ring and the rotation phase, and sends one pair token per channel and beam to
+``jbf_apod``. The unit also holds the shared square-root unit, which serves the
+transmit unit as well, and the sine and cosine pipeline that both units use.
+
+All distances are in fine units (1/128 of the one-way travel of one RF sample)
+and all delays are the matching times, so a delay of 128 fine units is one RF
+sample period. Angles are in units of 1/128 degree. In this section ``>>`` is
+an arithmetic right shift, which rounds towards minus infinity, ``isqrt(q)``
+is the exact floor square root, and ``|v|`` is the Euclidean length.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``regs_all_cfg_q``
+     - in
+     - ``cfg_t``
+     - Active configuration
+   * - ``afe_all_sched_q``
+     - in
+     - ``sched_t``
+     - Round schedule
+   * - ``seq_all_fire_q``, ``seq_all_line_q``
+     - in
+     - 1, ``line_desc_t``
+     - Fire of a line and its description
+   * - ``seq_all_abort_q``
+     - in
+     - 1
+     - Abort
+   * - ``tx_delay_t0_q``
+     - in
+     - 24
+     - Receive time zero of the line, fine units after the fire
+   * - ``demod_delay_nco_phase_q``
+     - in
+     - 16
+     - NCO phase of RF frame 0 of the line
+   * - ``tx_delay_sqrt_req_q``
+     - in
+     - ``sqrt_req_t``
+     - Square-root request of the transmit unit
+   * - ``delay_tx_sqrt_ready``
+     - out
+     - 1
+     - The request on ``tx_delay_sqrt_req_q`` is taken in this cycle
+   * - ``delay_tx_sqrt_rsp_q``
+     - out
+     - ``sqrt_rsp_t``
+     - Square-root result for the transmit unit
+   * - ``delay_apod_pair_q``
+     - out
+     - ``pair_t`` per lane
+     - Pair tokens
+   * - ``delay_apod_beam_q``
+     - out
+     - ``beam_geom_t``
+     - Point and aperture centre of one beam, one round ahead
+   * - ``delay_seq_line_done_q``
+     - out
+     - 1
+     - The line has issued its last pairs or was aborted
+
+Line parameters
+~~~~~~~~~~~~~~~
+
+At ``seq_all_fire_q`` the unit takes the firing entry and the scan entry from
+``seq_all_line_q``, ``tx_delay_t0_q`` as t0, and from the configuration the
+array type, ``curve_radius`` (Rc), ``sys_offset``, ``read_lag`` and the
+positions of element 0 and of element ``element_last``. ``nco_step`` and
+``demod_delay_nco_phase_q`` are sampled 129 cycles after the fire. The element
+positions and the channel map are read during the line-start loads, so the
+configuration must not change while a line is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Symbol
+     - Definition
+   * - o, a, f
+     - Firing origin, receive angle and focus (signed, signed, unsigned)
+   * - ta
+     - Transmit angle of the scan entry, for plane and diverging firings
+   * - B
+     - Beam count, ``beam_count_m1`` + 1, clipped to the ``Beams`` parameter
+   * - sp
+     - MLA spacing
+   * - N
+     - Depth in output samples
+   * - m_b
+     - Offset index of beam b, 2b - (B - 1), for b = 0 to B - 1
+   * - F
+     - Focal distance 8192 f (64 RF samples per step)
+
+Sine and cosine
+~~~~~~~~~~~~~~~
+
+``jbf_sincos`` maps a signed 16-bit angle a (1/128 degree) to S(a) and C(a),
+signed 24-bit numbers with 22 fraction bits. It takes one angle per cycle and
+``out_valid`` follows ``in_valid`` by exactly 29 cycles. The result is a
+25-step CORDIC rotation, defined as follows.
+
+1. The quadrant q is -3 plus the number of t in 0 to 5 for which a >= (2t - 5)
+   x 5760.
+2. Start with z = (a - 11520 q) x 2^15, x = 326016437 and y = 0.
+3. For i = 0 to 24, with x, y and z taken before the step: if z >= 0, then
+   x' = x - (y >> i), y' = y + (x >> i) and z' = z - A_i. Otherwise x' = x +
+   (y >> i), y' = y - (x >> i) and z' = z + A_i.
+4. Round s = (y + 64) >> 7 and c = (x + 64) >> 7.
+5. For q mod 4 = 0, 1, 2, 3 the result (S, C) is (s, c), (c, -s), (-s, -c)
+   and (-c, s).
+
+The angles A_i are round(atan(2^-i) x 180/pi x 128 x 2^15) and the start value
+of x is round(2^29 / prod(sqrt(1 + 2^-2i))) over the same 25 steps. The script
+``scripts/jbf_gen_sincos.py`` generates both into ``rtl/jbf_sincos_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - A_i
+     - i
+     - A_i
+     - i
+     - A_i
+   * - 0
+     - 188743680
+     - 9
+     - 469366
+     - 18
+     - 917
+   * - 1
+     - 111421900
+     - 10
+     - 234683
+     - 19
+     - 458
+   * - 2
+     - 58872272
+     - 11
+     - 117342
+     - 20
+     - 229
+   * - 3
+     - 29884485
+     - 12
+     - 58671
+     - 21
+     - 115
+   * - 4
+     - 15000234
+     - 13
+     - 29335
+     - 22
+     - 57
+   * - 5
+     - 7507429
+     - 14
+     - 14668
+     - 23
+     - 29
+   * - 6
+     - 3754631
+     - 15
+     - 7334
+     - 24
+     - 14
+   * - 7
+     - 1877430
+     - 16
+     - 3667
+     -
+     -
+   * - 8
+     - 938729
+     - 17
+     - 1833
+     -
+     -
+
+No intermediate value overflows x and y of 31 bits or z of 29 bits. Over all
+65,536 inputs, S and C are within 0.76 x 2^-22 of the true sine and cosine.
+
+Beam points
+~~~~~~~~~~~
+
+Points are carried as integers in units of 2^-14 fine unit, called Q14 below.
+rnd(X) = (X + 2^13) >> 14 rounds a Q14 value to whole fine units, half up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 27 28
+
+   * - Quantity
+     - Linear
+     - Phased
+     - Curved
+   * - Beam angle theta_b
+     - 32a
+     - 32a + m_b sp
+     - 16o + m_b sp + 32a
+   * - Arc angle phi_b
+     -
+     -
+     - 16o + m_b sp
+   * - Beam origin O_b, x (Q14)
+     - (256o + 8 m_b sp) x 2^14
+     - 256o x 2^14
+     - (Rc x S(phi_b)) >> 8
+   * - Beam origin O_b, z (Q14)
+     - 0
+     - 0
+     - ((Rc x C(phi_b)) >> 8) - Rc x 2^14
+
+The firing origin O is O_b with m_b = 0. Angles are added in 16-bit two's
+complement. The step of beam b per output sample is s_b = (S(theta_b),
+C(theta_b)) in Q14, which is 256 fine units (2 RF samples) along the beam.
+Output sample n of beam b lies at
+
+  P = O_b + n s_b
+
+exactly, with no rounding in the accumulation. The point used for the receive
+range and reported to ``jbf_apod`` is Pi = (rnd(P_x), rnd(P_z)), and the
+rounded origins are Oi_b = rnd(O_b) and Oi = rnd(O).
+
+Transmit time
+~~~~~~~~~~~~~
+
+The transmit time T is measured from the receive time zero, the instant the
+transmit wavefront passes O. It is formed in half fine units as T2.
+
+The firing direction has angle beta. For focused firings beta is the beam
+angle with m_b = 0 (32a, or 16o + 32a on a curved array). For plane and
+diverging firings beta = 32 ta, measured from the z axis on every array type.
+The virtual source is V = O + sigma x 32 f x (S(beta), C(beta)) in Q14, with
+sigma = 1 for focused and -1 for diverging firings, so V lies F along the
+firing direction (behind O for diverging firings). Per beam and sample the
+unit keeps
+
+  W = P - V (Q14), and D = D_0 + n x C(theta_b - beta) (Q14),
+
+where D_0 = ((Oi_b,x - Oi_x) x S(beta) + (Oi_b,z - Oi_z) x C(beta)) >> 8. D is
+the projection of P - O on the firing direction. With W2 = (W + 2^12) >> 13
+for each coordinate and r = isqrt(min(W2_x^2 + W2_z^2, 2^44 - 1)):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - Model
+     - T2 (half fine units)
+   * - Focused
+     - \|V - O\| - \|V - P\| before the focus, \|V - O\| + \|V - P\| beyond
+     - 2F - r if (D >> 14) < F, else 2F + r
+   * - Plane
+     - (P - O) . d
+     - (D + 2^12) >> 13
+   * - Diverging
+     - \|P - V\| - \|O - V\|
+     - r - 2F
+
+The beam term is Cb = 2 (t0 + ``sys_offset``) + T2, kept as a 28-bit two's
+complement number.
+
+Receive range
+~~~~~~~~~~~~~
+
+The element of lane l, channel c is e = ``channel_map[16l + c]`` at (x_e, z_e)
+= (``element_x[e]``, ``element_z[e]``). The range of the pair is
+
+  R = isqrt((Pi_x - x_e)^2 + (Pi_z - z_e)^2)
+
+which is sent in the ``range`` field. The lanes never take a square root per
+sample. At line start each pair's R and its remainder E = Q - R^2, with Q the
+squared distance above, come from the square-root unit for sample 0. In every
+later round each pair is updated from the step Delta = Pi_n - Pi_(n-1) and the
+sum Sigma = Pi_n + Pi_(n-1) of its beam as follows.
+
+1. The change of Q is dQ = Delta_x (Sigma_x - 2x_e) + Delta_z (Sigma_z -
+   2z_e), exact in 32 bits.
+2. The search window starts at G = R - 258 if R >= 258, else at G = 0. The
+   residual at G is H = E + dQ + (516R - 66564) if R >= 258, else H = E + dQ
+   + R^2. H = Q_n - G^2 and is never negative.
+3. For j = 9 down to 0: with U = (G << (j + 1)) + 4^j, if H >= U then H = H -
+   U and G = G + 2^j.
+4. The new range is R = G and the new remainder is E = H.
+
+The result is always the exact floor root. A step of P moves Pi by less than
+256 + 1.5 fine units, because each rounded coordinate moves by less than one
+unit more than the exact one. By the triangle inequality the true distance
+then changes by less than 257.5, and its floor by at most 258, so the new root
+lies in G to G + 516. Step 3 is the restoring square-root recurrence for the
+largest t below 1024 with (G + t)^2 <= Q_n, and it keeps H = Q_n - (G + t)^2
+at every step. Because the answer lies strictly inside the ten-bit window, the
+recurrence ends on floor(sqrt(Q_n)) in every round, from range zero to the
+deepest sample, and no prediction can lose lock.
+
+Window position and phase
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The delay used for a pair is tau = Cb/2 + R + 1/2 fine units. The half unit
+centres the truncation of the floor root. In half fine units tau2 = Cb + 2R +
+1, and for channel c, with DemodDelayFine from ``jbf_filter_pkg``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Value
+     - Definition
+   * - Z
+     - tau2 + 2 DemodDelayFine + 2 - 256 (c mod 4), 28 bits
+   * - K
+     - Z >> 2, the window position in 1/256 baseband sample, rounded half up
+   * - k_f
+     - Z >> 10, the whole baseband sample
+   * - ``window_index``
+     - (``fire_round`` + k_f - 1) mod 2^16
+   * - ``fraction``
+     - K mod 256
+   * - ``tap_before_start[t]``
+     - k_f - 1 + t < 0, for t = 0 to 3
+   * - ``phase``
+     - (nco_phase + ((``nco_step`` x (tau2 - 1024 n) + 128) >> 8)) mod 2^16
+   * - ``range``
+     - R
+
+K is the value (tau - 128 (c mod 4) + DemodDelayFine) / 512 baseband samples
+with 8 fraction bits. The phase is the NCO phase of the geometric residual tau
+- 512 n, the delay less the time of the output sample.
+
+Read lag and line timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read lag L_f of a line is set so that the latest tap of every pair has
+been written when the pair is read. It covers t0, the system offset, the
+demodulator delay and a bound on the receive path at the start of the line.
+With bound(dx, dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|, \|dz\|) >> 1), which
+is never below the true distance:
+
+  A = max(bound(Oi - e_0), bound(Oi - e_last))
+
+  M = max over b < B of bound(Oi_b - Oi)
+
+  L_f = clip(``read_lag`` + ((t0 + ``sys_offset`` + A + 2M + DemodDelayFine +
+  511) >> 9) + 4, 16, 4095)
+
+where e_0 and e_last are the positions of element 0 and element
+``element_last``. The minimum of 16 rounds gives the line-start loads time to
+finish. ``read_lag`` adds margin where the bound does not hold, as described
+under Limits.
+
+All times below count from the cycle in which ``afe_all_sched_q.round`` =
+``fire_round`` + r and ``afe_all_sched_q.cycle`` = 0, called the start of line
+round r.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Event
+     - Cycle
+   * - ``PairData`` of slot s < B, channel c, sample n
+     - 16s + c + 21 after the start of line round L_f + n, on every lane
+   * - ``delay_apod_beam_q`` of beam b < B, sample n
+     - 16b + 38 after the start of line round L_f + n - 1
+   * - ``delay_seq_line_done_q``
+     - The start of line round L_f + N
+
+Every other cycle carries ``PairIdle`` and an idle beam geometry. The beam
+geometry leads the channel 0 token of its slot by 47 cycles. It carries
+``point_x`` and ``point_z`` = Pi. For linear and phased arrays ``center_x`` is
+Pi_x clipped to the range between ``element_x[0]`` and
+``element_x[element_last]`` and ``center_z`` is 0. For curved arrays the centre
+is Oi_b. In a token, ``sample_first`` is set for n = 0 and ``sample_last`` for
+n = N - 1.
+
+Square-root unit
+~~~~~~~~~~~~~~~~
+
+``jbf_sqrt`` returns the exact floor root of a 44-bit operand and the
+remainder, one result per cycle, 23 cycles after the request, by a restoring
+recurrence of one root bit per stage. Three requesters share it, in this
+order of priority:
+
+1. One request per beam and round for the transmit distance r, in cycle 16b +
+   12 of line rounds L_f - 1 to L_f + N - 2.
+2. The line-start loads, one request per pair of the B beams on every lane and
+   channel. They take the B x ``Lanes`` x 16 consecutive cycles that start 140
+   cycles after the fire, and an abort ends them from the next cycle on.
+3. Transmit requests from ``jbf_tx``.
+
+``delay_tx_sqrt_ready`` is high in every cycle in which neither of the first
+two issues a request. A transmit request with ``valid`` set is taken in a
+cycle in which ``delay_tx_sqrt_ready`` is high, and its result appears on
+``delay_tx_sqrt_rsp_q`` with the same tag exactly 24 cycles later. The
+``generation`` field of a transmit request is ignored, because the unit stamps
+every request with its own generation bit. An abort flips that bit, so the
+result of a request taken in cycle t is discarded if an abort arrives in any
+cycle from t to t + 22.
+
+Abort
+~~~~~
+
+A line is open from its fire until ``delay_seq_line_done_q``. When
+``seq_all_abort_q`` is high in cycle t while a line is open, no pair enters
+from cycle t on, ``delay_seq_line_done_q`` is high in cycle t + 1, and every
+lane carries exactly one ``PairAbort`` token in cycle t + 22, after the data
+tokens already under way. An abort with no open line sends no token. Every
+abort flips the generation bit.
+
+Accuracy and limits
+~~~~~~~~~~~~~~~~~~~
+
+The delay used differs from the exact geometric delay by the sum of the terms
+below. The requirement is 1/16 RF sample (8 fine units).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Source
+     - Bound, fine units
+   * - Window position rounded to 1/256 baseband sample
+     - 1
+   * - Floor root of the range, centred
+     - 0.5
+   * - Point rounded to whole units for the range
+     - 0.71
+   * - Transmit distance rounded to half units, then floor root
+     - 0.85
+   * - Sine and cosine error over 3,653 steps, transmit and receive
+     - 0.4
+
+The unit testbench compares every pair of its sweeps with a double-precision
+model of the exact geometry and measures a worst error of 0.024 RF sample (3.1
+fine units), including depths from range zero.
+
+The geometry must satisfy the following.
+
+* Points, origins and elements lie within +-2^20 fine units (43 cm).
+* Every receive distance \|P - e\| and every transmit distance \|P - V\| is
+  below 2^21 fine units. Larger transmit distances saturate.
+* The bound A + 2M covers the receive path and the transmit time at sample 0.
+  It also covers every later sample, except for focused MLA beams beyond the
+  focus, whose transmit time can exceed the central beam by up to F (1 -
+  cos(theta_b - beta)). Add that margin to ``read_lag`` if you use wide MLA
+  spacing with deep foci.
+* For focused MLA beams that pass beside the virtual source the transmit model
+  changes branch at the focal plane, which moves the delay by twice the
+  distance of the beam from V. This is a property of the model.
+* The in-aperture spread of delays must fit the echo ring, as stated under Echo
+  ring.

@@ -1,0 +1,1069 @@
+// Geometry unit testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_delay.h"
+#include "verilated.h"
+
+namespace {
+
+// Build constants
+constexpr int kLanes = 8;
+constexpr int kChannels = 16;
+constexpr int kElements = 128;
+constexpr int kPairLatency = 21;
+constexpr int kGeomOffset = 38;
+constexpr int kTxSqrtLatency = 24;
+constexpr int kSqrtPipeline = 23;
+constexpr uint64_t kLoadStart = 140;
+constexpr uint64_t kLoadStopDelay = 1;
+constexpr uint64_t kBeamRequestCycle = 12;
+constexpr double kRfMeters = 1540.0 / 37.5e6;
+constexpr uint64_t kWatchdogCycles = 30000000;
+
+enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
+enum TxMode { kFocused = 0, kPlane = 1, kDiverging = 2 };
+enum PairKind { kIdle = 0, kData = 1, kAbort = 2 };
+
+std::string g_test = "delay_linear";
+int g_lanes = kLanes;
+int g_demod_delay_fine = 0;
+
+[[noreturn]] void Fail(const std::string &why) {
+  std::printf("FAIL %s: %s\n", g_test.c_str(), why.c_str());
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+// Floor division and shifts on signed values
+int64_t FloorShift(int64_t value, int bits) { return value >> bits; }
+
+int64_t Wrap(int64_t value, int bits) {
+  uint64_t mask = (bits >= 64) ? ~uint64_t{0} : ((uint64_t{1} << bits) - 1);
+  uint64_t sign = uint64_t{1} << (bits - 1);
+  uint64_t v = static_cast<uint64_t>(value) & mask;
+  return static_cast<int64_t>(v ^ sign) - static_cast<int64_t>(sign);
+}
+
+uint64_t IntegerSqrt(uint64_t value) {
+  uint64_t root = 0;
+  for (int bit = 22; bit >= 0; --bit) {
+    uint64_t trial = root | (uint64_t{1} << bit);
+    if (trial * trial <= value) root = trial;
+  }
+  return root;
+}
+
+// Sine and cosine as defined in the Geometry section
+struct Trig {
+  int64_t sine;
+  int64_t cosine;
+};
+
+Trig Cordic(int angle) {
+  constexpr int kIterations = 25;
+  constexpr int kXyFrac = 29;
+  constexpr int kAngleFrac = 15;
+  static int64_t atan_table[kIterations];
+  static int64_t gain_fix = 0;
+  if (gain_fix == 0) {
+    double gain = 1.0;
+    for (int i = 0; i < kIterations; ++i) {
+      atan_table[i] = std::llround(std::atan(std::ldexp(1.0, -i)) * 180.0 / M_PI * 128.0 *
+                                   std::ldexp(1.0, kAngleFrac));
+      gain /= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
+    }
+    gain_fix = std::llround(gain * std::ldexp(1.0, kXyFrac));
+  }
+  angle = static_cast<int>(Wrap(angle, 16));
+  int quadrant = -3;
+  for (int t = 0; t < 6; ++t) {
+    if (angle >= (2 * t - 5) * 5760) ++quadrant;
+  }
+  int64_t z = static_cast<int64_t>(angle - quadrant * 11520) * (int64_t{1} << kAngleFrac);
+  int64_t x = gain_fix;
+  int64_t y = 0;
+  for (int i = 0; i < kIterations; ++i) {
+    int64_t x_shift = x >> i;
+    int64_t y_shift = y >> i;
+    if (z >= 0) {
+      x -= y_shift;
+      y += x_shift;
+      z -= atan_table[i];
+    } else {
+      x += y_shift;
+      y -= x_shift;
+      z += atan_table[i];
+    }
+  }
+  int64_t sine = (y + 64) >> 7;
+  int64_t cosine = (x + 64) >> 7;
+  switch (quadrant & 3) {
+    case 0: return {sine, cosine};
+    case 1: return {cosine, -sine};
+    case 2: return {-sine, -cosine};
+    default: return {-cosine, sine};
+  }
+}
+
+struct ArrayConfig {
+  int type = kLinear;
+  int element_last = 127;
+  int64_t radius = 0;
+  int64_t element_x[kElements] = {};
+  int64_t element_z[kElements] = {};
+  int channel_map[kElements] = {};
+  int nco_step = 0;
+  int read_lag = 0;
+  int64_t sys_offset = 0;
+  std::string name;
+};
+
+struct LineConfig {
+  int mode = kFocused;
+  int origin = 0;
+  int angle = 0;
+  int focus = 0;
+  int tx_angle = 0;
+  int beams = 1;
+  int spacing = 0;
+  int depth = 1;
+  int64_t t0 = 0;
+  int nco_phase = 0;
+};
+
+struct PairFields {
+  int window;
+  int before;
+  int fraction;
+  int phase;
+  int range;
+};
+
+struct GeomFields {
+  int64_t point_x;
+  int64_t point_z;
+  int64_t center_x;
+  int64_t center_z;
+};
+
+// Bit-exact model of the Geometry section
+class BitModel {
+ public:
+  BitModel(const ArrayConfig &array, const LineConfig &line, int fire_round)
+      : array_(array), line_(line), fire_round_(fire_round) {
+    Setup();
+  }
+
+  int lag() const { return lag_; }
+
+  GeomFields Geom(int n, int b) const {
+    int64_t px = RoundFix(point_x_[b] + n * step_x_[b]);
+    int64_t pz = RoundFix(point_z_[b] + n * step_z_[b]);
+    GeomFields g{};
+    g.point_x = px;
+    g.point_z = pz;
+    if (array_.type == kCurved) {
+      g.center_x = origin_x_[b];
+      g.center_z = origin_z_[b];
+    } else {
+      int64_t low = std::min(array_.element_x[0], array_.element_x[array_.element_last]);
+      int64_t high = std::max(array_.element_x[0], array_.element_x[array_.element_last]);
+      g.center_x = std::clamp(px, low, high);
+      g.center_z = 0;
+    }
+    return g;
+  }
+
+  // Transmit time of beam b at sample n, half fine units
+  int64_t TransmitHalf(int n, int b) const {
+    int64_t wx = source_x_[b] + n * step_x_[b];
+    int64_t wz = source_z_[b] + n * step_z_[b];
+    int64_t d = project_[b] + n * gain_[b];
+    int64_t half_x = FloorShift(wx + 4096, 13);
+    int64_t half_z = FloorShift(wz + 4096, 13);
+    uint64_t q = static_cast<uint64_t>(half_x * half_x + half_z * half_z);
+    if (q >= (uint64_t{1} << 44)) q = (uint64_t{1} << 44) - 1;
+    int64_t root = static_cast<int64_t>(IntegerSqrt(q));
+    int64_t focus_fine = static_cast<int64_t>(line_.focus) << 13;
+    switch (line_.mode) {
+      case kFocused:
+        return (FloorShift(d, 14) < focus_fine) ? 2 * focus_fine - root : 2 * focus_fine + root;
+      case kDiverging:
+        return root - 2 * focus_fine;
+      default:
+        return FloorShift(d + 4096, 13);
+    }
+  }
+
+  PairFields Pair(int n, int b, int lane, int channel) const {
+    int element = array_.channel_map[lane * 16 + channel];
+    int64_t px = RoundFix(point_x_[b] + n * step_x_[b]);
+    int64_t pz = RoundFix(point_z_[b] + n * step_z_[b]);
+    int64_t dx = px - array_.element_x[element];
+    int64_t dz = pz - array_.element_z[element];
+    int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(dx * dx + dz * dz)));
+    int64_t delay = Wrap(2 * (line_.t0 + array_.sys_offset) + TransmitHalf(n, b), 28);
+    int64_t window_sum =
+        Wrap(delay + 2 * g_demod_delay_fine + 3 - 256 * (channel % 4) + 2 * range, 28);
+    int64_t floor_k = FloorShift(window_sum, 10);
+    PairFields f{};
+    f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
+    f.fraction = static_cast<int>((window_sum >> 2) & 0xff);
+    f.before = 0;
+    for (int t = 0; t < 4; ++t) {
+      if (floor_k < 1 - t) f.before |= 1 << t;
+    }
+    int64_t residual = Wrap(delay + 1 - 1024 * static_cast<int64_t>(n) + 2 * range, 28);
+    int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
+    int64_t rounded = FloorShift(product + 128, 8);
+    f.phase = static_cast<int>((line_.nco_phase + rounded) & 0xffff);
+    f.range = static_cast<int>(range & 0x1fffff);
+    return f;
+  }
+
+  // The model's transmit branch for a focused beam point
+  bool BeforeFocus(int n, int b) const {
+    return FloorShift(project_[b] + n * gain_[b], 14) < (static_cast<int64_t>(line_.focus) << 13);
+  }
+
+ private:
+  static int64_t RoundFix(int64_t value) { return FloorShift(value + 8192, 14); }
+
+  static int64_t Bound(int64_t dx, int64_t dz) {
+    int64_t ax = std::llabs(dx);
+    int64_t az = std::llabs(dz);
+    return std::max(ax, az) + std::min(ax, az) / 2;
+  }
+
+  void Setup() {
+    const int beams = line_.beams;
+    int offset[4] = {0, 0, 0, 0};
+    for (int b = 0; b < beams; ++b) offset[b] = (2 * b - (beams - 1)) * line_.spacing;
+    const bool curved = array_.type == kCurved;
+    const bool linear = array_.type == kLinear;
+    int theta_base = 32 * line_.angle + (curved ? 16 * line_.origin : 0);
+    int beta = (line_.mode == kFocused) ? theta_base : 32 * line_.tx_angle;
+    Trig beta_trig = Cordic(beta);
+    Trig origin_trig = Cordic(16 * line_.origin);
+
+    // Firing origin in fix units
+    int64_t firing_x;
+    int64_t firing_z;
+    if (curved) {
+      firing_x = FloorShift(array_.radius * origin_trig.sine, 8);
+      firing_z = FloorShift(array_.radius * origin_trig.cosine, 8) - (array_.radius << 14);
+    } else {
+      firing_x = static_cast<int64_t>(256 * line_.origin) << 14;
+      firing_z = 0;
+    }
+    int64_t sign = (line_.mode == kDiverging) ? -1 : 1;
+    int64_t virtual_x = firing_x + sign * line_.focus * beta_trig.sine * 32;
+    int64_t virtual_z = firing_z + sign * line_.focus * beta_trig.cosine * 32;
+    int64_t firing_point_x = RoundFix(firing_x);
+    int64_t firing_point_z = RoundFix(firing_z);
+
+    int64_t beam_span = 0;
+    for (int b = 0; b < 4; ++b) {
+      int theta = theta_base + (linear ? 0 : offset[b]);
+      int phi = 16 * line_.origin + offset[b];
+      Trig theta_trig = Cordic(theta);
+      Trig phi_trig = Cordic(phi);
+      step_x_[b] = theta_trig.sine;
+      step_z_[b] = theta_trig.cosine;
+      gain_[b] = Cordic(Wrap(theta - beta, 16)).cosine;
+      if (curved) {
+        point_x_[b] = FloorShift(array_.radius * phi_trig.sine, 8);
+        point_z_[b] = FloorShift(array_.radius * phi_trig.cosine, 8) - (array_.radius << 14);
+      } else {
+        point_x_[b] = static_cast<int64_t>(256 * line_.origin + (linear ? 8 * offset[b] : 0))
+                      << 14;
+        point_z_[b] = 0;
+      }
+      origin_x_[b] = RoundFix(point_x_[b]);
+      origin_z_[b] = RoundFix(point_z_[b]);
+      source_x_[b] = point_x_[b] - virtual_x;
+      source_z_[b] = point_z_[b] - virtual_z;
+      int64_t offset_x = origin_x_[b] - firing_point_x;
+      int64_t offset_z = origin_z_[b] - firing_point_z;
+      project_[b] = FloorShift(offset_x * beta_trig.sine + offset_z * beta_trig.cosine, 8);
+      if (b < beams) beam_span = std::max(beam_span, Bound(offset_x, offset_z));
+    }
+    int64_t array_span = std::max(
+        Bound(firing_point_x - array_.element_x[0], firing_point_z - array_.element_z[0]),
+        Bound(firing_point_x - array_.element_x[array_.element_last],
+              firing_point_z - array_.element_z[array_.element_last]));
+    int64_t total = line_.t0 + array_.sys_offset + array_span + 2 * beam_span + g_demod_delay_fine +
+                    511;
+    int64_t rounds = (total >> 9) + array_.read_lag + 4;
+    lag_ = static_cast<int>(std::clamp<int64_t>(rounds, 16, 4095));
+  }
+
+  ArrayConfig array_;
+  LineConfig line_;
+  int fire_round_;
+  int lag_ = 0;
+  int64_t step_x_[4] = {};
+  int64_t step_z_[4] = {};
+  int64_t gain_[4] = {};
+  int64_t point_x_[4] = {};
+  int64_t point_z_[4] = {};
+  int64_t origin_x_[4] = {};
+  int64_t origin_z_[4] = {};
+  int64_t source_x_[4] = {};
+  int64_t source_z_[4] = {};
+  int64_t project_[4] = {};
+};
+
+// Stateless double-precision geometry
+class ExactModel {
+ public:
+  ExactModel(const ArrayConfig &array, const LineConfig &line) : array_(array), line_(line) {
+    const bool curved = array_.type == kCurved;
+    double origin_deg = line_.origin / 8.0;
+    if (curved) {
+      firing_x_ = array_.radius * std::sin(Rad(origin_deg));
+      firing_z_ = array_.radius * std::cos(Rad(origin_deg)) - array_.radius;
+    } else {
+      firing_x_ = 256.0 * line_.origin;
+      firing_z_ = 0.0;
+    }
+    double beta = (line_.mode == kFocused) ? line_.angle / 4.0 + (curved ? origin_deg : 0.0)
+                                            : line_.tx_angle / 4.0;
+    dir_x_ = std::sin(Rad(beta));
+    dir_z_ = std::cos(Rad(beta));
+    focus_ = 8192.0 * line_.focus;
+    double sign = (line_.mode == kDiverging) ? -1.0 : 1.0;
+    virtual_x_ = firing_x_ + sign * focus_ * dir_x_;
+    virtual_z_ = firing_z_ + sign * focus_ * dir_z_;
+    for (int b = 0; b < line_.beams; ++b) {
+      int m = 2 * b - (line_.beams - 1);
+      double theta;
+      if (array_.type == kLinear) {
+        origin_x_[b] = 256.0 * line_.origin + 8.0 * m * line_.spacing;
+        origin_z_[b] = 0.0;
+        theta = line_.angle / 4.0;
+      } else if (array_.type == kPhased) {
+        origin_x_[b] = 256.0 * line_.origin;
+        origin_z_[b] = 0.0;
+        theta = line_.angle / 4.0 + m * line_.spacing / 128.0;
+      } else {
+        double phi = origin_deg + m * line_.spacing / 128.0;
+        origin_x_[b] = array_.radius * std::sin(Rad(phi));
+        origin_z_[b] = array_.radius * std::cos(Rad(phi)) - array_.radius;
+        theta = phi + line_.angle / 4.0;
+      }
+      beam_x_[b] = std::sin(Rad(theta));
+      beam_z_[b] = std::cos(Rad(theta));
+    }
+  }
+
+  // Exact receive delay in fine units; near a focal plane both branches are returned
+  void Delay(int n, int b, int element, double *first, double *second) const {
+    double px = origin_x_[b] + 256.0 * n * beam_x_[b];
+    double pz = origin_z_[b] + 256.0 * n * beam_z_[b];
+    double receive = std::hypot(px - array_.element_x[element], pz - array_.element_z[element]);
+    double base = static_cast<double>(line_.t0 + array_.sys_offset) + receive;
+    double to_source = std::hypot(px - virtual_x_, pz - virtual_z_);
+    switch (line_.mode) {
+      case kFocused: {
+        double along = (px - virtual_x_) * dir_x_ + (pz - virtual_z_) * dir_z_;
+        double before = base + focus_ - to_source;
+        double beyond = base + focus_ + to_source;
+        *first = along < 0 ? before : beyond;
+        *second = std::fabs(along) < 8.0 ? (along < 0 ? beyond : before) : *first;
+        return;
+      }
+      case kDiverging:
+        *first = *second = base + to_source - focus_;
+        return;
+      default:
+        *first = *second =
+            base + (px - firing_x_) * dir_x_ + (pz - firing_z_) * dir_z_;
+        return;
+    }
+  }
+
+ private:
+  static double Rad(double degrees) { return degrees * M_PI / 180.0; }
+
+  ArrayConfig array_;
+  LineConfig line_;
+  double firing_x_ = 0;
+  double firing_z_ = 0;
+  double dir_x_ = 0;
+  double dir_z_ = 1;
+  double focus_ = 0;
+  double virtual_x_ = 0;
+  double virtual_z_ = 0;
+  double origin_x_[4] = {};
+  double origin_z_[4] = {};
+  double beam_x_[4] = {};
+  double beam_z_[4] = {};
+};
+
+// Access to wide Verilator ports
+template <typename Wide>
+void SetBits(Wide &wide, int offset, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int bit = offset + i;
+    uint32_t &word = wide[bit / 32];
+    uint32_t mask = uint32_t{1} << (bit % 32);
+    if ((value >> i) & 1) {
+      word |= mask;
+    } else {
+      word &= ~mask;
+    }
+  }
+}
+
+template <typename Wide>
+uint64_t GetBits(const Wide &wide, int offset, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = offset + i;
+    if ((wide[bit / 32] >> (bit % 32)) & 1) value |= uint64_t{1} << i;
+  }
+  return value;
+}
+
+uint64_t GetNarrow(uint64_t packed, int lane, int width) {
+  return (packed >> (lane * width)) & ((uint64_t{1} << width) - 1);
+}
+
+struct LineRecord {
+  ArrayConfig array;
+  LineConfig line;
+  std::unique_ptr<BitModel> model;
+  std::unique_ptr<ExactModel> exact;
+  uint64_t fire_cycle = 0;
+  uint64_t round_start = 0;
+  int fire_round = 0;
+  int lag = 0;
+  uint64_t abort_cycle = ~uint64_t{0};
+  bool done_seen = false;
+};
+
+struct TxRequest {
+  uint64_t accept_cycle;  // cycle in which the result is due
+  uint32_t tag;
+  uint64_t root;
+};
+
+struct Stats {
+  double worst_all = 0.0;
+  double worst_5mm = 0.0;
+  uint64_t pairs = 0;
+  uint64_t lines = 0;
+  uint64_t tx_checked = 0;
+  uint64_t tx_dropped = 0;
+  uint64_t aborts = 0;
+  uint64_t range_zero = 0;
+  uint64_t before_start = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext *context, std::mt19937_64 &rng, bool small)
+      : top_(new Vtb_delay{context}), rng_(rng), small_(small) {}
+
+  void Reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->fire = 0;
+    top_->abort_line = 0;
+    top_->tx_req_valid = 0;
+    top_->two_lane = small_;
+    top_->eval();
+    round_base_ = static_cast<int>(rng_() & 0xffff);
+    for (int i = 0; i < 5; ++i) Step();
+    top_->rst_n = 1;
+    // Move to a round boundary
+    while (now_ % 64 != 0) Step();
+  }
+
+  void LoadArray(const ArrayConfig &array) {
+    top_->array_type = array.type;
+    top_->element_last = array.element_last;
+    top_->curve_radius = static_cast<uint32_t>(array.radius);
+    for (int e = 0; e < kElements; ++e) {
+      SetBits(top_->element_x, 21 * e, 21, static_cast<uint64_t>(array.element_x[e]));
+      SetBits(top_->element_z, 21 * e, 21, static_cast<uint64_t>(array.element_z[e]));
+      SetBits(top_->channel_map, 7 * e, 7, static_cast<uint64_t>(array.channel_map[e]));
+    }
+    top_->nco_step = array.nco_step;
+    top_->read_lag = array.read_lag;
+    top_->sys_offset = static_cast<uint32_t>(array.sys_offset);
+  }
+
+  // Fire one line and run it to its end, or abort it after abort_after cycles
+  void RunLine(const ArrayConfig &array, const LineConfig &line, int64_t abort_after,
+               bool tx_traffic) {
+    LoadArray(array);
+    auto record = std::make_unique<LineRecord>();
+    record->array = array;
+    record->line = line;
+    // The sequencer fires in cycle 0 or 1 of a round
+    if (rng_() % 2 == 0) {
+      DriveTx(tx_traffic);
+      Step();
+      Check();
+    }
+    record->fire_cycle = now_;
+    record->round_start = now_ - now_ % 64;
+    record->fire_round = Round(now_);
+    record->model = std::make_unique<BitModel>(array, line, record->fire_round);
+    record->exact = std::make_unique<ExactModel>(array, line);
+    record->lag = record->model->lag();
+    LineRecord *current = record.get();
+    lines_.push_back(std::move(record));
+    if (lines_.size() > 2) lines_.pop_front();
+
+    top_->mode = line.mode;
+    top_->origin = static_cast<uint32_t>(line.origin) & 0x3ff;
+    top_->angle = static_cast<uint32_t>(line.angle) & 0x1ff;
+    top_->focus = line.focus;
+    top_->tx_angle = static_cast<uint32_t>(line.tx_angle) & 0x1ff;
+    top_->beam_count_m1 = line.beams - 1;
+    top_->mla_spacing = line.spacing;
+    top_->depth = line.depth;
+    top_->fire_round = current->fire_round;
+    top_->t0 = static_cast<uint32_t>(line.t0);
+    top_->nco_phase = line.nco_phase;
+
+    uint64_t end_cycle = current->round_start + 64ull * (current->lag + line.depth);
+    if (abort_after >= 0) {
+      current->abort_cycle = current->fire_cycle + static_cast<uint64_t>(abort_after);
+      end_cycle = current->abort_cycle;
+    }
+    std::printf("  line %llu: %s, mode %d, origin %d, angle %d, focus %d, tx angle %d, "
+                "%d beams, spacing %d, depth %d, lag %d%s\n",
+                static_cast<unsigned long long>(stats_.lines), array.name.c_str(), line.mode,
+                line.origin, line.angle, line.focus, line.tx_angle, line.beams, line.spacing,
+                line.depth, current->lag, abort_after >= 0 ? ", aborted" : "");
+    ++stats_.lines;
+
+    // Run through the line and its drain, then on to the next round boundary
+    uint64_t stop = end_cycle + kPairLatency + 4;
+    while (now_ < stop || now_ % 64 != 0) {
+      top_->fire = now_ == current->fire_cycle;
+      top_->abort_line = now_ == current->abort_cycle;
+      if (top_->abort_line) {
+        ++stats_.aborts;
+        abort_cycles_.push_back(now_);
+      }
+      DriveTx(tx_traffic);
+      Step();
+      Check();
+    }
+    top_->fire = 0;
+    top_->abort_line = 0;
+    if (!current->done_seen) Fail("line done never pulsed");
+  }
+
+  // A lone abort with no line in flight still flips the generation
+  void IdleAbort(bool tx_traffic) {
+    idle_abort_cycle_ = now_;
+    abort_cycles_.push_back(now_);
+    ++stats_.aborts;
+    uint64_t stop = now_ + 128;
+    while (now_ < stop) {
+      top_->abort_line = now_ == idle_abort_cycle_;
+      DriveTx(tx_traffic);
+      Step();
+      Check();
+    }
+    top_->abort_line = 0;
+  }
+
+  void Drain() {
+    for (int i = 0; i < 64; ++i) {
+      DriveTx(false);
+      Step();
+      Check();
+    }
+    if (!tx_pending_.empty()) Fail("transmit square roots still pending");
+  }
+
+  Stats &stats() { return stats_; }
+
+  int DemodDelayFine() const { return static_cast<int>(top_->demod_delay_fine); }
+
+ private:
+  int Round(uint64_t cycle) const { return static_cast<int>((cycle / 64 + round_base_) & 0xffff); }
+
+  void Step() {
+    top_->sched_cycle = now_ % 64;
+    top_->sched_round = Round(now_);
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    ++now_;
+    if (now_ > kWatchdogCycles) Fail("watchdog expired");
+    NextTx();
+  }
+
+  bool AbortedBetween(uint64_t from, uint64_t to) const {
+    for (uint64_t cycle : abort_cycles_) {
+      if (cycle >= from && cycle <= to) return true;
+    }
+    return false;
+  }
+
+  // Beam requests and line-start loads take the square-root unit in fixed cycles
+  bool ReceiveRequest(uint64_t cycle) const {
+    for (const auto &record : lines_) {
+      if (cycle < record->fire_cycle) continue;
+      uint64_t rel = cycle - record->fire_cycle;
+      uint64_t loads = 16ull * g_lanes * record->line.beams;
+      bool stopped = record->abort_cycle != ~uint64_t{0} &&
+                     cycle >= record->abort_cycle + kLoadStopDelay;
+      if (rel >= kLoadStart && rel < kLoadStart + loads && !stopped) {
+        return true;
+      }
+      if ((cycle - record->round_start) % 16 != kBeamRequestCycle) continue;
+      uint64_t decided = cycle - kBeamRequestCycle;
+      if (decided >= record->abort_cycle) continue;
+      if (decided < record->round_start) continue;
+      int round = static_cast<int>((decided - record->round_start) / 64);
+      int b = static_cast<int>(((decided - record->round_start) % 64) / 16);
+      int sample = round - record->lag + 1;
+      if (b < record->line.beams && sample >= 0 && sample < record->line.depth) return true;
+    }
+    return false;
+  }
+
+  // Present transmit requests; one is taken in a cycle where the unit is ready
+  void DriveTx(bool enabled) {
+    top_->eval();
+    if (top_->tx_ready != !ReceiveRequest(now_)) {
+      Fail("square-root ready " + std::to_string(top_->tx_ready) + " at cycle " +
+           std::to_string(now_));
+    }
+    tx_taken_ = top_->tx_req_valid && top_->tx_ready;
+    if (tx_taken_) {
+      tx_pending_.push_back({now_ + kTxSqrtLatency, tx_tag_, IntegerSqrt(tx_operand_)});
+    }
+    tx_enabled_ = enabled;
+  }
+
+  void NextTx() {
+    if (tx_taken_) {
+      tx_tag_ = (tx_tag_ + 1) & 0x3ff;
+      top_->tx_req_valid = 0;
+      tx_taken_ = false;
+    }
+    if (tx_enabled_ && !top_->tx_req_valid && rng_() % 4 == 0) {
+      int bits = 1 + static_cast<int>(rng_() % 44);
+      tx_operand_ = rng_() & ((uint64_t{1} << bits) - 1);
+      top_->tx_req_valid = 1;
+      top_->tx_req_tag = tx_tag_;
+      top_->tx_req_operand = tx_operand_;
+    }
+  }
+
+  // Compare every output of the cycle just entered
+  void Check() {
+    const uint64_t cycle = now_;
+
+    // Transmit results, unless an abort came while the request was in flight
+    while (!tx_pending_.empty() && tx_pending_.front().accept_cycle == cycle &&
+           AbortedBetween(cycle - kTxSqrtLatency, cycle - kTxSqrtLatency + kSqrtPipeline - 1)) {
+      ++stats_.tx_dropped;
+      tx_pending_.pop_front();
+    }
+    bool want_tx = !tx_pending_.empty() && tx_pending_.front().accept_cycle == cycle;
+    if (top_->tx_rsp_valid != want_tx) {
+      Fail("transmit result valid " + std::to_string(top_->tx_rsp_valid) + " at cycle " +
+           std::to_string(cycle));
+    }
+    if (want_tx) {
+      const TxRequest &request = tx_pending_.front();
+      if (top_->tx_rsp_tag != request.tag || top_->tx_rsp_root != request.root) {
+        Fail("transmit result tag " + std::to_string(top_->tx_rsp_tag) + " root " +
+             std::to_string(top_->tx_rsp_root) + " expected " + std::to_string(request.root));
+      }
+      ++stats_.tx_checked;
+      tx_pending_.pop_front();
+    }
+
+    // Pair tokens, entered kPairLatency cycles ago
+    int want_kind = kIdle;
+    LineRecord *owner = nullptr;
+    int n = 0;
+    int slot = 0;
+    if (cycle >= static_cast<uint64_t>(kPairLatency)) {
+      uint64_t entry = cycle - kPairLatency;
+      for (auto &record : lines_) {
+        if (entry == record->abort_cycle + 1 && record->abort_cycle != ~uint64_t{0}) {
+          want_kind = kAbort;
+          owner = record.get();
+        }
+        if (entry < record->fire_cycle) continue;
+        if (entry >= record->abort_cycle) continue;
+        uint64_t first = record->round_start + 64ull * record->lag;
+        uint64_t last = first + 64ull * record->line.depth;
+        if (entry < first || entry >= last) continue;
+        n = static_cast<int>((entry - first) / 64);
+        slot = static_cast<int>((entry - first) % 64);
+        if (slot / 16 < record->line.beams) {
+          want_kind = kData;
+          owner = record.get();
+        }
+      }
+    }
+    uint64_t kind = top_->pair_kind;
+    uint64_t beam = top_->pair_beam;
+    uint64_t channel = top_->pair_channel;
+    uint64_t first_flags = top_->pair_first;
+    uint64_t last_flags = top_->pair_last;
+    for (int lane = 0; lane < g_lanes; ++lane) {
+      int got_kind = static_cast<int>(GetNarrow(kind, lane, 2));
+      if (got_kind != want_kind) {
+        Fail("lane " + std::to_string(lane) + " token kind " + std::to_string(got_kind) +
+             " expected " + std::to_string(want_kind) + " at cycle " + std::to_string(cycle));
+      }
+    }
+    if (want_kind == kData) CheckPairs(*owner, n, slot, beam, channel, first_flags, last_flags);
+
+    // Beam geometry, one round ahead
+    bool want_geom = false;
+    int geom_beam = 0;
+    int geom_n = 0;
+    for (auto &record : lines_) {
+      if (cycle < record->round_start + kGeomOffset) continue;
+      uint64_t rel = cycle - kGeomOffset - record->round_start;
+      if (rel % 16 != 0) continue;
+      int round = static_cast<int>(rel / 64);
+      int b = static_cast<int>((rel % 64) / 16);
+      int sample = round - record->lag + 1;
+      uint64_t decided = record->round_start + rel;
+      if (decided >= record->abort_cycle) continue;
+      if (sample >= 0 && sample < record->line.depth && b < record->line.beams) {
+        want_geom = true;
+        geom_beam = b;
+        geom_n = sample;
+        owner = record.get();
+      }
+    }
+    if (top_->geom_valid != want_geom) {
+      Fail("beam geometry valid " + std::to_string(top_->geom_valid) + " at cycle " +
+           std::to_string(cycle));
+    }
+    if (want_geom) {
+      GeomFields g = owner->model->Geom(geom_n, geom_beam);
+      if (static_cast<int>(top_->geom_beam) != geom_beam ||
+          Wrap(top_->geom_point_x, 21) != g.point_x || Wrap(top_->geom_point_z, 21) != g.point_z ||
+          Wrap(top_->geom_center_x, 21) != g.center_x ||
+          Wrap(top_->geom_center_z, 21) != g.center_z) {
+        Fail("beam geometry of beam " + std::to_string(geom_beam) + " sample " +
+             std::to_string(geom_n) + ": point " + std::to_string(Wrap(top_->geom_point_x, 21)) +
+             "," + std::to_string(Wrap(top_->geom_point_z, 21)) + " expected " +
+             std::to_string(g.point_x) + "," + std::to_string(g.point_z));
+      }
+    }
+
+    // Line done
+    bool want_done = false;
+    for (auto &record : lines_) {
+      uint64_t done_cycle = record->abort_cycle != ~uint64_t{0}
+                                ? record->abort_cycle + 1
+                                : record->round_start + 64ull * (record->lag + record->line.depth);
+      if (cycle == done_cycle) {
+        want_done = true;
+        record->done_seen = true;
+      }
+    }
+    if (top_->line_done != want_done) {
+      Fail("line done " + std::to_string(top_->line_done) + " at cycle " + std::to_string(cycle));
+    }
+  }
+
+  void CheckPairs(const LineRecord &record, int n, int slot, uint64_t beam, uint64_t channel,
+                  uint64_t first_flags, uint64_t last_flags) {
+    const int b = slot / 16;
+    const int c = slot % 16;
+    const double fine_per_5mm = 5e-3 / kRfMeters * 128.0;
+    for (int lane = 0; lane < g_lanes; ++lane) {
+      if (static_cast<int>(GetNarrow(beam, lane, 2)) != b ||
+          static_cast<int>(GetNarrow(channel, lane, 4)) != c) {
+        Fail("token beam or channel out of order");
+      }
+      if (((first_flags >> lane) & 1) != (n == 0 ? 1u : 0u) ||
+          ((last_flags >> lane) & 1) != (n == record.line.depth - 1 ? 1u : 0u)) {
+        Fail("sample_first or sample_last wrong at sample " + std::to_string(n));
+      }
+      int sample = static_cast<int>(GetBits(top_->pair_sample, 12 * lane, 12));
+      if (sample != n) Fail("sample index " + std::to_string(sample));
+
+      // Bit-exact fields
+      PairFields want = record.model->Pair(n, b, lane, c);
+      PairFields got{};
+      got.window = static_cast<int>(GetBits(top_->pair_window, 16 * lane, 16));
+      got.before = static_cast<int>(GetNarrow(top_->pair_before, lane, 4));
+      got.fraction = static_cast<int>(GetNarrow(top_->pair_fraction, lane, 8));
+      got.phase = static_cast<int>(GetBits(top_->pair_phase, 16 * lane, 16));
+      got.range = static_cast<int>(GetBits(top_->pair_range, 21 * lane, 21));
+      if (got.window != want.window || got.before != want.before ||
+          got.fraction != want.fraction || got.phase != want.phase || got.range != want.range) {
+        char text[400];
+        std::snprintf(text, sizeof(text),
+                      "sample %d beam %d lane %d channel %d: window %d/%d before %d/%d "
+                      "fraction %d/%d phase %d/%d range %d/%d (got/model)",
+                      n, b, lane, c, got.window, want.window, got.before, want.before,
+                      got.fraction, want.fraction, got.phase, want.phase, got.range, want.range);
+        Fail(text);
+      }
+      if (got.range < 256) ++stats_.range_zero;
+      if (got.before != 0) ++stats_.before_start;
+
+      // Recover the delay used and compare it with the exact geometry
+      int element = record.array.channel_map[lane * 16 + c];
+      int floor_k = static_cast<int>(Wrap(got.window - (record.fire_round - 1), 16));
+      double k = floor_k + got.fraction / 256.0;
+      double used = 512.0 * k + 128.0 * (c % 4) - g_demod_delay_fine;
+      double first = 0;
+      double second = 0;
+      record.exact->Delay(n, b, element, &first, &second);
+      double error = std::min(std::fabs(used - first), std::fabs(used - second)) / 128.0;
+      stats_.worst_all = std::max(stats_.worst_all, error);
+      if (256.0 * n >= fine_per_5mm) stats_.worst_5mm = std::max(stats_.worst_5mm, error);
+      if (error > 1.0 / 16.0) {
+        char text[300];
+        std::snprintf(text, sizeof(text),
+                      "delay error %.4f RF samples at sample %d beam %d element %d "
+                      "(used %.2f, exact %.2f fine)",
+                      error, n, b, element, used, first);
+        Fail(text);
+      }
+      ++stats_.pairs;
+    }
+  }
+
+  std::unique_ptr<Vtb_delay> top_;
+  std::mt19937_64 &rng_;
+  bool small_ = false;
+  uint64_t now_ = 0;
+  int round_base_ = 0;
+  std::deque<std::unique_ptr<LineRecord>> lines_;
+  std::deque<TxRequest> tx_pending_;
+  uint32_t tx_tag_ = 0;
+  uint64_t tx_operand_ = 0;
+  bool tx_taken_ = false;
+  bool tx_enabled_ = false;
+  uint64_t idle_abort_cycle_ = ~uint64_t{0};
+  std::vector<uint64_t> abort_cycles_;
+  Stats stats_;
+};
+
+// Array and line generators
+ArrayConfig MakeArray(int type, std::mt19937_64 &rng) {
+  ArrayConfig array;
+  array.type = type;
+  auto uniform = [&rng](int64_t low, int64_t high) {
+    return low + static_cast<int64_t>(rng() % static_cast<uint64_t>(high - low + 1));
+  };
+  int count = static_cast<int>(uniform(64, 128));
+  array.element_last = count - 1;
+  char name[80];
+  if (type == kCurved) {
+    array.radius = uniform(120000, 250000);
+    double pitch = static_cast<double>(uniform(900, 1600));
+    double step = pitch / array.radius;
+    for (int e = 0; e < kElements; ++e) {
+      int index = std::min(e, count - 1);
+      double psi = (index - (count - 1) / 2.0) * step;
+      array.element_x[e] = std::llround(array.radius * std::sin(psi));
+      array.element_z[e] = std::llround(array.radius * std::cos(psi) - array.radius);
+    }
+    std::snprintf(name, sizeof(name), "curved R %lld pitch %.0f x %d",
+                  static_cast<long long>(array.radius), pitch, count);
+  } else {
+    int64_t pitch = (type == kLinear) ? uniform(300, 2000) : uniform(400, 1000);
+    int64_t bow = uniform(-40, 40);
+    for (int e = 0; e < kElements; ++e) {
+      int index = std::min(e, count - 1);
+      double position = (index - (count - 1) / 2.0) * pitch;
+      array.element_x[e] = std::llround(position);
+      array.element_z[e] = (bow * index * (count - 1 - index)) / (count * count / 4 + 1);
+    }
+    std::snprintf(name, sizeof(name), "%s pitch %lld x %d",
+                  type == kLinear ? "linear" : "phased", static_cast<long long>(pitch), count);
+  }
+  array.name = name;
+  std::vector<int> map(kElements);
+  for (int e = 0; e < kElements; ++e) map[e] = e;
+  std::shuffle(map.begin(), map.end(), rng);
+  for (int e = 0; e < kElements; ++e) array.channel_map[e] = map[e];
+  array.nco_step = static_cast<int>(uniform(3000, 18000));
+  array.read_lag = static_cast<int>(uniform(0, 6));
+  array.sys_offset = uniform(0, 30000);
+  return array;
+}
+
+LineConfig MakeLine(const ArrayConfig &array, int mode, int depth, std::mt19937_64 &rng) {
+  auto uniform = [&rng](int64_t low, int64_t high) {
+    return low + static_cast<int64_t>(rng() % static_cast<uint64_t>(high - low + 1));
+  };
+  LineConfig line;
+  line.mode = mode;
+  line.beams = static_cast<int>(uniform(1, 4));
+  line.depth = depth;
+  line.focus = static_cast<int>(uniform(1, 127));
+  line.t0 = uniform(0, 120000);
+  line.nco_phase = static_cast<int>(uniform(0, 65535));
+  line.tx_angle = static_cast<int>(uniform(-180, 180));
+  if (array.type == kCurved) {
+    double half_span = std::asin(std::fabs(static_cast<double>(array.element_x[0])) /
+                                 array.radius) * 180.0 / M_PI;
+    int limit = static_cast<int>(half_span * 8.0);
+    line.origin = static_cast<int>(uniform(-limit, limit));
+    line.angle = static_cast<int>(uniform(-40, 40));
+    line.spacing = static_cast<int>(uniform(0, 96));
+  } else {
+    int64_t half_width = std::llabs(array.element_x[0]);
+    int limit = static_cast<int>(half_width / 256);
+    line.origin = (array.type == kPhased) ? static_cast<int>(uniform(-4, 4))
+                                          : static_cast<int>(uniform(-limit, limit));
+    line.angle = static_cast<int>(uniform(-180, 180));
+    line.spacing = static_cast<int>(array.type == kLinear ? uniform(0, 48) : uniform(0, 160));
+  }
+  if (mode != kFocused && rng() % 2 == 0) line.tx_angle = line.angle;
+  return line;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char *arg = context->commandArgsPlusMatch("test=");
+  if (arg && *arg) g_test = std::string(arg).substr(6);
+  uint64_t seed = 1;
+  const char *seed_arg = context->commandArgsPlusMatch("seed=");
+  if (seed_arg && *seed_arg) seed = std::strtoull(seed_arg + 6, nullptr, 10);
+  std::mt19937_64 rng(seed);
+  std::printf("test %s, seed %llu\n", g_test.c_str(), static_cast<unsigned long long>(seed));
+
+  const bool small = g_test == "delay_small";
+  if (small) g_lanes = 2;
+  Bench bench(context.get(), rng, small);
+  bench.Reset();
+  g_demod_delay_fine = bench.DemodDelayFine();
+  std::printf("  demodulator delay %d fine units\n", g_demod_delay_fine);
+
+  auto sweep = [&](int type, int lines, int depth_low, int depth_high, bool tx) {
+    for (int i = 0; i < lines; ++i) {
+      ArrayConfig array = MakeArray(type, rng);
+      int mode = static_cast<int>(rng() % 3);
+      int depth = depth_low + static_cast<int>(rng() % (depth_high - depth_low + 1));
+      bench.RunLine(array, MakeLine(array, mode, depth, rng), -1, tx);
+    }
+  };
+
+  if (g_test == "delay_linear") {
+    sweep(kLinear, 40, 8, 96, true);
+  } else if (g_test == "delay_phased") {
+    sweep(kPhased, 40, 8, 96, true);
+  } else if (g_test == "delay_curved") {
+    sweep(kCurved, 40, 8, 96, true);
+  } else if (g_test == "delay_full_depth") {
+    // Phased arrays steered to the limits at 30 cm, then one of each other kind
+    for (int mode = 0; mode < 3; ++mode) {
+      ArrayConfig array = MakeArray(kPhased, rng);
+      LineConfig line = MakeLine(array, mode, 3653, rng);
+      line.angle = (mode == 1) ? -180 : 180;
+      line.tx_angle = line.angle;
+      bench.RunLine(array, line, -1, false);
+    }
+    ArrayConfig linear = MakeArray(kLinear, rng);
+    bench.RunLine(linear, MakeLine(linear, kFocused, 3653, rng), -1, false);
+    ArrayConfig curved = MakeArray(kCurved, rng);
+    bench.RunLine(curved, MakeLine(curved, kPlane, 3653, rng), -1, false);
+  } else if (g_test == "delay_abort") {
+    // Abort in setup, in the loads, in the lead rounds, mid-line and in the last round
+    const int64_t points[] = {1, 40, 130, 400, 900};
+    for (int64_t at : points) {
+      ArrayConfig array = MakeArray(static_cast<int>(rng() % 3), rng);
+      LineConfig line = MakeLine(array, static_cast<int>(rng() % 3), 24, rng);
+      bench.RunLine(array, line, at, true);
+      bench.RunLine(array, MakeLine(array, static_cast<int>(rng() % 3), 12, rng), -1, true);
+    }
+    for (int i = 0; i < 6; ++i) {
+      ArrayConfig array = MakeArray(static_cast<int>(rng() % 3), rng);
+      LineConfig line = MakeLine(array, static_cast<int>(rng() % 3), 20, rng);
+      BitModel probe(array, line, 0);
+      int64_t at = 64ll * (probe.lag() + static_cast<int>(rng() % 20)) +
+                   static_cast<int64_t>(rng() % 64);
+      bench.RunLine(array, line, at, true);
+    }
+    bench.IdleAbort(true);
+    ArrayConfig array = MakeArray(kLinear, rng);
+    bench.RunLine(array, MakeLine(array, kFocused, 16, rng), -1, true);
+    if (bench.stats().tx_dropped == 0) Fail("no transmit result was dropped by an abort");
+  } else if (g_test == "delay_range_zero") {
+    // Beam origins on an element, so the receive range starts at zero
+    for (int i = 0; i < 12; ++i) {
+      int type = (i % 2 == 0) ? kLinear : kPhased;
+      ArrayConfig array = MakeArray(type, rng);
+      int64_t pitch = array.element_x[1] - array.element_x[0];
+      for (int e = 0; e < kElements; ++e) {
+        array.element_x[e] = 256 * ((array.element_x[e] + 128) / 256);
+        array.element_z[e] = 0;
+      }
+      (void)pitch;
+      LineConfig line = MakeLine(array, static_cast<int>(rng() % 3), 40, rng);
+      line.spacing = 0;
+      line.origin = static_cast<int>(array.element_x[rng() % (array.element_last + 1)] / 256);
+      bench.RunLine(array, line, -1, false);
+    }
+    if (bench.stats().range_zero == 0) Fail("no pair started at range zero");
+  } else if (g_test == "delay_small") {
+    // Two lanes and no demodulator delay, so that windows reach before the first sample
+    for (int i = 0; i < 24; ++i) {
+      int type = static_cast<int>(rng() % 3);
+      ArrayConfig array = MakeArray(type, rng);
+      array.sys_offset = 0;
+      array.read_lag = 0;
+      LineConfig line = MakeLine(array, static_cast<int>(rng() % 3), 24, rng);
+      if (i % 2 == 0) {
+        line.mode = kPlane;
+        line.t0 = 0;
+        line.beams = 4;
+        line.spacing = (type == kLinear) ? 48 : 160;
+      }
+      bench.RunLine(array, line, (i % 6 == 5) ? 64 * 20 + 7 : -1, true);
+    }
+    if (bench.stats().before_start == 0) Fail("no window reached before the first sample");
+  } else {
+    Fail("unknown test");
+  }
+  bench.Drain();
+
+  Stats &stats = bench.stats();
+  std::printf("  %llu lines, %llu pairs checked bit-exactly and against the exact geometry\n",
+              static_cast<unsigned long long>(stats.lines),
+              static_cast<unsigned long long>(stats.pairs));
+  std::printf("  worst delay error %.4f RF samples from range zero, %.4f from 5 mm "
+              "(limit 0.0625)\n",
+              stats.worst_all, stats.worst_5mm);
+  std::printf("  %llu pairs with taps before the first sample\n",
+              static_cast<unsigned long long>(stats.before_start));
+  std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",
+              static_cast<unsigned long long>(stats.tx_checked),
+              static_cast<unsigned long long>(stats.tx_dropped),
+              static_cast<unsigned long long>(stats.aborts));
+  if (stats.pairs == 0) Fail("no pair checked");
+  std::printf("PASS %s\n", g_test.c_str());
+  return 0;
+}

@@ -1,0 +1,308 @@
+// Square-root and sine-cosine unit testbench
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vtb_sqrt.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kSqrtLatency = 23;
+constexpr int kSincosLatency = 29;
+constexpr int kOperandBits = 44;
+constexpr uint64_t kOperandMask = (uint64_t{1} << kOperandBits) - 1;
+constexpr uint64_t kWatchdogCycles = 2000000;
+
+std::string g_test = "sqrt_random";
+
+[[noreturn]] void Fail(const std::string &why) {
+  std::printf("FAIL %s: %s\n", g_test.c_str(), why.c_str());
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+// Exact floor square root by integer search
+uint64_t IntegerSqrt(uint64_t value) {
+  uint64_t root = 0;
+  for (int bit = 21; bit >= 0; --bit) {
+    uint64_t trial = root | (uint64_t{1} << bit);
+    if (trial * trial <= value) root = trial;
+  }
+  return root;
+}
+
+// CORDIC model written from the Geometry section
+struct SinCos {
+  int64_t sine;
+  int64_t cosine;
+};
+
+SinCos CordicModel(int angle) {
+  constexpr int kIterations = 25;
+  constexpr int kXyFrac = 29;
+  constexpr int kAngleFrac = 15;
+  int64_t atan_table[kIterations];
+  double gain = 1.0;
+  for (int i = 0; i < kIterations; ++i) {
+    atan_table[i] = std::llround(std::atan(std::ldexp(1.0, -i)) * 180.0 / M_PI * 128.0 *
+                                 std::ldexp(1.0, kAngleFrac));
+    gain /= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
+  }
+  int quadrant = -3;
+  for (int t = 0; t < 6; ++t) {
+    if (angle >= (2 * t - 5) * 5760) ++quadrant;
+  }
+  int64_t z = static_cast<int64_t>(angle - quadrant * 11520) * (int64_t{1} << kAngleFrac);
+  int64_t x = std::llround(gain * std::ldexp(1.0, kXyFrac));
+  int64_t y = 0;
+  for (int i = 0; i < kIterations; ++i) {
+    int64_t x_shift = x >> i;
+    int64_t y_shift = y >> i;
+    if (z >= 0) {
+      x -= y_shift;
+      y += x_shift;
+      z -= atan_table[i];
+    } else {
+      x += y_shift;
+      y -= x_shift;
+      z += atan_table[i];
+    }
+  }
+  int64_t sine = (y + 64) >> 7;
+  int64_t cosine = (x + 64) >> 7;
+  switch (quadrant & 3) {
+    case 0: return {sine, cosine};
+    case 1: return {cosine, -sine};
+    case 2: return {-sine, -cosine};
+    default: return {-cosine, sine};
+  }
+}
+
+int64_t SignExtend(uint64_t value, int bits) {
+  uint64_t sign = uint64_t{1} << (bits - 1);
+  value &= (sign << 1) - 1;
+  return static_cast<int64_t>(value ^ sign) - static_cast<int64_t>(sign);
+}
+
+struct Expected {
+  uint64_t cycle;
+  uint32_t tag;
+  uint32_t source;
+  uint64_t root;
+  uint64_t remainder;
+  bool kept;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext *context) : top_(new Vtb_sqrt{context}) {}
+
+  void Reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->generation = 0;
+    top_->req_valid = 0;
+    top_->angle_valid = 0;
+    top_->eval();
+    for (int i = 0; i < 4; ++i) Step();
+    top_->rst_n = 1;
+    Step();
+  }
+
+  void Step() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+    if (cycle_ > kWatchdogCycles) Fail("watchdog expired");
+  }
+
+  Vtb_sqrt *top() { return top_.get(); }
+  uint64_t cycle() const { return cycle_; }
+
+ private:
+  std::unique_ptr<Vtb_sqrt> top_;
+  uint64_t cycle_ = 0;
+};
+
+// Drive square-root requests and check every result and its cycle
+int RunSqrt(Bench &bench, std::mt19937_64 &rng, bool edges, bool flips) {
+  std::deque<uint64_t> operands;
+  if (edges) {
+    for (uint64_t v = 0; v < 300; ++v) operands.push_back(v);
+    operands.push_back(kOperandMask);
+    operands.push_back(kOperandMask - 1);
+    for (int bit = 0; bit < kOperandBits; ++bit) {
+      uint64_t p = uint64_t{1} << bit;
+      operands.push_back(p);
+      operands.push_back(p - 1);
+      operands.push_back(p + 1);
+    }
+    for (int i = 0; i < 20000; ++i) {
+      uint64_t root = rng() % (uint64_t{1} << 22);
+      uint64_t square = root * root;
+      operands.push_back(square & kOperandMask);
+      if (square > 0) operands.push_back((square - 1) & kOperandMask);
+      operands.push_back((square + 2 * root) & kOperandMask);
+      operands.push_back((square + 2 * root + 1) & kOperandMask);
+    }
+  } else {
+    for (int i = 0; i < 200000; ++i) {
+      int bits = 1 + static_cast<int>(rng() % kOperandBits);
+      operands.push_back(rng() & ((uint64_t{1} << bits) - 1));
+    }
+  }
+
+  std::deque<Expected> expected;
+  Vtb_sqrt *top = bench.top();
+  bool generation = false;
+  size_t issued = 0;
+  size_t checked = 0;
+  size_t dropped = 0;
+  uint32_t tag = 0;
+  const size_t total = operands.size();
+  while (!operands.empty() || !expected.empty()) {
+    // Present the next request, with random gaps
+    bool send = !operands.empty() && (rng() % 8 != 0);
+    top->req_valid = send;
+    if (send) {
+      uint64_t operand = operands.front();
+      operands.pop_front();
+      top->req_operand = operand;
+      top->req_tag = tag;
+      top->req_source = tag & 3;
+      bool request_generation = flips ? ((rng() % 4) == 0) != generation : generation;
+      top->req_generation = request_generation;
+      uint64_t root = IntegerSqrt(operand);
+      expected.push_back({bench.cycle() + kSqrtLatency, tag, tag & 3u, root, operand - root * root,
+                          request_generation});
+      tag = (tag + 1) & 0x3ff;
+      ++issued;
+    }
+
+    // Flip the current generation now and then
+    if (flips && rng() % 97 == 0) generation = !generation;
+    top->generation = generation;
+    bench.Step();
+
+    // Compare the response of this cycle
+    top->eval();
+    bool want = false;
+    Expected head{};
+    if (!expected.empty() && expected.front().cycle == bench.cycle()) {
+      head = expected.front();
+      expected.pop_front();
+      want = head.kept == generation;
+      if (!want) ++dropped;
+    }
+    if (top->rsp_valid != want) {
+      Fail("response valid " + std::to_string(top->rsp_valid) + " expected " +
+           std::to_string(want) + " at cycle " + std::to_string(bench.cycle()));
+    }
+    if (want) {
+      if (top->rsp_tag != head.tag || top->rsp_source != head.source ||
+          top->rsp_root != head.root || top->rsp_remainder != head.remainder) {
+        Fail("tag " + std::to_string(head.tag) + ": root " + std::to_string(top->rsp_root) +
+             " expected " + std::to_string(head.root));
+      }
+      ++checked;
+      if (checked % 50000 == 0) {
+        std::printf("  %zu of %zu results checked\n", checked, total);
+      }
+    }
+  }
+  top->req_valid = 0;
+  std::printf("  issued %zu, checked %zu, dropped as stale %zu\n", issued, checked, dropped);
+  if (flips && dropped == 0) Fail("no stale result was exercised");
+  if (checked == 0) Fail("no result checked");
+  return 0;
+}
+
+// Sweep every input angle through the sine-cosine pipeline
+int RunSincos(Bench &bench) {
+  Vtb_sqrt *top = bench.top();
+  std::deque<std::pair<uint64_t, int>> pending;
+  int next = -32768;
+  double worst = 0.0;
+  int worst_angle = 0;
+  int checked = 0;
+  while (next <= 32767 || !pending.empty()) {
+    bool send = next <= 32767;
+    top->angle_valid = send;
+    if (send) {
+      top->angle = static_cast<int16_t>(next);
+      pending.emplace_back(bench.cycle() + kSincosLatency, next);
+      ++next;
+    }
+    bench.Step();
+    top->eval();
+    bool want = !pending.empty() && pending.front().first == bench.cycle();
+    if (top->trig_valid != want) {
+      Fail("sincos valid mismatch at cycle " + std::to_string(bench.cycle()));
+    }
+    if (!want) continue;
+    int angle = pending.front().second;
+    pending.pop_front();
+    int64_t sine = SignExtend(top->trig_sin, 24);
+    int64_t cosine = SignExtend(top->trig_cos, 24);
+    SinCos model = CordicModel(angle);
+    if (sine != model.sine || cosine != model.cosine) {
+      Fail("angle " + std::to_string(angle) + ": sin " + std::to_string(sine) + " cos " +
+           std::to_string(cosine) + " model " + std::to_string(model.sine) + " " +
+           std::to_string(model.cosine));
+    }
+    double radians = angle / 128.0 * M_PI / 180.0;
+    double scale = std::ldexp(1.0, 22);
+    double error = std::fmax(std::fabs(sine - std::sin(radians) * scale),
+                             std::fabs(cosine - std::cos(radians) * scale));
+    if (error > worst) {
+      worst = error;
+      worst_angle = angle;
+    }
+    if (++checked % 16384 == 0) std::printf("  %d angles checked\n", checked);
+  }
+  top->angle_valid = 0;
+  std::printf("  worst error %.3f LSB (2^%.2f) at angle %d/128 degree\n", worst,
+              std::log2(worst) - 22.0, worst_angle);
+  if (worst > 0.8) Fail("error above 0.8 LSB of 2^-22");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char *arg = context->commandArgsPlusMatch("test=");
+  if (arg && *arg) g_test = std::string(arg).substr(6);
+  uint64_t seed = 1;
+  const char *seed_arg = context->commandArgsPlusMatch("seed=");
+  if (seed_arg && *seed_arg) seed = std::strtoull(seed_arg + 6, nullptr, 10);
+  std::mt19937_64 rng(seed);
+
+  std::printf("test %s, seed %llu\n", g_test.c_str(), static_cast<unsigned long long>(seed));
+  Bench bench(context.get());
+  bench.Reset();
+
+  if (g_test == "sqrt_random") {
+    RunSqrt(bench, rng, false, false);
+  } else if (g_test == "sqrt_edge") {
+    RunSqrt(bench, rng, true, false);
+  } else if (g_test == "sqrt_generation") {
+    RunSqrt(bench, rng, false, true);
+  } else if (g_test == "sincos_exhaustive") {
+    RunSincos(bench);
+  } else {
+    Fail("unknown test");
+  }
+  std::printf("PASS %s\n", g_test.c_str());
+  return 0;
+}

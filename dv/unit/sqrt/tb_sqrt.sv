@@ -1,0 +1,60 @@
+// Square-root and sine-cosine unit test wrapper
+
+module tb_sqrt
+  import jbf_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       generation,
+    input  logic                       req_valid,
+    input  logic                       req_generation,
+    input  logic        [SqrtTagW-1:0] req_tag,
+    input  logic        [ SqrtInW-1:0] req_operand,
+    input  logic        [         1:0] req_source,
+    output logic                       rsp_valid,
+    output logic        [SqrtTagW-1:0] rsp_tag,
+    output logic        [SqrtOutW-1:0] rsp_root,
+    output logic        [  SqrtOutW:0] rsp_remainder,
+    output logic        [         1:0] rsp_source,
+    input  logic                       angle_valid,
+    input  logic signed [        15:0] angle,
+    output logic                       trig_valid,
+    output logic signed [        23:0] trig_sin,
+    output logic signed [        23:0] trig_cos
+);
+
+  sqrt_req_t req;
+  sqrt_rsp_t rsp;
+
+  assign req.valid = req_valid;
+  assign req.generation = req_generation;
+  assign req.tag = req_tag;
+  assign req.operand = req_operand;
+  assign rsp_valid = rsp.valid;
+  assign rsp_tag = rsp.tag;
+  assign rsp_root = rsp.root;
+
+  jbf_sqrt #(
+      .SourceW(2)
+  ) u_sqrt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .generation   (generation),
+      .in_req       (req),
+      .in_source    (req_source),
+      .out_rsp      (rsp),
+      .out_remainder(rsp_remainder),
+      .out_source   (rsp_source)
+  );
+
+  jbf_sincos u_sincos (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (angle_valid),
+      .in_angle (angle),
+      .out_valid(trig_valid),
+      .out_sin  (trig_sin),
+      .out_cos  (trig_cos)
+  );
+
+endmodule

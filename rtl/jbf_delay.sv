@@ -1,0 +1,673 @@
+// Receive focusing
+
+module jbf_delay
+  import jbf_pkg::*;
+  import jbf_delay_pkg::*;
+#(
+    parameter int unsigned Lanes = NumLanes,
+    parameter int unsigned Channels = LaneChannels,
+    parameter int unsigned Beams = NumBeams,
+    parameter int DemodDelayFine = jbf_filter_pkg::DemodDelayFine
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // Only the geometry fields of the configuration and the line are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                    regs_all_cfg_q,
+    input  sched_t                  afe_all_sched_q,
+    input  logic                    seq_all_fire_q,
+    input  line_desc_t              seq_all_line_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    seq_all_abort_q,
+    input  logic       [DelayW-1:0] tx_delay_t0_q,
+    input  logic       [PhaseW-1:0] demod_delay_nco_phase_q,
+    // The generation of a transmit request is replaced by the current one
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sqrt_req_t               tx_delay_sqrt_req_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    delay_tx_sqrt_ready,
+    output sqrt_rsp_t               delay_tx_sqrt_rsp_q,
+    output pair_t      [ Lanes-1:0] delay_apod_pair_q,
+    output beam_geom_t              delay_apod_beam_q,
+    output logic                    delay_seq_line_done_q
+);
+
+  localparam int unsigned PairLatency = 21;
+  localparam int unsigned SampleIndexW = 16;
+  localparam int unsigned SinceW = 8;
+  localparam int unsigned PairTagW = BeamW + LaneW + ChannelW;
+
+  typedef struct packed {
+    logic [BeamW-1:0] beam;
+    logic [ChannelW-1:0] channel;
+    logic [DepthW-1:0] sample;
+    logic sample_first;
+    logic sample_last;
+  } pair_meta_t;
+
+  // Line state
+  logic active_q;
+  logic counting_q;
+  logic offset_ready_q;
+  logic setup_ready;
+  logic generation_q;
+  logic [SinceW-1:0] since_fire_q;
+  logic start_setup_q;
+  logic [RoundW-1:0] round_offset_q;
+
+  array_type_e array_type_q;
+  tx_mode_e mode_q;
+  logic signed [9:0] origin_q;
+  logic signed [8:0] angle_q;
+  logic [6:0] focus_q;
+  logic signed [8:0] tx_angle_q;
+  logic [2:0] beam_count_q;
+  logic [7:0] spacing_q;
+  logic [DepthW-1:0] depth_q;
+  logic [DepthW-1:0] last_sample_q;
+  logic [RoundW-1:0] fire_round_q;
+  logic [CurveW-1:0] curve_radius_q;
+  logic [DelayW-1:0] t0_q;
+  logic [DelayW-1:0] sys_offset_q;
+  logic [LagW-1:0] read_lag_q;
+  logic signed [CoordW-1:0] first_x_q;
+  logic signed [CoordW-1:0] first_z_q;
+  logic signed [CoordW-1:0] last_x_q;
+  logic signed [CoordW-1:0] last_z_q;
+  logic [PhaseW-1:0] nco_phase_q;
+  logic [PhaseW-1:0] nco_step_q;
+  logic [RingIndexW-1:0] window_base_q;
+
+  // Sample counters: the sample of this round and of the next
+  logic signed [SampleIndexW-1:0] sample_q;
+  logic signed [SampleIndexW-1:0] next_sample_q;
+  logic sample_live;
+  logic next_live;
+  logic round_end;
+  logic line_end;
+  logic abort;
+
+  // Entry into the lanes
+  logic rotate_q;
+  logic live_q;
+  logic [RoundCycleW-1:0] cycle_q;
+  logic abort_mark_q;
+  pair_kind_e entry_kind;
+  logic channel_live;
+  pair_meta_t entry_meta;
+  pair_kind_e kind_q[PairLatency];
+  pair_meta_t meta_q[PairLatency];
+
+  // Setup results
+  logic setup_done;
+  logic [LagW-1:0] lag;
+  logic signed [TrigW-1:0] step_x[NumBeams];
+  logic signed [TrigW-1:0] step_z[NumBeams];
+  logic signed [TrigW-1:0] gain[NumBeams];
+  logic signed [FixIntW-1:0] point_int_x[NumBeams];
+  logic signed [FixIntW-1:0] point_int_z[NumBeams];
+  logic [FixFracW-1:0] point_frac_x[NumBeams];
+  logic [FixFracW-1:0] point_frac_z[NumBeams];
+  logic signed [PointW-1:0] origin_x[NumBeams];
+  logic signed [PointW-1:0] origin_z[NumBeams];
+  logic signed [FixIntW-1:0] source_int_x[NumBeams];
+  logic signed [FixIntW-1:0] source_int_z[NumBeams];
+  logic [FixFracW-1:0] source_frac_x[NumBeams];
+  logic [FixFracW-1:0] source_frac_z[NumBeams];
+  logic signed [FixIntW-1:0] project_int[NumBeams];
+  logic [FixFracW-1:0] project_frac[NumBeams];
+  logic [19:0] focus_fine;
+  logic [HalfDelayW-1:0] twice_offset;
+
+  // Shared multipliers
+  logic setup_mult_valid;
+  logic signed [MultW-1:0] setup_mult_x_a;
+  logic signed [MultW-1:0] setup_mult_x_b;
+  logic signed [MultW-1:0] setup_mult_z_a;
+  logic signed [MultW-1:0] setup_mult_z_b;
+  logic load_mult_valid;
+  logic signed [MultW-1:0] load_mult_x_a;
+  logic signed [MultW-1:0] load_mult_z_a;
+  logic beam_mult_valid;
+  logic signed [MultW-1:0] beam_mult_x_a;
+  logic signed [MultW-1:0] beam_mult_z_a;
+  logic mult_valid;
+  logic signed [MultW-1:0] mult_x_a;
+  logic signed [MultW-1:0] mult_x_b;
+  logic signed [MultW-1:0] mult_z_a;
+  logic signed [MultW-1:0] mult_z_b;
+  logic product_valid;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic product_valid_z;
+  logic load_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ProductW-1:0] product_x;
+  logic signed [ProductW-1:0] product_z;
+
+  // Beam geometry
+  logic beam_go;
+  logic beam_go_q;
+  logic [BeamW-1:0] beam_go_beam_q;
+  logic beam_go_first_q;
+  logic [DepthW-1:0] beam_go_sample_q;
+  logic beam_sqrt_valid;
+  logic [BeamW-1:0] beam_sqrt_beam;
+  logic [SqrtInW-1:0] beam_sqrt_operand;
+  logic lane_beam_valid;
+  logic [BeamW-1:0] lane_beam_index;
+  logic signed [DeltaW-1:0] lane_delta_x;
+  logic signed [DeltaW-1:0] lane_delta_z;
+  logic signed [SumW-1:0] lane_sum_x;
+  logic signed [SumW-1:0] lane_sum_z;
+  logic signed [HalfDelayW-1:0] lane_delay;
+  logic signed [HalfDelayW-1:0] lane_residual;
+
+  // Line-start loads
+  logic load_start_q;
+  logic load_sqrt_valid;
+  logic [SqrtTagW-1:0] load_sqrt_tag;
+  logic [SqrtInW-1:0] load_sqrt_operand;
+  logic element_valid;
+  logic [LaneW-1:0] element_lane;
+  logic [ChannelW-1:0] element_channel;
+  logic signed [CoordW-1:0] element_pos_x;
+  logic signed [CoordW-1:0] element_pos_z;
+
+  // Square-root unit
+  sqrt_req_t sqrt_req;
+  logic [1:0] sqrt_source;
+  sqrt_rsp_t sqrt_rsp;
+  logic [SqrtOutW:0] sqrt_remainder;
+  logic [1:0] sqrt_rsp_source;
+  logic root_valid_q;
+  logic [BeamW-1:0] root_beam_q;
+  logic [SqrtOutW-1:0] root_q;
+  logic range_valid_q;
+  logic [PairTagW-1:0] range_tag_q;
+  logic [RangeW-1:0] range_root_q;
+  logic [RemainderW-1:0] range_remainder_q;
+  logic tx_rsp_valid_q;
+  logic [SqrtTagW-1:0] tx_rsp_tag_q;
+  logic [SqrtOutW-1:0] tx_rsp_root_q;
+
+  // Lane results
+  logic [Lanes-1:0][RingIndexW-1:0] lane_window_index;
+  logic [Lanes-1:0][TapCount-1:0] lane_tap_before_start;
+  logic [Lanes-1:0][FracW-1:0] lane_fraction;
+  logic [Lanes-1:0][PhaseW-1:0] lane_phase;
+  logic [Lanes-1:0][RangeW-1:0] lane_range;
+
+  assign abort = seq_all_abort_q;
+
+  // Open a line on fire, close it on its last round or on abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      generation_q <= 1'b0;
+      delay_seq_line_done_q <= 1'b0;
+      abort_mark_q <= 1'b0;
+    end else begin
+      delay_seq_line_done_q <= 1'b0;
+      abort_mark_q <= 1'b0;
+      if (abort) begin
+        generation_q <= !generation_q;
+        if (active_q) begin
+          active_q <= 1'b0;
+          delay_seq_line_done_q <= 1'b1;
+          abort_mark_q <= 1'b1;
+        end
+      end else if (seq_all_fire_q) begin
+        active_q <= 1'b1;
+      end else if (line_end) begin
+        active_q <= 1'b0;
+        delay_seq_line_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Capture the line and the registers it uses
+  always_ff @(posedge clk) begin
+    if (seq_all_fire_q) begin
+      array_type_q <= regs_all_cfg_q.array_type;
+      mode_q <= seq_all_line_q.firing.mode;
+      origin_q <= seq_all_line_q.firing.origin;
+      angle_q <= seq_all_line_q.firing.angle;
+      focus_q <= seq_all_line_q.firing.focus;
+      tx_angle_q <= seq_all_line_q.scan.tx_angle;
+      if (32'(seq_all_line_q.scan.beam_count_m1) + 1 > Beams) begin
+        beam_count_q <= 3'(Beams);
+      end else begin
+        beam_count_q <= {1'b0, seq_all_line_q.scan.beam_count_m1} + 3'd1;
+      end
+      spacing_q <= seq_all_line_q.scan.mla_spacing;
+      depth_q <= seq_all_line_q.scan.depth;
+      fire_round_q <= seq_all_line_q.fire_round;
+      curve_radius_q <= regs_all_cfg_q.curve_radius;
+      t0_q <= tx_delay_t0_q;
+      sys_offset_q <= regs_all_cfg_q.sys_offset;
+      read_lag_q <= regs_all_cfg_q.read_lag;
+      first_x_q <= regs_all_cfg_q.element_x[0];
+      first_z_q <= regs_all_cfg_q.element_z[0];
+      last_x_q <= regs_all_cfg_q.element_x[regs_all_cfg_q.element_last];
+      last_z_q <= regs_all_cfg_q.element_z[regs_all_cfg_q.element_last];
+    end
+    if (start_setup_q) begin
+      last_sample_q <= depth_q - 1'b1;
+    end
+
+    // Change the lane constants only after the previous line has drained
+    if (since_fire_q == SinceW'(PhaseCaptureCycle)) begin
+      nco_phase_q <= demod_delay_nco_phase_q;
+      nco_step_q <= regs_all_cfg_q.nco_step;
+      window_base_q <= fire_round_q - 1'b1;
+    end
+  end
+
+  // Count cycles since the fire for the fixed setup steps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_fire_q  <= '0;
+      start_setup_q <= 1'b0;
+      load_start_q  <= 1'b0;
+    end else begin
+      start_setup_q <= seq_all_fire_q && !abort;
+      load_start_q  <= active_q && since_fire_q == SinceW'(LoadStartCycle - 1);
+      if (seq_all_fire_q) begin
+        since_fire_q <= '0;
+      end else if (since_fire_q != '1) begin
+        since_fire_q <= since_fire_q + 1'b1;
+      end
+    end
+  end
+
+  // Find the sample of the current round once the read lag is known
+  assign round_end = afe_all_sched_q.cycle == RoundCycleW'(RoundCycles - 1);
+  assign sample_live = !sample_q[SampleIndexW-1] && sample_q <= signed'(SampleIndexW'(last_sample_q));
+  assign next_live = !next_sample_q[SampleIndexW-1]
+      && next_sample_q <= signed'(SampleIndexW'(last_sample_q));
+  assign line_end = active_q && counting_q && round_end
+      && sample_q == signed'(SampleIndexW'(last_sample_q));
+
+  assign setup_ready = setup_done && since_fire_q > SinceW'(4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counting_q <= 1'b0;
+      offset_ready_q <= 1'b0;
+      round_offset_q <= '0;
+      sample_q <= '0;
+      next_sample_q <= '0;
+    end else if (!active_q || seq_all_fire_q) begin
+      counting_q <= 1'b0;
+      offset_ready_q <= 1'b0;
+    end else if (!counting_q) begin
+      if (setup_ready && afe_all_sched_q.cycle == RoundCycleW'(8)) begin
+        round_offset_q <= afe_all_sched_q.round - fire_round_q;
+        offset_ready_q <= 1'b1;
+      end else if (offset_ready_q && afe_all_sched_q.cycle == RoundCycleW'(9)) begin
+        sample_q <= signed'(SampleIndexW'(round_offset_q)) - signed'(SampleIndexW'(lag));
+        next_sample_q <= signed'(SampleIndexW'(round_offset_q)) - signed'(SampleIndexW'(lag)) + 1'b1;
+        counting_q <= 1'b1;
+      end
+    end else if (round_end) begin
+      sample_q <= sample_q + 1'b1;
+      next_sample_q <= next_sample_q + 1'b1;
+    end
+  end
+
+  // Start each beam of the next round in cycle 16b
+  assign beam_go = active_q && counting_q && next_live && !abort
+      && afe_all_sched_q.cycle[ChannelW-1:0] == '0
+      && {1'b0, afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]} < beam_count_q;
+
+  // Enter the pairs of this round, one slot per cycle
+  if (Channels < LaneChannels) begin : g_channel_limit
+    assign channel_live = afe_all_sched_q.cycle[ChannelW-1:0] < ChannelW'(Channels);
+  end else begin : g_channel_all
+    assign channel_live = 1'b1;
+  end
+
+  assign entry_kind = ({1'b0, afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]} < beam_count_q
+      && channel_live) ? PairData : PairIdle;
+  assign entry_meta.beam = afe_all_sched_q.cycle[RoundCycleW-1-:BeamW];
+  assign entry_meta.channel = afe_all_sched_q.cycle[ChannelW-1:0];
+  assign entry_meta.sample = DepthW'(sample_q);
+  assign entry_meta.sample_first = sample_q == '0;
+  assign entry_meta.sample_last = sample_q == signed'(SampleIndexW'(last_sample_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= 1'b0;
+      live_q <= 1'b0;
+      beam_go_q <= 1'b0;
+      for (int k = 0; k < PairLatency; k++) begin
+        kind_q[k] <= PairIdle;
+      end
+    end else begin
+      rotate_q <= active_q && counting_q && sample_live && !abort;
+      live_q <= entry_kind == PairData;
+      beam_go_q <= beam_go;
+      if (abort_mark_q) begin
+        kind_q[0] <= PairAbort;
+      end else if (active_q && counting_q && sample_live && !abort) begin
+        kind_q[0] <= entry_kind;
+      end else begin
+        kind_q[0] <= PairIdle;
+      end
+      for (int k = 1; k < PairLatency; k++) begin
+        kind_q[k] <= kind_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cycle_q <= afe_all_sched_q.cycle;
+    if (active_q && counting_q && sample_live) begin
+      meta_q[0] <= entry_meta;
+    end
+    for (int k = 1; k < PairLatency; k++) begin
+      if (kind_q[k-1] != PairIdle) begin
+        meta_q[k] <= meta_q[k-1];
+      end
+    end
+    if (beam_go) begin
+      beam_go_beam_q   <= afe_all_sched_q.cycle[RoundCycleW-1-:BeamW];
+      beam_go_first_q  <= next_sample_q == '0;
+      beam_go_sample_q <= DepthW'(next_sample_q);
+    end
+  end
+
+  jbf_delay_setup #(
+      .DemodDelayFine(DemodDelayFine)
+  ) u_setup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_setup_q),
+      .array_type   (array_type_q),
+      .mode         (mode_q),
+      .origin       (origin_q),
+      .angle        (angle_q),
+      .focus        (focus_q),
+      .tx_angle     (tx_angle_q),
+      .beam_count   (beam_count_q),
+      .spacing      (spacing_q),
+      .curve_radius (curve_radius_q),
+      .t0           (t0_q),
+      .sys_offset   (sys_offset_q),
+      .read_lag     (read_lag_q),
+      .first_x      (first_x_q),
+      .first_z      (first_z_q),
+      .last_x       (last_x_q),
+      .last_z       (last_z_q),
+      .mult_valid   (setup_mult_valid),
+      .mult_x_a     (setup_mult_x_a),
+      .mult_x_b     (setup_mult_x_b),
+      .mult_z_a     (setup_mult_z_a),
+      .mult_z_b     (setup_mult_z_b),
+      .product_valid(product_valid),
+      .product_x    (product_x),
+      .product_z    (product_z),
+      .step_x       (step_x),
+      .step_z       (step_z),
+      .gain         (gain),
+      .point_int_x  (point_int_x),
+      .point_int_z  (point_int_z),
+      .point_frac_x (point_frac_x),
+      .point_frac_z (point_frac_z),
+      .origin_x     (origin_x),
+      .origin_z     (origin_z),
+      .source_int_x (source_int_x),
+      .source_int_z (source_int_z),
+      .source_frac_x(source_frac_x),
+      .source_frac_z(source_frac_z),
+      .project_int  (project_int),
+      .project_frac (project_frac),
+      .focus_fine   (focus_fine),
+      .twice_offset (twice_offset),
+      .lag          (lag),
+      .done         (setup_done)
+  );
+
+  jbf_delay_load #(
+      .Lanes   (Lanes),
+      .Channels(Channels)
+  ) u_load (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (load_start_q),
+      .stop           (abort),
+      .beam_count     (beam_count_q),
+      .channel_map    (regs_all_cfg_q.channel_map),
+      .element_x      (regs_all_cfg_q.element_x),
+      .element_z      (regs_all_cfg_q.element_z),
+      .origin_x       (origin_x),
+      .origin_z       (origin_z),
+      .mult_valid     (load_mult_valid),
+      .mult_x_a       (load_mult_x_a),
+      .mult_z_a       (load_mult_z_a),
+      .product_valid  (product_valid),
+      .product_x      (product_x),
+      .product_z      (product_z),
+      .element_valid  (element_valid),
+      .element_lane   (element_lane),
+      .element_channel(element_channel),
+      .element_pos_x  (element_pos_x),
+      .element_pos_z  (element_pos_z),
+      .sqrt_valid     (load_sqrt_valid),
+      .sqrt_tag       (load_sqrt_tag),
+      .sqrt_operand   (load_sqrt_operand),
+      .busy           (load_busy)
+  );
+
+  jbf_delay_beam u_beam (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .go           (beam_go_q),
+      .go_beam      (beam_go_beam_q),
+      .go_first     (beam_go_first_q),
+      .go_sample    (beam_go_sample_q),
+      .array_type   (array_type_q),
+      .mode         (mode_q),
+      .step_x       (step_x),
+      .step_z       (step_z),
+      .gain         (gain),
+      .point_int_x  (point_int_x),
+      .point_int_z  (point_int_z),
+      .point_frac_x (point_frac_x),
+      .point_frac_z (point_frac_z),
+      .origin_x     (origin_x),
+      .origin_z     (origin_z),
+      .source_int_x (source_int_x),
+      .source_int_z (source_int_z),
+      .source_frac_x(source_frac_x),
+      .source_frac_z(source_frac_z),
+      .project_int  (project_int),
+      .project_frac (project_frac),
+      .focus_fine   (focus_fine),
+      .twice_offset (twice_offset),
+      .first_x      (first_x_q),
+      .last_x       (last_x_q),
+      .mult_valid   (beam_mult_valid),
+      .mult_x_a     (beam_mult_x_a),
+      .mult_z_a     (beam_mult_z_a),
+      .product_valid(product_valid),
+      .product_x    (product_x),
+      .product_z    (product_z),
+      .sqrt_valid   (beam_sqrt_valid),
+      .sqrt_beam    (beam_sqrt_beam),
+      .sqrt_operand (beam_sqrt_operand),
+      .root_valid   (root_valid_q),
+      .root_beam    (root_beam_q),
+      .root         (root_q),
+      .lane_valid   (lane_beam_valid),
+      .lane_beam    (lane_beam_index),
+      .lane_delta_x (lane_delta_x),
+      .lane_delta_z (lane_delta_z),
+      .lane_sum_x   (lane_sum_x),
+      .lane_sum_z   (lane_sum_z),
+      .lane_delay   (lane_delay),
+      .lane_residual(lane_residual),
+      .geom         (delay_apod_beam_q)
+  );
+
+  // Share the multipliers; the setup, the loads and the beams never overlap
+  always_comb begin
+    mult_valid = setup_mult_valid || load_mult_valid || beam_mult_valid;
+    if (setup_mult_valid) begin
+      mult_x_a = setup_mult_x_a;
+      mult_x_b = setup_mult_x_b;
+      mult_z_a = setup_mult_z_a;
+      mult_z_b = setup_mult_z_b;
+    end else if (load_mult_valid) begin
+      mult_x_a = load_mult_x_a;
+      mult_x_b = load_mult_x_a;
+      mult_z_a = load_mult_z_a;
+      mult_z_b = load_mult_z_a;
+    end else begin
+      mult_x_a = beam_mult_x_a;
+      mult_x_b = beam_mult_x_a;
+      mult_z_a = beam_mult_z_a;
+      mult_z_b = beam_mult_z_a;
+    end
+  end
+
+  jbf_delay_mult u_mult_x (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (mult_valid),
+      .in_a       (mult_x_a),
+      .in_b       (mult_x_b),
+      .out_valid  (product_valid),
+      .out_product(product_x)
+  );
+
+  jbf_delay_mult u_mult_z (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (mult_valid),
+      .in_a       (mult_z_a),
+      .in_b       (mult_z_b),
+      .out_valid  (product_valid_z),
+      .out_product(product_z)
+  );
+
+  // Beam requests first, then line-start loads, then transmit requests
+  assign delay_tx_sqrt_ready = !beam_sqrt_valid && !load_sqrt_valid;
+
+  always_comb begin
+    sqrt_req.generation = generation_q;
+    if (beam_sqrt_valid) begin
+      sqrt_req.valid = 1'b1;
+      sqrt_req.tag = SqrtTagW'(beam_sqrt_beam);
+      sqrt_req.operand = beam_sqrt_operand;
+      sqrt_source = SourceBeam;
+    end else if (load_sqrt_valid) begin
+      sqrt_req.valid = 1'b1;
+      sqrt_req.tag = load_sqrt_tag;
+      sqrt_req.operand = load_sqrt_operand;
+      sqrt_source = SourceLoad;
+    end else begin
+      sqrt_req.valid = tx_delay_sqrt_req_q.valid;
+      sqrt_req.tag = tx_delay_sqrt_req_q.tag;
+      sqrt_req.operand = tx_delay_sqrt_req_q.operand;
+      sqrt_source = SourceTx;
+    end
+  end
+
+  jbf_sqrt #(
+      .SourceW(2)
+  ) u_sqrt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .generation   (generation_q),
+      .in_req       (sqrt_req),
+      .in_source    (sqrt_source),
+      .out_rsp      (sqrt_rsp),
+      .out_remainder(sqrt_remainder),
+      .out_source   (sqrt_rsp_source)
+  );
+
+  // Route each result to its requester
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_valid_q   <= 1'b0;
+      range_valid_q  <= 1'b0;
+      tx_rsp_valid_q <= 1'b0;
+    end else begin
+      root_valid_q   <= sqrt_rsp.valid && sqrt_rsp_source == SourceBeam && active_q;
+      range_valid_q  <= sqrt_rsp.valid && sqrt_rsp_source == SourceLoad && active_q;
+      tx_rsp_valid_q <= sqrt_rsp.valid && sqrt_rsp_source == SourceTx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqrt_rsp.valid) begin
+      root_beam_q <= sqrt_rsp.tag[BeamW-1:0];
+      root_q <= sqrt_rsp.root;
+      range_tag_q <= sqrt_rsp.tag[PairTagW-1:0];
+      range_root_q <= sqrt_rsp.root[RangeW-1:0];
+      range_remainder_q <= sqrt_remainder[RemainderW-1:0];
+      tx_rsp_tag_q <= sqrt_rsp.tag;
+      tx_rsp_root_q <= sqrt_rsp.root;
+    end
+  end
+
+  assign delay_tx_sqrt_rsp_q.valid = tx_rsp_valid_q;
+  assign delay_tx_sqrt_rsp_q.tag   = tx_rsp_tag_q;
+  assign delay_tx_sqrt_rsp_q.root  = tx_rsp_root_q;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    jbf_delay_lane #(
+        .LaneIndex     (l),
+        .DemodDelayFine(DemodDelayFine)
+    ) u_lane (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .rotate              (rotate_q),
+        .live                (live_q),
+        .cycle               (cycle_q),
+        .load_valid          (range_valid_q),
+        .load_tag            (range_tag_q),
+        .load_root           (range_root_q),
+        .load_remainder      (range_remainder_q),
+        .element_valid       (element_valid),
+        .element_lane        (element_lane),
+        .element_channel     (element_channel),
+        .element_pos_x       (element_pos_x),
+        .element_pos_z       (element_pos_z),
+        .beam_valid          (lane_beam_valid),
+        .beam_index          (lane_beam_index),
+        .beam_delta_x        (lane_delta_x),
+        .beam_delta_z        (lane_delta_z),
+        .beam_sum_x          (lane_sum_x),
+        .beam_sum_z          (lane_sum_z),
+        .beam_delay          (lane_delay),
+        .beam_residual       (lane_residual),
+        .window_base         (window_base_q),
+        .nco_phase           (nco_phase_q),
+        .nco_step            (nco_step_q),
+        .out_window_index    (lane_window_index[l]),
+        .out_tap_before_start(lane_tap_before_start[l]),
+        .out_fraction        (lane_fraction[l]),
+        .out_phase           (lane_phase[l]),
+        .out_range           (lane_range[l])
+    );
+
+    // Join the shared token fields with the lane results
+    always_comb begin
+      delay_apod_pair_q[l].kind = kind_q[PairLatency-1];
+      delay_apod_pair_q[l].beam = meta_q[PairLatency-1].beam;
+      delay_apod_pair_q[l].channel = meta_q[PairLatency-1].channel;
+      delay_apod_pair_q[l].sample = meta_q[PairLatency-1].sample;
+      delay_apod_pair_q[l].sample_first = meta_q[PairLatency-1].sample_first;
+      delay_apod_pair_q[l].sample_last = meta_q[PairLatency-1].sample_last;
+      delay_apod_pair_q[l].window_index = lane_window_index[l];
+      delay_apod_pair_q[l].tap_before_start = lane_tap_before_start[l];
+      delay_apod_pair_q[l].fraction = lane_fraction[l];
+      delay_apod_pair_q[l].phase = lane_phase[l];
+      delay_apod_pair_q[l].range = lane_range[l];
+    end
+  end
+
+endmodule

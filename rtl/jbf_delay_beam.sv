@@ -1,0 +1,524 @@
+// Per-round beam geometry
+
+module jbf_delay_beam
+  import jbf_pkg::*;
+  import jbf_delay_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // One beam per call, in cycle 16b of the round before its pairs
+    input logic              go,
+    input logic [ BeamW-1:0] go_beam,
+    input logic              go_first,
+    input logic [DepthW-1:0] go_sample,
+
+    // Line constants from the setup
+    input array_type_e                  array_type,
+    input tx_mode_e                     mode,
+    input logic signed [     TrigW-1:0] step_x       [NumBeams],
+    input logic signed [     TrigW-1:0] step_z       [NumBeams],
+    input logic signed [     TrigW-1:0] gain         [NumBeams],
+    input logic signed [   FixIntW-1:0] point_int_x  [NumBeams],
+    input logic signed [   FixIntW-1:0] point_int_z  [NumBeams],
+    input logic        [  FixFracW-1:0] point_frac_x [NumBeams],
+    input logic        [  FixFracW-1:0] point_frac_z [NumBeams],
+    input logic signed [    PointW-1:0] origin_x     [NumBeams],
+    input logic signed [    PointW-1:0] origin_z     [NumBeams],
+    input logic signed [   FixIntW-1:0] source_int_x [NumBeams],
+    input logic signed [   FixIntW-1:0] source_int_z [NumBeams],
+    input logic        [  FixFracW-1:0] source_frac_x[NumBeams],
+    input logic        [  FixFracW-1:0] source_frac_z[NumBeams],
+    input logic signed [   FixIntW-1:0] project_int  [NumBeams],
+    input logic        [  FixFracW-1:0] project_frac [NumBeams],
+    input logic        [          19:0] focus_fine,
+    input logic        [HalfDelayW-1:0] twice_offset,
+    input logic signed [    CoordW-1:0] first_x,
+    input logic signed [    CoordW-1:0] last_x,
+
+    // Shared multipliers
+    output logic                       mult_valid,
+    output logic signed [   MultW-1:0] mult_x_a,
+    output logic signed [   MultW-1:0] mult_z_a,
+    input  logic                       product_valid,
+    input  logic signed [ProductW-1:0] product_x,
+    input  logic signed [ProductW-1:0] product_z,
+
+    // Transmit distance through the square-root unit
+    output logic                sqrt_valid,
+    output logic [   BeamW-1:0] sqrt_beam,
+    output logic [ SqrtInW-1:0] sqrt_operand,
+    input  logic                root_valid,
+    input  logic [   BeamW-1:0] root_beam,
+    input  logic [SqrtOutW-1:0] root,
+
+    // Per-beam broadcast to the lanes
+    output logic                         lane_valid,
+    output logic        [     BeamW-1:0] lane_beam,
+    output logic signed [    DeltaW-1:0] lane_delta_x,
+    output logic signed [    DeltaW-1:0] lane_delta_z,
+    output logic signed [      SumW-1:0] lane_sum_x,
+    output logic signed [      SumW-1:0] lane_sum_z,
+    output logic signed [HalfDelayW-1:0] lane_delay,
+    output logic signed [HalfDelayW-1:0] lane_residual,
+
+    // Aperture geometry for the apodization unit
+    output beam_geom_t geom
+);
+
+  localparam int unsigned StepIntW = TrigW - FixFracW;
+  localparam int unsigned HalfW = FixIntW + 2;
+  localparam int unsigned SquareSplit = SqrtInW / 2;
+  localparam int unsigned MultLatency = 5;
+  localparam int unsigned GeomHold = 32;
+
+  // Per-beam state
+  logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
+  logic signed [FixIntW-1:0] state_point_int_z_q[NumBeams];
+  logic [FixFracW-1:0] state_point_frac_x_q[NumBeams];
+  logic [FixFracW-1:0] state_point_frac_z_q[NumBeams];
+  logic signed [FixIntW-1:0] state_source_int_x_q[NumBeams];
+  logic signed [FixIntW-1:0] state_source_int_z_q[NumBeams];
+  logic [FixFracW-1:0] state_source_frac_x_q[NumBeams];
+  logic [FixFracW-1:0] state_source_frac_z_q[NumBeams];
+  logic signed [FixIntW-1:0] state_project_int_q[NumBeams];
+  logic [FixFracW-1:0] state_project_frac_q[NumBeams];
+  logic signed [PointW-1:0] previous_x_q[NumBeams];
+  logic signed [PointW-1:0] previous_z_q[NumBeams];
+
+  // Held between the square-root request and its result
+  logic signed [HalfDelayW-1:0] plane_time_q[NumBeams];
+  logic [NumBeams-1:0] before_focus_q;
+  logic signed [HalfDelayW-1:0] sample_term_q[NumBeams];
+  logic signed [DeltaW-1:0] delta_x_q[NumBeams];
+  logic signed [DeltaW-1:0] delta_z_q[NumBeams];
+  logic signed [SumW-1:0] sum_x_q[NumBeams];
+  logic signed [SumW-1:0] sum_z_q[NumBeams];
+
+  // Stage 0: read the beam state and its increments
+  logic valid_q0;
+  logic [BeamW-1:0] beam_q0;
+  logic first_q0;
+  logic [DepthW-1:0] sample_q0;
+  logic signed [FixIntW-1:0] point_int_x_q0;
+  logic signed [FixIntW-1:0] point_int_z_q0;
+  logic [FixFracW-1:0] point_frac_x_q0;
+  logic [FixFracW-1:0] point_frac_z_q0;
+  logic signed [FixIntW-1:0] source_int_x_q0;
+  logic signed [FixIntW-1:0] source_int_z_q0;
+  logic [FixFracW-1:0] source_frac_x_q0;
+  logic [FixFracW-1:0] source_frac_z_q0;
+  logic signed [FixIntW-1:0] project_int_q0;
+  logic [FixFracW-1:0] project_frac_q0;
+  logic signed [StepIntW-1:0] step_int_x_q0;
+  logic signed [StepIntW-1:0] step_int_z_q0;
+  logic [FixFracW-1:0] step_frac_x_q0;
+  logic [FixFracW-1:0] step_frac_z_q0;
+  logic signed [StepIntW-1:0] gain_int_q0;
+  logic [FixFracW-1:0] gain_frac_q0;
+
+  // Stage 1: fraction sums
+  logic valid_q1;
+  logic [BeamW-1:0] beam_q1;
+  logic first_q1;
+  logic [FixFracW:0] point_frac_x_q1;
+  logic [FixFracW:0] point_frac_z_q1;
+  logic [FixFracW:0] source_frac_x_q1;
+  logic [FixFracW:0] source_frac_z_q1;
+  logic [FixFracW:0] project_frac_q1;
+  logic signed [FixIntW-1:0] point_int_x_q1;
+  logic signed [FixIntW-1:0] point_int_z_q1;
+  logic signed [FixIntW-1:0] source_int_x_q1;
+  logic signed [FixIntW-1:0] source_int_z_q1;
+  logic signed [FixIntW-1:0] project_int_q1;
+  logic signed [StepIntW-1:0] step_int_x_q1;
+  logic signed [StepIntW-1:0] step_int_z_q1;
+  logic signed [StepIntW-1:0] gain_int_q1;
+
+  // Stage 2: integer sums
+  logic valid_q2;
+  logic [BeamW-1:0] beam_q2;
+  logic first_q2;
+  logic signed [FixIntW-1:0] point_int_x_q2;
+  logic signed [FixIntW-1:0] point_int_z_q2;
+  logic [FixFracW-1:0] point_frac_x_q2;
+  logic [FixFracW-1:0] point_frac_z_q2;
+  logic signed [FixIntW-1:0] source_int_x_q2;
+  logic signed [FixIntW-1:0] source_int_z_q2;
+  logic [FixFracW-1:0] source_frac_x_q2;
+  logic [FixFracW-1:0] source_frac_z_q2;
+  logic signed [FixIntW-1:0] project_int_q2;
+  logic [FixFracW-1:0] project_frac_q2;
+
+  // Stage 3: rounded point and source distance, plane transmit time
+  logic valid_q3;
+  logic [BeamW-1:0] beam_q3;
+  logic first_q3;
+  logic signed [PointW-1:0] point_x_q3;
+  logic signed [PointW-1:0] point_z_q3;
+  logic signed [HalfW-1:0] source_x_q3;
+  logic signed [HalfW-1:0] source_z_q3;
+  logic signed [CoordW-1:0] aperture_low_q3;
+  logic signed [CoordW-1:0] aperture_high_q3;
+
+  // Aperture geometry, held per beam
+  logic signed [CoordW-1:0] geom_point_x_q[NumBeams];
+  logic signed [CoordW-1:0] geom_point_z_q[NumBeams];
+  logic signed [CoordW-1:0] geom_center_x_q[NumBeams];
+  logic signed [CoordW-1:0] geom_center_z_q[NumBeams];
+  logic [GeomHold-1:0] hold_valid_q;
+  logic [BeamW-1:0] hold_beam_q[GeomHold];
+  logic geom_valid_q;
+  logic [BeamW-1:0] geom_beam_q;
+  logic signed [CoordW-1:0] geom_x_q;
+  logic signed [CoordW-1:0] geom_z_q;
+  logic signed [CoordW-1:0] geom_center_x_out_q;
+  logic signed [CoordW-1:0] geom_center_z_out_q;
+
+  // Square and sum
+  logic [MultLatency:0] square_valid_q;
+  logic [BeamW-1:0] square_beam_q[MultLatency+1];
+  logic square_ready;
+  logic [SquareSplit:0] square_low_q;
+  logic [ProductW-SquareSplit-1:0] square_high_x_q;
+  logic [ProductW-SquareSplit-1:0] square_high_z_q;
+  logic [ProductW-SquareSplit:0] square_high_sum;
+
+  // After the square root
+  logic time_valid_q;
+  logic [BeamW-1:0] time_beam_q;
+  logic signed [HalfDelayW-1:0] time_q;
+  logic delay_valid_q;
+  logic [BeamW-1:0] delay_beam_q;
+  logic signed [HalfDelayW-1:0] delay_q;
+
+  // Round a fraction to half units from its top two bits
+  function automatic logic [1:0] round_half(input logic [1:0] fraction);
+    unique case (fraction)
+      2'b00:   round_half = 2'd0;
+      2'b11:   round_half = 2'd2;
+      default: round_half = 2'd1;
+    endcase
+  endfunction
+
+  // Stage 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q0 <= 1'b0;
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      valid_q3 <= 1'b0;
+    end else begin
+      valid_q0 <= go;
+      valid_q1 <= valid_q0;
+      valid_q2 <= valid_q1;
+      valid_q3 <= valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      beam_q0   <= go_beam;
+      first_q0  <= go_first;
+      sample_q0 <= go_sample;
+      if (go_first) begin
+        point_int_x_q0 <= point_int_x[go_beam];
+        point_int_z_q0 <= point_int_z[go_beam];
+        point_frac_x_q0 <= point_frac_x[go_beam];
+        point_frac_z_q0 <= point_frac_z[go_beam];
+        source_int_x_q0 <= source_int_x[go_beam];
+        source_int_z_q0 <= source_int_z[go_beam];
+        source_frac_x_q0 <= source_frac_x[go_beam];
+        source_frac_z_q0 <= source_frac_z[go_beam];
+        project_int_q0 <= project_int[go_beam];
+        project_frac_q0 <= project_frac[go_beam];
+        step_int_x_q0 <= '0;
+        step_int_z_q0 <= '0;
+        step_frac_x_q0 <= '0;
+        step_frac_z_q0 <= '0;
+        gain_int_q0 <= '0;
+        gain_frac_q0 <= '0;
+      end else begin
+        point_int_x_q0 <= state_point_int_x_q[go_beam];
+        point_int_z_q0 <= state_point_int_z_q[go_beam];
+        point_frac_x_q0 <= state_point_frac_x_q[go_beam];
+        point_frac_z_q0 <= state_point_frac_z_q[go_beam];
+        source_int_x_q0 <= state_source_int_x_q[go_beam];
+        source_int_z_q0 <= state_source_int_z_q[go_beam];
+        source_frac_x_q0 <= state_source_frac_x_q[go_beam];
+        source_frac_z_q0 <= state_source_frac_z_q[go_beam];
+        project_int_q0 <= state_project_int_q[go_beam];
+        project_frac_q0 <= state_project_frac_q[go_beam];
+        step_int_x_q0 <= StepIntW'(step_x[go_beam] >>> FixFracW);
+        step_int_z_q0 <= StepIntW'(step_z[go_beam] >>> FixFracW);
+        step_frac_x_q0 <= step_x[go_beam][FixFracW-1:0];
+        step_frac_z_q0 <= step_z[go_beam][FixFracW-1:0];
+        gain_int_q0 <= StepIntW'(gain[go_beam] >>> FixFracW);
+        gain_frac_q0 <= gain[go_beam][FixFracW-1:0];
+      end
+    end
+  end
+
+  // Stage 1: add the fractions
+  always_ff @(posedge clk) begin
+    if (valid_q0) begin
+      beam_q1 <= beam_q0;
+      first_q1 <= first_q0;
+      point_frac_x_q1 <= {1'b0, point_frac_x_q0} + {1'b0, step_frac_x_q0};
+      point_frac_z_q1 <= {1'b0, point_frac_z_q0} + {1'b0, step_frac_z_q0};
+      source_frac_x_q1 <= {1'b0, source_frac_x_q0} + {1'b0, step_frac_x_q0};
+      source_frac_z_q1 <= {1'b0, source_frac_z_q0} + {1'b0, step_frac_z_q0};
+      project_frac_q1 <= {1'b0, project_frac_q0} + {1'b0, gain_frac_q0};
+      point_int_x_q1 <= point_int_x_q0;
+      point_int_z_q1 <= point_int_z_q0;
+      source_int_x_q1 <= source_int_x_q0;
+      source_int_z_q1 <= source_int_z_q0;
+      project_int_q1 <= project_int_q0;
+      step_int_x_q1 <= step_int_x_q0;
+      step_int_z_q1 <= step_int_z_q0;
+      gain_int_q1 <= gain_int_q0;
+      sample_term_q[beam_q0] <= HalfDelayW'(1) - (HalfDelayW'(sample_q0) << 10);
+    end
+  end
+
+  // Stage 2: add the integer parts with the carries
+  always_ff @(posedge clk) begin
+    if (valid_q1) begin
+      beam_q2 <= beam_q1;
+      first_q2 <= first_q1;
+      point_int_x_q2 <= point_int_x_q1 + FixIntW'(step_int_x_q1)
+          + FixIntW'(point_frac_x_q1[FixFracW]);
+      point_int_z_q2 <= point_int_z_q1 + FixIntW'(step_int_z_q1)
+          + FixIntW'(point_frac_z_q1[FixFracW]);
+      source_int_x_q2 <= source_int_x_q1 + FixIntW'(step_int_x_q1)
+          + FixIntW'(source_frac_x_q1[FixFracW]);
+      source_int_z_q2 <= source_int_z_q1 + FixIntW'(step_int_z_q1)
+          + FixIntW'(source_frac_z_q1[FixFracW]);
+      project_int_q2 <= project_int_q1 + FixIntW'(gain_int_q1)
+          + FixIntW'(project_frac_q1[FixFracW]);
+      point_frac_x_q2 <= point_frac_x_q1[FixFracW-1:0];
+      point_frac_z_q2 <= point_frac_z_q1[FixFracW-1:0];
+      source_frac_x_q2 <= source_frac_x_q1[FixFracW-1:0];
+      source_frac_z_q2 <= source_frac_z_q1[FixFracW-1:0];
+      project_frac_q2 <= project_frac_q1[FixFracW-1:0];
+    end
+  end
+
+  // Write the state back
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      state_point_int_x_q[beam_q2]   <= point_int_x_q2;
+      state_point_int_z_q[beam_q2]   <= point_int_z_q2;
+      state_point_frac_x_q[beam_q2]  <= point_frac_x_q2;
+      state_point_frac_z_q[beam_q2]  <= point_frac_z_q2;
+      state_source_int_x_q[beam_q2]  <= source_int_x_q2;
+      state_source_int_z_q[beam_q2]  <= source_int_z_q2;
+      state_source_frac_x_q[beam_q2] <= source_frac_x_q2;
+      state_source_frac_z_q[beam_q2] <= source_frac_z_q2;
+      state_project_int_q[beam_q2]   <= project_int_q2;
+      state_project_frac_q[beam_q2]  <= project_frac_q2;
+    end
+  end
+
+  // Stage 3: round to whole and half fine units
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      beam_q3 <= beam_q2;
+      first_q3 <= first_q2;
+      point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[FixFracW-1]);
+      point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[FixFracW-1]);
+      source_x_q3 <= (HalfW'(source_int_x_q2) <<< 1) + HalfW'(round_half(
+          source_frac_x_q2[FixFracW-1-:2]
+      ));
+      source_z_q3 <= (HalfW'(source_int_z_q2) <<< 1) + HalfW'(round_half(
+          source_frac_z_q2[FixFracW-1-:2]
+      ));
+      plane_time_q[beam_q2] <= (HalfDelayW'(project_int_q2) <<< 1) + HalfDelayW'(round_half(
+          project_frac_q2[FixFracW-1-:2]
+      ));
+      before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
+      aperture_low_q3 <= (first_x < last_x) ? first_x : last_x;
+      aperture_high_q3 <= (first_x < last_x) ? last_x : first_x;
+    end
+  end
+
+  // Stage 4: step and sum for the lanes, aperture centre
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      previous_x_q[beam_q3] <= point_x_q3;
+      previous_z_q[beam_q3] <= point_z_q3;
+      if (first_q3) begin
+        delta_x_q[beam_q3] <= '0;
+        delta_z_q[beam_q3] <= '0;
+        sum_x_q[beam_q3]   <= SumW'(point_x_q3) <<< 1;
+        sum_z_q[beam_q3]   <= SumW'(point_z_q3) <<< 1;
+      end else begin
+        delta_x_q[beam_q3] <= DeltaW'(point_x_q3 - previous_x_q[beam_q3]);
+        delta_z_q[beam_q3] <= DeltaW'(point_z_q3 - previous_z_q[beam_q3]);
+        sum_x_q[beam_q3]   <= SumW'(point_x_q3) + SumW'(previous_x_q[beam_q3]);
+        sum_z_q[beam_q3]   <= SumW'(point_z_q3) + SumW'(previous_z_q[beam_q3]);
+      end
+    end
+  end
+
+  // Hold each beam's aperture geometry until its slot is close
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      geom_point_x_q[beam_q3] <= CoordW'(point_x_q3);
+      geom_point_z_q[beam_q3] <= CoordW'(point_z_q3);
+      if (array_type == ArrayCurved) begin
+        geom_center_x_q[beam_q3] <= CoordW'(origin_x[beam_q3]);
+        geom_center_z_q[beam_q3] <= CoordW'(origin_z[beam_q3]);
+      end else begin
+        if (point_x_q3 < PointW'(aperture_low_q3)) begin
+          geom_center_x_q[beam_q3] <= aperture_low_q3;
+        end else if (point_x_q3 > PointW'(aperture_high_q3)) begin
+          geom_center_x_q[beam_q3] <= aperture_high_q3;
+        end else begin
+          geom_center_x_q[beam_q3] <= CoordW'(point_x_q3);
+        end
+        geom_center_z_q[beam_q3] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= '0;
+      geom_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= {hold_valid_q[GeomHold-2:0], valid_q3};
+      geom_valid_q <= hold_valid_q[GeomHold-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      hold_beam_q[0] <= beam_q3;
+    end
+    for (int k = 1; k < GeomHold; k++) begin
+      if (hold_valid_q[k-1]) begin
+        hold_beam_q[k] <= hold_beam_q[k-1];
+      end
+    end
+    if (hold_valid_q[GeomHold-1]) begin
+      geom_beam_q <= hold_beam_q[GeomHold-1];
+      geom_x_q <= geom_point_x_q[hold_beam_q[GeomHold-1]];
+      geom_z_q <= geom_point_z_q[hold_beam_q[GeomHold-1]];
+      geom_center_x_out_q <= geom_center_x_q[hold_beam_q[GeomHold-1]];
+      geom_center_z_out_q <= geom_center_z_q[hold_beam_q[GeomHold-1]];
+    end
+  end
+
+  always_comb begin
+    geom.valid = geom_valid_q;
+    geom.beam = geom_beam_q;
+    geom.point_x = geom_x_q;
+    geom.point_z = geom_z_q;
+    geom.center_x = geom_center_x_out_q;
+    geom.center_z = geom_center_z_out_q;
+  end
+
+  // Square the distance to the virtual source
+  assign mult_valid = valid_q3;
+  assign mult_x_a   = MultW'(source_x_q3);
+  assign mult_z_a   = MultW'(source_z_q3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_valid_q <= '0;
+    end else begin
+      square_valid_q <= {square_valid_q[MultLatency-1:0], valid_q3};
+    end
+  end
+
+  // Carry the beam index alongside the multiplier
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      square_beam_q[0] <= beam_q3;
+    end
+    for (int k = 1; k <= MultLatency; k++) begin
+      if (square_valid_q[k-1]) begin
+        square_beam_q[k] <= square_beam_q[k-1];
+      end
+    end
+  end
+
+  // Sum the squares in two halves and saturate to the operand width
+  assign square_ready = square_valid_q[MultLatency-1] && product_valid;
+
+  always_ff @(posedge clk) begin
+    if (square_ready) begin
+      square_low_q <= {1'b0, product_x[SquareSplit-1:0]} + {1'b0, product_z[SquareSplit-1:0]};
+      square_high_x_q <= product_x[ProductW-1:SquareSplit];
+      square_high_z_q <= product_z[ProductW-1:SquareSplit];
+    end
+  end
+
+  assign square_high_sum = (ProductW - SquareSplit + 1)'(square_high_x_q)
+      + (ProductW - SquareSplit + 1)'(square_high_z_q)
+      + (ProductW - SquareSplit + 1)'(square_low_q[SquareSplit]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqrt_valid <= 1'b0;
+    end else begin
+      sqrt_valid <= square_valid_q[MultLatency];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (square_valid_q[MultLatency]) begin
+      sqrt_beam <= square_beam_q[MultLatency];
+      if (square_high_sum[ProductW-SquareSplit:SqrtInW-SquareSplit] != '0) begin
+        sqrt_operand <= '1;
+      end else begin
+        sqrt_operand <= {square_high_sum[SqrtInW-SquareSplit-1:0], square_low_q[SquareSplit-1:0]};
+      end
+    end
+  end
+
+  // Form the transmit time from the root
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_valid_q <= 1'b0;
+      delay_valid_q <= 1'b0;
+      lane_valid <= 1'b0;
+    end else begin
+      time_valid_q <= root_valid;
+      delay_valid_q <= time_valid_q;
+      lane_valid <= delay_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (root_valid) begin
+      time_beam_q <= root_beam;
+      unique case (mode)
+        TxFocused: begin
+          if (before_focus_q[root_beam]) begin
+            time_q <= (HalfDelayW'(focus_fine) << 1) - HalfDelayW'(root);
+          end else begin
+            time_q <= (HalfDelayW'(focus_fine) << 1) + HalfDelayW'(root);
+          end
+        end
+        TxDiverging: time_q <= HalfDelayW'(root) - (HalfDelayW'(focus_fine) << 1);
+        default: time_q <= plane_time_q[root_beam];
+      endcase
+    end
+    if (time_valid_q) begin
+      delay_beam_q <= time_beam_q;
+      delay_q <= signed'(twice_offset) + time_q;
+    end
+    if (delay_valid_q) begin
+      lane_beam <= delay_beam_q;
+      lane_delay <= delay_q;
+      lane_residual <= delay_q + sample_term_q[delay_beam_q];
+      lane_delta_x <= delta_x_q[delay_beam_q];
+      lane_delta_z <= delta_z_q[delay_beam_q];
+      lane_sum_x <= sum_x_q[delay_beam_q];
+      lane_sum_z <= sum_z_q[delay_beam_q];
+    end
+  end
+
+endmodule

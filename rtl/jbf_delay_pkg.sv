@@ -1,0 +1,44 @@
+// Geometry unit constants
+
+package jbf_delay_pkg;
+
+  // Fixed-point points: signed fine units with FixFracW fraction bits
+  localparam int unsigned FixFracW = 14;
+  localparam int unsigned FixIntW = 23;
+
+  // Angles in 1/128 degree and their sines with 22 fraction bits
+  localparam int unsigned AngleW = 16;
+  localparam int unsigned TrigW = 24;
+  localparam int unsigned TrigFracW = 22;
+
+  // Integer points, per-round steps and sums of successive points
+  localparam int unsigned PointW = 22;
+  localparam int unsigned DeltaW = 10;
+  localparam int unsigned SumW = 23;
+
+  // Delays in half fine units
+  localparam int unsigned HalfDelayW = 28;
+
+  // Pair recurrence
+  localparam int unsigned ResidualW = 32;
+  localparam int unsigned RemainderW = 23;
+  localparam int unsigned WindowBits = 10;
+  localparam int unsigned RangeStep = 258;
+
+  // Shared multiplier
+  localparam int unsigned MultW = 25;
+  localparam int unsigned ProductW = 2 * MultW;
+
+  // Line timing in rounds and cycles
+  localparam int unsigned LagMin = 16;
+  localparam int unsigned LagMax = 4095;
+  localparam int unsigned LagTapMargin = 4;
+  localparam int unsigned LoadStartCycle = 128;
+  localparam int unsigned PhaseCaptureCycle = 128;
+
+  // Square-root request sources
+  localparam logic [1:0] SourceBeam = 2'd0;
+  localparam logic [1:0] SourceLoad = 2'd1;
+  localparam logic [1:0] SourceTx = 2'd2;
+
+endpackage

@@ -1,0 +1,578 @@
+// Line setup for the geometry unit
+
+module jbf_delay_setup
+  import jbf_pkg::*;
+  import jbf_delay_pkg::*;
+#(
+    parameter int DemodDelayFine = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+
+    // Line parameters, stable from start to the end of the line
+    input array_type_e              array_type,
+    input tx_mode_e                 mode,
+    input logic signed [       9:0] origin,
+    input logic signed [       8:0] angle,
+    input logic        [       6:0] focus,
+    input logic signed [       8:0] tx_angle,
+    input logic        [       2:0] beam_count,
+    input logic        [       7:0] spacing,
+    input logic        [CurveW-1:0] curve_radius,
+    input logic        [DelayW-1:0] t0,
+    input logic        [DelayW-1:0] sys_offset,
+    input logic        [  LagW-1:0] read_lag,
+    input logic signed [CoordW-1:0] first_x,
+    input logic signed [CoordW-1:0] first_z,
+    input logic signed [CoordW-1:0] last_x,
+    input logic signed [CoordW-1:0] last_z,
+
+    // Shared multipliers
+    output logic                       mult_valid,
+    output logic signed [   MultW-1:0] mult_x_a,
+    output logic signed [   MultW-1:0] mult_x_b,
+    output logic signed [   MultW-1:0] mult_z_a,
+    output logic signed [   MultW-1:0] mult_z_b,
+    input  logic                       product_valid,
+    input  logic signed [ProductW-1:0] product_x,
+    input  logic signed [ProductW-1:0] product_z,
+
+    // Per-beam results
+    output logic signed [TrigW-1:0] step_x[NumBeams],
+    output logic signed [TrigW-1:0] step_z[NumBeams],
+    output logic signed [TrigW-1:0] gain[NumBeams],
+    output logic signed [FixIntW-1:0] point_int_x[NumBeams],
+    output logic signed [FixIntW-1:0] point_int_z[NumBeams],
+    output logic [FixFracW-1:0] point_frac_x[NumBeams],
+    output logic [FixFracW-1:0] point_frac_z[NumBeams],
+    output logic signed [PointW-1:0] origin_x[NumBeams],
+    output logic signed [PointW-1:0] origin_z[NumBeams],
+    output logic signed [FixIntW-1:0] source_int_x[NumBeams],
+    output logic signed [FixIntW-1:0] source_int_z[NumBeams],
+    output logic [FixFracW-1:0] source_frac_x[NumBeams],
+    output logic [FixFracW-1:0] source_frac_z[NumBeams],
+    output logic signed [FixIntW-1:0] project_int[NumBeams],
+    output logic [FixFracW-1:0] project_frac[NumBeams],
+
+    // Line results
+    output logic [          19:0] focus_fine,
+    output logic [HalfDelayW-1:0] twice_offset,
+    output logic [      LagW-1:0] lag,
+    output logic                  done
+);
+
+  localparam int unsigned StepW = 7;
+  localparam int unsigned TrigRequests = 3 * NumBeams + 2;
+  localparam int unsigned SetupProducts = NumBeams + 2;
+  localparam int unsigned SpanItems = NumBeams + 2;
+  localparam int unsigned SpanW = PointW + 1;
+  localparam int unsigned LagSumW = 27;
+  localparam int unsigned CountW = 4;
+
+  localparam logic [StepW-1:0] StepBase = 7'd0;
+  localparam logic [StepW-1:0] StepNegate = 7'd1;
+  localparam logic [StepW-1:0] StepOffset = 7'd2;
+  localparam logic [StepW-1:0] StepAngle = 7'd3;
+  localparam logic [StepW-1:0] StepDifference = 7'd4;
+  localparam logic [StepW-1:0] StepTrig = 7'd5;
+  localparam logic [StepW-1:0] StepProduct = 7'd50;
+  localparam logic [StepW-1:0] StepOrigin = 7'd62;
+  localparam logic [StepW-1:0] StepRound = 7'd63;
+  localparam logic [StepW-1:0] StepSourceInt = 7'd64;
+  localparam logic [StepW-1:0] StepWaveFrac = 7'd65;
+  localparam logic [StepW-1:0] StepWaveInt = 7'd66;
+  localparam logic [StepW-1:0] StepProject = 7'd67;
+  localparam logic [StepW-1:0] StepSpan = 7'd66;
+  localparam logic [StepW-1:0] StepProjectLow = 7'd78;
+  localparam logic [StepW-1:0] StepProjectHigh = 7'd79;
+  localparam logic [StepW-1:0] StepLagOffset = 7'd80;
+  localparam logic [StepW-1:0] StepLagArray = 7'd81;
+  localparam logic [StepW-1:0] StepLagBeams = 7'd82;
+  localparam logic [StepW-1:0] StepLagConstant = 7'd83;
+  localparam logic [StepW-1:0] StepLagRounds = 7'd84;
+  localparam logic [StepW-1:0] StepLagClip = 7'd85;
+  localparam logic [StepW-1:0] StepDone = 7'd86;
+
+  localparam logic [StepW-1:0] StepTrigEnd = StepTrig + StepW'(TrigRequests);
+  localparam logic [StepW-1:0] StepProductEnd = StepProduct + StepW'(SetupProducts);
+  localparam logic [StepW-1:0] StepProjectEnd = StepProject + StepW'(NumBeams);
+  localparam logic [StepW-1:0] StepSpanEnd = StepSpan + StepW'(SpanItems);
+
+  localparam int LagConstant = DemodDelayFine + 511 + LagTapMargin * 512;
+
+  logic [StepW-1:0] step_q;
+  logic running_q;
+
+  logic is_linear;
+  logic is_curved;
+
+  logic signed [AngleW-1:0] theta_base_q;
+  logic signed [AngleW-1:0] phi_base_q;
+  logic signed [AngleW-1:0] alpha_q;
+  logic signed [AngleW-1:0] spacing_triple_q;
+  logic signed [AngleW-1:0] spacing_neg_q;
+  logic signed [AngleW-1:0] spacing_neg_double_q;
+  logic signed [AngleW-1:0] spacing_neg_triple_q;
+  logic signed [AngleW-1:0] offset_q[NumBeams];
+  logic signed [AngleW-1:0] theta_q[NumBeams];
+  logic signed [AngleW-1:0] phi_q[NumBeams];
+  logic signed [AngleW-1:0] difference_q[NumBeams];
+  logic signed [AngleW-1:0] beta_q;
+
+  logic trig_in_valid;
+  logic signed [AngleW-1:0] trig_in_angle;
+  logic trig_valid_q;
+  logic signed [AngleW-1:0] trig_angle_q;
+  logic trig_out_valid;
+  logic signed [TrigW-1:0] trig_sin;
+  logic signed [TrigW-1:0] trig_cos;
+  logic [CountW-1:0] trig_index;
+  logic [CountW-1:0] trig_count_q;
+
+  logic signed [TrigW-1:0] phi_sin_q[NumBeams];
+  logic signed [TrigW-1:0] phi_cos_q[NumBeams];
+  logic signed [TrigW-1:0] beta_sin_q;
+  logic signed [TrigW-1:0] beta_cos_q;
+  logic signed [TrigW-1:0] origin_sin_q;
+  logic signed [TrigW-1:0] origin_cos_q;
+
+  logic [CountW-1:0] product_count_q;
+  logic [CountW-1:0] product_index;
+  logic signed [ProductW-1:0] arc_x_q[SetupProducts];
+  logic signed [ProductW-1:0] arc_z_q[SetupProducts];
+  logic signed [ProductW-1:0] project_x_q[NumBeams];
+  logic signed [ProductW-1:0] project_z_q[NumBeams];
+
+  logic signed [FixIntW-1:0] firing_int_x_q;
+  logic signed [FixIntW-1:0] firing_int_z_q;
+  logic [FixFracW-1:0] firing_frac_x_q;
+  logic [FixFracW-1:0] firing_frac_z_q;
+  logic signed [FixIntW-1:0] lean_int_x_q;
+  logic signed [FixIntW-1:0] lean_int_z_q;
+  logic [FixFracW-1:0] lean_frac_x_q;
+  logic [FixFracW-1:0] lean_frac_z_q;
+  logic signed [PointW-1:0] firing_x_q;
+  logic signed [PointW-1:0] firing_z_q;
+  logic [FixFracW:0] virtual_frac_sum_x_q;
+  logic [FixFracW:0] virtual_frac_sum_z_q;
+  logic signed [FixIntW-1:0] virtual_int_x_q;
+  logic signed [FixIntW-1:0] virtual_int_z_q;
+  logic [FixFracW:0] wave_frac_x_q[NumBeams];
+  logic [FixFracW:0] wave_frac_z_q[NumBeams];
+  logic signed [PointW-1:0] offset_x_q[NumBeams];
+  logic signed [PointW-1:0] offset_z_q[NumBeams];
+  logic [TrigFracW:0] project_low_q[NumBeams];
+  logic signed [PointW-1:0] first_dx_q;
+  logic signed [PointW-1:0] first_dz_q;
+  logic signed [PointW-1:0] last_dx_q;
+  logic signed [PointW-1:0] last_dz_q;
+
+  logic [CountW-1:0] span_index;
+  logic span_issue;
+  logic [2:0] span_valid_q;
+  logic [CountW-1:0] span_item_q1;
+  logic [CountW-1:0] span_item_q2;
+  logic [CountW-1:0] span_item_q3;
+  logic signed [PointW-1:0] span_dx;
+  logic signed [PointW-1:0] span_dz;
+  logic [SpanW-1:0] span_abs_x_q1;
+  logic [SpanW-1:0] span_abs_z_q1;
+  logic [SpanW-1:0] span_major_q2;
+  logic [SpanW-1:0] span_minor_q2;
+  logic [SpanW-1:0] span_bound_q3;
+  logic [SpanW-1:0] array_span_q;
+  logic [SpanW-1:0] beam_span_q;
+
+  logic [LagSumW-1:0] lag_sum_q;
+  logic [LagSumW-1:0] lag_rounds_q;
+
+  assign is_linear = array_type == ArrayLinear;
+  assign is_curved = array_type == ArrayCurved;
+
+  // Step through the setup once per line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+      running_q <= 1'b0;
+      done <= 1'b0;
+    end else if (start) begin
+      step_q <= '0;
+      running_q <= 1'b1;
+      done <= 1'b0;
+    end else if (running_q) begin
+      step_q <= step_q + 1'b1;
+      if (step_q == StepDone) begin
+        running_q <= 1'b0;
+        done <= 1'b1;
+      end
+    end
+  end
+
+  // Form the beam angles
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepBase) begin
+      theta_base_q <= (AngleW'(angle) <<< 5) + (is_curved ? (AngleW'(origin) <<< 4) : '0);
+      phi_base_q <= AngleW'(origin) <<< 4;
+      alpha_q <= AngleW'(tx_angle) <<< 5;
+      spacing_triple_q <= AngleW'({spacing, 1'b0}) + AngleW'(spacing);
+    end
+    if (running_q && step_q == StepNegate) begin
+      spacing_neg_q <= -AngleW'(spacing);
+      spacing_neg_double_q <= -AngleW'({spacing, 1'b0});
+      spacing_neg_triple_q <= -spacing_triple_q;
+    end
+  end
+
+  // Pick each beam's MLA offset, m_b = 2b - (B - 1) spacings
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepOffset) begin
+      unique case (beam_count)
+        3'd2: begin
+          offset_q[0] <= spacing_neg_q;
+          offset_q[1] <= AngleW'(spacing);
+          offset_q[2] <= '0;
+          offset_q[3] <= '0;
+        end
+        3'd3: begin
+          offset_q[0] <= spacing_neg_double_q;
+          offset_q[1] <= '0;
+          offset_q[2] <= AngleW'({spacing, 1'b0});
+          offset_q[3] <= '0;
+        end
+        3'd4: begin
+          offset_q[0] <= spacing_neg_triple_q;
+          offset_q[1] <= spacing_neg_q;
+          offset_q[2] <= AngleW'(spacing);
+          offset_q[3] <= spacing_triple_q;
+        end
+        default: offset_q <= '{default: '0};
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepAngle) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        theta_q[b] <= theta_base_q + (is_linear ? '0 : offset_q[b]);
+        phi_q[b]   <= phi_base_q + offset_q[b];
+      end
+      beta_q <= (mode == TxFocused) ? theta_base_q : alpha_q;
+    end
+    if (running_q && step_q == StepDifference) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        difference_q[b] <= theta_q[b] - beta_q;
+      end
+    end
+  end
+
+  // Request the sines and cosines, one angle per cycle
+  assign trig_index = CountW'(step_q - StepTrig);
+  assign trig_in_valid = running_q && step_q >= StepTrig && step_q < StepTrigEnd;
+
+  always_comb begin
+    trig_in_angle = beta_q;
+    if (trig_index < CountW'(NumBeams)) begin
+      trig_in_angle = theta_q[trig_index[1:0]];
+    end else if (trig_index < CountW'(2 * NumBeams)) begin
+      trig_in_angle = phi_q[trig_index[1:0]];
+    end else if (trig_index == CountW'(2 * NumBeams)) begin
+      trig_in_angle = beta_q;
+    end else if (trig_index == CountW'(2 * NumBeams + 1)) begin
+      trig_in_angle = phi_base_q;
+    end else begin
+      trig_in_angle = difference_q[trig_index[1:0]-2'd2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_valid_q <= 1'b0;
+    end else begin
+      trig_valid_q <= trig_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trig_in_valid) begin
+      trig_angle_q <= trig_in_angle;
+    end
+  end
+
+  jbf_sincos u_sincos (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (trig_valid_q),
+      .in_angle (trig_angle_q),
+      .out_valid(trig_out_valid),
+      .out_sin  (trig_sin),
+      .out_cos  (trig_cos)
+  );
+
+  // Collect the results in request order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_count_q <= '0;
+    end else if (start) begin
+      trig_count_q <= '0;
+    end else if (trig_out_valid) begin
+      trig_count_q <= trig_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trig_out_valid) begin
+      if (trig_count_q < CountW'(NumBeams)) begin
+        step_x[trig_count_q[1:0]] <= trig_sin;
+        step_z[trig_count_q[1:0]] <= trig_cos;
+      end else if (trig_count_q < CountW'(2 * NumBeams)) begin
+        phi_sin_q[trig_count_q[1:0]] <= trig_sin;
+        phi_cos_q[trig_count_q[1:0]] <= trig_cos;
+      end else if (trig_count_q == CountW'(2 * NumBeams)) begin
+        beta_sin_q <= trig_sin;
+        beta_cos_q <= trig_cos;
+      end else if (trig_count_q == CountW'(2 * NumBeams + 1)) begin
+        origin_sin_q <= trig_sin;
+        origin_cos_q <= trig_cos;
+      end else begin
+        gain[trig_count_q[1:0]-2'd2] <= trig_cos;
+      end
+    end
+  end
+
+  // Issue the arc and source products, then the projections
+  assign product_index = CountW'(step_q - StepProduct);
+
+  always_comb begin
+    mult_valid = 1'b0;
+    mult_x_a   = MultW'(signed'({1'b0, curve_radius}));
+    mult_z_a   = MultW'(signed'({1'b0, curve_radius}));
+    mult_x_b   = MultW'(origin_sin_q);
+    mult_z_b   = MultW'(origin_cos_q);
+    if (running_q && step_q >= StepProduct && step_q < StepProductEnd) begin
+      mult_valid = 1'b1;
+      if (product_index < CountW'(NumBeams)) begin
+        mult_x_b = MultW'(phi_sin_q[product_index[1:0]]);
+        mult_z_b = MultW'(phi_cos_q[product_index[1:0]]);
+      end else if (product_index == CountW'(NumBeams + 1)) begin
+        mult_x_a = (mode == TxDiverging) ? -MultW'(focus) : MultW'(focus);
+        mult_z_a = (mode == TxDiverging) ? -MultW'(focus) : MultW'(focus);
+        mult_x_b = MultW'(beta_sin_q);
+        mult_z_b = MultW'(beta_cos_q);
+      end
+    end else if (running_q && step_q >= StepProject && step_q < StepProjectEnd) begin
+      mult_valid = 1'b1;
+      mult_x_a   = MultW'(offset_x_q[step_q[1:0]-2'd3]);
+      mult_z_a   = MultW'(offset_z_q[step_q[1:0]-2'd3]);
+      mult_x_b   = MultW'(beta_sin_q);
+      mult_z_b   = MultW'(beta_cos_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_count_q <= '0;
+    end else if (start) begin
+      product_count_q <= '0;
+    end else if (running_q && product_valid) begin
+      product_count_q <= product_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running_q && product_valid) begin
+      if (product_count_q < CountW'(SetupProducts)) begin
+        arc_x_q[product_count_q[2:0]] <= product_x;
+        arc_z_q[product_count_q[2:0]] <= product_z;
+      end else begin
+        project_x_q[product_count_q[1:0]-2'd2] <= product_x;
+        project_z_q[product_count_q[1:0]-2'd2] <= product_z;
+      end
+    end
+  end
+
+  // Place the beam origins and the firing origin
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepOrigin) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        if (is_curved) begin
+          point_int_x[b]  <= FixIntW'(arc_x_q[b] >>> TrigFracW);
+          point_frac_x[b] <= arc_x_q[b][TrigFracW-1-:FixFracW];
+          point_int_z[b]  <= FixIntW'(arc_z_q[b] >>> TrigFracW) - FixIntW'(curve_radius);
+          point_frac_z[b] <= arc_z_q[b][TrigFracW-1-:FixFracW];
+        end else begin
+          point_int_x[b] <= (FixIntW'(origin) <<< 8)
+              + (is_linear ? (FixIntW'(offset_q[b]) <<< 3) : '0);
+          point_frac_x[b] <= '0;
+          point_int_z[b] <= '0;
+          point_frac_z[b] <= '0;
+        end
+      end
+      if (is_curved) begin
+        firing_int_x_q  <= FixIntW'(arc_x_q[NumBeams] >>> TrigFracW);
+        firing_frac_x_q <= arc_x_q[NumBeams][TrigFracW-1-:FixFracW];
+        firing_int_z_q  <= FixIntW'(arc_z_q[NumBeams] >>> TrigFracW) - FixIntW'(curve_radius);
+        firing_frac_z_q <= arc_z_q[NumBeams][TrigFracW-1-:FixFracW];
+      end else begin
+        firing_int_x_q  <= FixIntW'(origin) <<< 8;
+        firing_frac_x_q <= '0;
+        firing_int_z_q  <= '0;
+        firing_frac_z_q <= '0;
+      end
+      lean_int_x_q <= FixIntW'(arc_x_q[NumBeams+1] >>> (FixFracW - 5));
+      lean_frac_x_q <= {arc_x_q[NumBeams+1][FixFracW-6:0], 5'b0};
+      lean_int_z_q <= FixIntW'(arc_z_q[NumBeams+1] >>> (FixFracW - 5));
+      lean_frac_z_q <= {arc_z_q[NumBeams+1][FixFracW-6:0], 5'b0};
+      focus_fine <= {focus, 13'b0};
+    end
+  end
+
+  // Round the origins and start the virtual source sum
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepRound) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        origin_x[b] <= PointW'(point_int_x[b]) + PointW'(point_frac_x[b][FixFracW-1]);
+        origin_z[b] <= PointW'(point_int_z[b]) + PointW'(point_frac_z[b][FixFracW-1]);
+      end
+      firing_x_q <= PointW'(firing_int_x_q) + PointW'(firing_frac_x_q[FixFracW-1]);
+      firing_z_q <= PointW'(firing_int_z_q) + PointW'(firing_frac_z_q[FixFracW-1]);
+      virtual_frac_sum_x_q <= {1'b0, firing_frac_x_q} + {1'b0, lean_frac_x_q};
+      virtual_frac_sum_z_q <= {1'b0, firing_frac_z_q} + {1'b0, lean_frac_z_q};
+    end
+  end
+
+  // Finish the virtual source and the beam offsets from the firing origin
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepSourceInt) begin
+      virtual_int_x_q <= firing_int_x_q + lean_int_x_q + FixIntW'(virtual_frac_sum_x_q[FixFracW]);
+      virtual_int_z_q <= firing_int_z_q + lean_int_z_q + FixIntW'(virtual_frac_sum_z_q[FixFracW]);
+      for (int b = 0; b < NumBeams; b++) begin
+        offset_x_q[b] <= origin_x[b] - firing_x_q;
+        offset_z_q[b] <= origin_z[b] - firing_z_q;
+      end
+      first_dx_q <= firing_x_q - PointW'(first_x);
+      first_dz_q <= firing_z_q - PointW'(first_z);
+      last_dx_q  <= firing_x_q - PointW'(last_x);
+      last_dz_q  <= firing_z_q - PointW'(last_z);
+    end
+  end
+
+  // Subtract the virtual source from each beam origin
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepWaveFrac) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        wave_frac_x_q[b] <= {1'b0, point_frac_x[b]} - {1'b0, virtual_frac_sum_x_q[FixFracW-1:0]};
+        wave_frac_z_q[b] <= {1'b0, point_frac_z[b]} - {1'b0, virtual_frac_sum_z_q[FixFracW-1:0]};
+      end
+    end
+    if (running_q && step_q == StepWaveInt) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        source_int_x[b]  <= point_int_x[b] - virtual_int_x_q - FixIntW'(wave_frac_x_q[b][FixFracW]);
+        source_int_z[b]  <= point_int_z[b] - virtual_int_z_q - FixIntW'(wave_frac_z_q[b][FixFracW]);
+        source_frac_x[b] <= wave_frac_x_q[b][FixFracW-1:0];
+        source_frac_z[b] <= wave_frac_z_q[b][FixFracW-1:0];
+      end
+    end
+  end
+
+  // Sum the projection products, split at the sine fraction
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepProjectLow) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        project_low_q[b] <= {1'b0, project_x_q[b][TrigFracW-1:0]}
+            + {1'b0, project_z_q[b][TrigFracW-1:0]};
+      end
+    end
+    if (running_q && step_q == StepProjectHigh) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        project_int[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
+            + FixIntW'(project_z_q[b] >>> TrigFracW) + FixIntW'(project_low_q[b][TrigFracW]);
+        project_frac[b] <= project_low_q[b][TrigFracW-1-:FixFracW];
+      end
+    end
+  end
+
+  // Bound the distances that set the read lag
+  assign span_index = CountW'(step_q - StepSpan);
+  assign span_issue = running_q && step_q >= StepSpan && step_q < StepSpanEnd;
+
+  always_comb begin
+    span_dx = '0;
+    span_dz = '0;
+    if (span_index == 4'd0) begin
+      span_dx = first_dx_q;
+      span_dz = first_dz_q;
+    end else if (span_index == 4'd1) begin
+      span_dx = last_dx_q;
+      span_dz = last_dz_q;
+    end else if ({1'b0, span_index} < {1'b0, beam_count} + 5'd2) begin
+      span_dx = offset_x_q[span_index[1:0]-2'd2];
+      span_dz = offset_z_q[span_index[1:0]-2'd2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_valid_q <= '0;
+    end else begin
+      span_valid_q <= {span_valid_q[1:0], span_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (span_issue) begin
+      span_abs_x_q1 <= span_dx[PointW-1] ? -SpanW'(span_dx) : SpanW'(span_dx);
+      span_abs_z_q1 <= span_dz[PointW-1] ? -SpanW'(span_dz) : SpanW'(span_dz);
+      span_item_q1  <= span_index;
+    end
+    if (span_valid_q[0]) begin
+      span_major_q2 <= (span_abs_x_q1 > span_abs_z_q1) ? span_abs_x_q1 : span_abs_z_q1;
+      span_minor_q2 <= (span_abs_x_q1 > span_abs_z_q1) ? span_abs_z_q1 : span_abs_x_q1;
+      span_item_q2  <= span_item_q1;
+    end
+    if (span_valid_q[1]) begin
+      span_bound_q3 <= span_major_q2 + (span_minor_q2 >> 1);
+      span_item_q3  <= span_item_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepBase) begin
+      array_span_q <= '0;
+      beam_span_q  <= '0;
+    end else if (span_valid_q[2]) begin
+      if (span_item_q3 < 4'd2) begin
+        if (span_bound_q3 > array_span_q) array_span_q <= span_bound_q3;
+      end else begin
+        if (span_bound_q3 > beam_span_q) beam_span_q <= span_bound_q3;
+      end
+    end
+  end
+
+  // Add up the read lag
+  always_ff @(posedge clk) begin
+    if (running_q) begin
+      unique case (step_q)
+        StepLagOffset: lag_sum_q <= LagSumW'(t0) + LagSumW'(sys_offset);
+        StepLagArray: begin
+          lag_sum_q <= lag_sum_q + LagSumW'(array_span_q);
+          twice_offset <= HalfDelayW'(lag_sum_q) << 1;
+        end
+        StepLagBeams: lag_sum_q <= lag_sum_q + (LagSumW'(beam_span_q) << 1);
+        StepLagConstant: lag_sum_q <= lag_sum_q + LagSumW'(LagConstant);
+        StepLagRounds: lag_rounds_q <= (lag_sum_q >> 9) + LagSumW'(read_lag);
+        StepLagClip: begin
+          if (lag_rounds_q > LagSumW'(LagMax)) begin
+            lag <= LagW'(LagMax);
+          end else if (lag_rounds_q < LagSumW'(LagMin)) begin
+            lag <= LagW'(LagMin);
+          end else begin
+            lag <= LagW'(lag_rounds_q);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
