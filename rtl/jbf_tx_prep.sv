@@ -207,7 +207,11 @@ module jbf_tx_prep
       mode_q   <= seq_tx_prep_line_q.firing.mode;
       origin_q <= seq_tx_prep_line_q.firing.origin;
       focus_q  <= seq_tx_prep_line_q.firing.focus;
-      if (seq_tx_prep_line_q.firing.mode == TxFocused) begin
+      if (seq_tx_prep_line_q.firing.mode == TxFocused &&
+          regs_all_cfg_q.array_type == ArrayCurved) begin
+        dir_angle_q <= (AngleW'(seq_tx_prep_line_q.firing.angle) <<< 5) +
+            (AngleW'(seq_tx_prep_line_q.firing.origin) <<< 4);
+      end else if (seq_tx_prep_line_q.firing.mode == TxFocused) begin
         dir_angle_q <= AngleW'(seq_tx_prep_line_q.firing.angle) <<< 5;
       end else begin
         dir_angle_q <= AngleW'(seq_tx_prep_line_q.scan.tx_angle) <<< 5;

@@ -20,7 +20,9 @@ Angles
 Each firing uses two angles, both in units of 1/128 degree:
 
 * the direction angle, ``32 x angle`` of the firing entry for focused firings
-  and ``32 x tx_angle`` of the scan entry for plane and diverging firings,
+  (``16 x origin + 32 x angle`` on curved arrays, so that the focus lies along
+  the central receive beam, added in 16-bit two's complement) and ``32 x
+  tx_angle`` of the scan entry for plane and diverging firings,
 * the arc angle, ``16 x origin`` of the firing entry, used on curved arrays.
 
 ``S`` and ``C`` are the sine and cosine of the direction angle and ``Sa`` and

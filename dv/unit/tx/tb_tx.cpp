@@ -118,10 +118,14 @@ struct Trig {
 int64_t sign24(uint32_t value) { return static_cast<int64_t>(static_cast<int32_t>(value << 8) >> 8); }
 
 // Read the values the sine unit produced and check them against double precision
-Trig measured_trig(const Firing& f) {
+Trig measured_trig(const Geometry& g, const Firing& f) {
   Trig t{sign24(dut->probe_dir_sin), sign24(dut->probe_dir_cos), sign24(dut->probe_arc_sin),
          sign24(dut->probe_arc_cos)};
+  // Focus along the arc normal turned by the firing angle on a curved array
   double direction = (f.mode == 0 ? f.angle : f.tx_angle) / 4.0;
+  if (f.mode == 0 && g.type == 1) direction += f.origin / 8.0;
+  if (direction >= 256.0) direction -= 512.0;
+  if (direction < -256.0) direction += 512.0;
   double arc = f.origin / 8.0;
   check(std::llabs(t.s - trig(direction, false)) <= 4 &&
             std::llabs(t.c - trig(direction, true)) <= 4,
@@ -530,7 +534,7 @@ void one_firing(const Geometry& g, int mode, bool with_abort) {
   Firing f = make_firing(g, mode);
   request_prep(f);
   uint64_t prep_cycles = wait_ready();
-  Expect want = model(g, f, measured_trig(f));
+  Expect want = model(g, f, measured_trig(g, f));
   int64_t abort_after = with_abort ? random_range(0, 200) : -1;
   fire_and_check(g, f, want, abort_after);
   if (tally.firings % 8 == 0) {
@@ -595,7 +599,7 @@ void test_abort() {
     Firing second = make_firing(g, (i + 2) % 3);
     request_prep(second);
     wait_ready();
-    Expect want = model(g, second, measured_trig(second));
+    Expect want = model(g, second, measured_trig(g, second));
     fire_and_check(g, second, want, -1);
   }
   std::printf("abort: %llu firings checked\n", static_cast<unsigned long long>(tally.firings));
