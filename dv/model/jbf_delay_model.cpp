@@ -1,0 +1,288 @@
+// Receive delays and beam geometry
+
+#include <algorithm>
+#include <cmath>
+#include <stdexcept>
+
+#include "jbf_fixed.h"
+#include "jbf_stages.h"
+
+namespace jbf {
+
+namespace {
+
+const int64_t kCordicAngle[25] = {188743680, 111421900, 58872272, 29884485, 15000234, 7507429, 3754631,
+                                  1877430,   938729,    469366,   234683,   117342,   58671,   29335,
+                                  14668,     7334,      3667,     1833,     917,      458,     229,
+                                  115,       57,        29,       14};
+const int64_t kCordicStart = 326016437;
+const int64_t kDemodDelayFine = 4480;
+
+int16_t wrap16(int64_t angle) { return int16_t(uint16_t(angle & 0xFFFF)); }
+
+int64_t bound(int64_t dx, int64_t dz) {
+  int64_t a = std::llabs(dx);
+  int64_t b = std::llabs(dz);
+  return std::max(a, b) + (std::min(a, b) >> 1);
+}
+
+int64_t wrap28(int64_t value) {
+  int64_t v = value & ((int64_t{1} << 28) - 1);
+  return v >= (int64_t{1} << 27) ? v - (int64_t{1} << 28) : v;
+}
+
+int64_t round_q14(int64_t value) { return (value + (1 << 13)) >> 14; }
+
+double ideal_sin(int angle) { return std::sin(double(wrap16(angle)) / 128.0 * M_PI / 180.0); }
+double ideal_cos(int angle) { return std::cos(double(wrap16(angle)) / 128.0 * M_PI / 180.0); }
+
+}  // namespace
+
+// 25-step CORDIC of the shared sine and cosine unit
+SinCos sincos_unit(int angle_in) {
+  int64_t a = wrap16(angle_in);
+  int q = -3;
+  for (int t = 0; t < 6; t++)
+    if (a >= (2 * t - 5) * 5760) q++;
+  int64_t z = (a - 11520 * q) * 32768;
+  int64_t x = kCordicStart;
+  int64_t y = 0;
+  for (int i = 0; i < 25; i++) {
+    int64_t nx, ny;
+    if (z >= 0) {
+      nx = x - (y >> i);
+      ny = y + (x >> i);
+      z -= kCordicAngle[i];
+    } else {
+      nx = x + (y >> i);
+      ny = y - (x >> i);
+      z += kCordicAngle[i];
+    }
+    x = nx;
+    y = ny;
+  }
+  int64_t s = (y + 64) >> 7;
+  int64_t c = (x + 64) >> 7;
+  switch (((q % 4) + 4) % 4) {
+    case 0:
+      return {s, c};
+    case 1:
+      return {c, -s};
+    case 2:
+      return {-s, -c};
+    default:
+      return {-c, s};
+  }
+}
+
+struct LineGeometry::State {
+  unsigned beams = 1;
+  int64_t cb_base = 0;  // 2 (t0 + sys_offset)
+  int64_t focus = 0;    // F, fine units
+  int64_t origin_ix = 0, origin_iz = 0;
+  int64_t nco_phase = 0;
+  std::array<int64_t, 4> origin_x{}, origin_z{};  // Q14
+  std::array<int64_t, 4> step_x{}, step_z{};      // Q14
+  std::array<int64_t, 4> source_x{}, source_z{};  // Q14
+  std::array<int64_t, 4> projection0{}, projection_step{};
+  std::array<int64_t, 4> last_px{}, last_pz{};
+  std::array<std::array<int64_t, 128>, 4> range{}, remainder{};
+  int64_t center_low = 0, center_high = 0;
+  // Exact geometry
+  std::array<BeamGeometry, 4> ideal_beam{};
+};
+
+LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, int64_t fire_round)
+    : config_(config), line_(line), t0_(t0), fire_round_(fire_round), state_(std::make_shared<State>()) {
+  State& st = *state_;
+  st.beams = std::min(line.scan.beams, 4u);
+  int o = line.firing.origin;
+  int a = line.firing.angle;
+  int sp = int(line.scan.mla_spacing);
+  int64_t rc = config.curve_radius;
+  bool curved = config.array_type == kCurved;
+  bool phased = config.array_type == kPhased;
+
+  // Beam origins and steps
+  auto origin_of = [&](int m, int64_t* ox, int64_t* oz) {
+    if (curved) {
+      SinCos arc = sincos_unit(wrap16(16 * o + m * sp));
+      *ox = (rc * arc.sin) >> 8;
+      *oz = ((rc * arc.cos) >> 8) - rc * 16384;
+    } else if (phased) {
+      *ox = 256 * int64_t(o) * 16384;
+      *oz = 0;
+    } else {
+      *ox = (256 * int64_t(o) + 8 * int64_t(m) * sp) * 16384;
+      *oz = 0;
+    }
+  };
+  auto theta_of = [&](int m) {
+    if (curved) return int(wrap16(16 * o + m * sp + 32 * a));
+    if (phased) return int(wrap16(32 * a + m * sp));
+    return int(wrap16(32 * a));
+  };
+  int64_t ox, oz;
+  origin_of(0, &ox, &oz);
+  st.origin_ix = round_q14(ox);
+  st.origin_iz = round_q14(oz);
+
+  int beta = line.firing.mode == kFocused ? (curved ? int(wrap16(16 * o + 32 * a)) : int(wrap16(32 * a)))
+                                          : int(wrap16(32 * line.scan.tx_angle));
+  SinCos direction = sincos_unit(beta);
+  int64_t sigma = line.firing.mode == kDiverging ? -1 : 1;
+  st.focus = 8192 * int64_t(line.firing.focus);
+  int64_t vx = ox + sigma * 32 * int64_t(line.firing.focus) * direction.sin;
+  int64_t vz = oz + sigma * 32 * int64_t(line.firing.focus) * direction.cos;
+
+  int64_t spread = 0;
+  for (unsigned b = 0; b < st.beams; b++) {
+    int m = 2 * int(b) - (int(st.beams) - 1);
+    origin_of(m, &st.origin_x[b], &st.origin_z[b]);
+    int theta = theta_of(m);
+    SinCos step = sincos_unit(theta);
+    st.step_x[b] = step.sin;
+    st.step_z[b] = step.cos;
+    st.source_x[b] = vx;
+    st.source_z[b] = vz;
+    int64_t obx = round_q14(st.origin_x[b]);
+    int64_t obz = round_q14(st.origin_z[b]);
+    st.projection0[b] = ((obx - st.origin_ix) * direction.sin + (obz - st.origin_iz) * direction.cos) >> 8;
+    st.projection_step[b] = sincos_unit(wrap16(theta - beta)).cos;
+    spread = std::max(spread, bound(obx - st.origin_ix, obz - st.origin_iz));
+
+    // Exact beam for the double-precision path
+    double phi = curved ? double(wrap16(16 * o + m * sp)) : 0.0;
+    double theta_exact = double(theta) / 128.0 * M_PI / 180.0;
+    if (curved)
+      st.ideal_beam[b].origin = {rc * ideal_sin(int(phi)), rc * ideal_cos(int(phi)) - rc};
+    else
+      st.ideal_beam[b].origin = {double(st.origin_x[b]) / 16384.0, 0.0};
+    st.ideal_beam[b].direction = {std::sin(theta_exact), std::cos(theta_exact)};
+  }
+
+  // Read lag
+  int64_t e0x = config.element_x[0], e0z = config.element_z[0];
+  int64_t elx = config.element_x[config.element_last & 127], elz = config.element_z[config.element_last & 127];
+  int64_t reach = std::max(bound(st.origin_ix - e0x, st.origin_iz - e0z), bound(st.origin_ix - elx, st.origin_iz - elz));
+  int64_t lag = int64_t(config.read_lag) +
+                ((t0 + int64_t(config.sys_offset) + reach + 2 * spread + kDemodDelayFine + 511) >> 9) + 4;
+  read_lag_ = unsigned(std::clamp<int64_t>(lag, 16, 4095));
+
+  st.cb_base = 2 * (t0 + int64_t(config.sys_offset));
+  st.nco_phase = int64_t((uint64_t(config.nco_step) * uint64_t(4 * fire_round)) & 0xFFFF);
+  st.center_low = std::min(e0x, elx);
+  st.center_high = std::max(e0x, elx);
+}
+
+void LineGeometry::step(unsigned n) {
+  State& st = *state_;
+  const Config& config = config_;
+  bool curved = config.array_type == kCurved;
+
+  for (unsigned b = 0; b < st.beams; b++) {
+    // Point on the beam, exact in Q14
+    int64_t px = st.origin_x[b] + int64_t(n) * st.step_x[b];
+    int64_t pz = st.origin_z[b] + int64_t(n) * st.step_z[b];
+    int64_t pix = round_q14(px);
+    int64_t piz = round_q14(pz);
+
+    // Transmit time in half fine units
+    int64_t t2 = 0;
+    int64_t projection = st.projection0[b] + int64_t(n) * st.projection_step[b];
+    if (line_.firing.mode == kPlane) {
+      t2 = (projection + (1 << 12)) >> 13;
+    } else {
+      int64_t w2x = (px - st.source_x[b] + (1 << 12)) >> 13;
+      int64_t w2z = (pz - st.source_z[b] + (1 << 12)) >> 13;
+      int64_t r = isqrt64(uint64_t(std::min(w2x * w2x + w2z * w2z, (int64_t{1} << 44) - 1)));
+      if (line_.firing.mode == kFocused)
+        t2 = (projection >> 14) < st.focus ? 2 * st.focus - r : 2 * st.focus + r;
+      else
+        t2 = r - 2 * st.focus;
+    }
+    int64_t cb = wrap28(st.cb_base + t2);
+
+    BeamPoint& point = beams_[b];
+    point.x = pix;
+    point.z = piz;
+    if (curved) {
+      point.center_x = round_q14(st.origin_x[b]);
+      point.center_z = round_q14(st.origin_z[b]);
+    } else {
+      point.center_x = std::clamp(pix, st.center_low, st.center_high);
+      point.center_z = 0;
+    }
+
+    // Exact point and transmit time
+    Point exact = beam_point(st.ideal_beam[b], double(n));
+    point.ideal_x = exact.x;
+    point.ideal_z = exact.z;
+    point.ideal_center_x = curved ? st.ideal_beam[b].origin.x
+                                  : std::clamp(exact.x, double(st.center_low), double(st.center_high));
+    double ideal_tx = transmit_time(config, line_, exact);
+
+    for (int slot = 0; slot < 128; slot++) {
+      int element = config.channel_map[slot] & 127;
+      int64_t ex = config.element_x[element];
+      int64_t ez = config.element_z[element];
+      int64_t dx = pix - ex;
+      int64_t dz = piz - ez;
+      int64_t q = dx * dx + dz * dz;
+
+      // Range by the line-start load, then the bounded recurrence
+      int64_t& range = st.range[b][slot];
+      int64_t& remainder = st.remainder[b][slot];
+      if (n == 0) {
+        range = isqrt64(uint64_t(q));
+        remainder = q - range * range;
+      } else {
+        int64_t delta_x = pix - st.last_px[b];
+        int64_t delta_z = piz - st.last_pz[b];
+        int64_t sum_x = pix + st.last_px[b];
+        int64_t sum_z = piz + st.last_pz[b];
+        int64_t dq = delta_x * (sum_x - 2 * ex) + delta_z * (sum_z - 2 * ez);
+        int64_t g = range >= 258 ? range - 258 : 0;
+        int64_t h = range >= 258 ? remainder + dq + (516 * range - 66564) : remainder + dq + range * range;
+        for (int j = 9; j >= 0; j--) {
+          int64_t u = (g << (j + 1)) + (int64_t{1} << (2 * j));
+          if (h >= u) {
+            h -= u;
+            g += int64_t{1} << j;
+          }
+        }
+        range = g;
+        remainder = h;
+        if (range != isqrt64(uint64_t(q))) throw std::runtime_error("range recurrence left the exact root");
+      }
+
+      int c = slot % 16;
+      int64_t tau2 = cb + 2 * range + 1;
+      int64_t z = wrap28(tau2 + 2 * kDemodDelayFine + 2 - 256 * (c % 4));
+      int64_t k = z >> 2;
+      int64_t kf = z >> 10;
+      PairGeometry& pair = pairs_[b][slot];
+      pair.window_index = fire_round_ + kf - 1;
+      pair.fraction = unsigned(k & 255);
+      pair.tap_before_start = 0;
+      for (int t = 0; t < 4; t++)
+        if (kf - 1 + t < 0) pair.tap_before_start |= 1u << t;
+      int64_t residual = tau2 - 1024 * int64_t(n);
+      pair.phase = unsigned((st.nco_phase + ((int64_t(config.nco_step) * residual + 128) >> 8)) & 0xFFFF);
+      pair.range = range;
+
+      // Exact delay, window position and phase
+      double tau = double(t0_) + double(config.sys_offset) + ideal_tx + std::hypot(exact.x - ex, exact.z - ez);
+      double position = (tau - 128.0 * (c % 4) + kDemodDelayFine) / 512.0;
+      pair.ideal_position = double(fire_round_) + position;
+      pair.ideal_phase = double(st.nco_phase) / 65536.0 +
+                         double(config.nco_step) * (tau - 512.0 * n) / 128.0 / 65536.0;
+      pair.reference_position = double(fire_round_) + double(z - 2) / 1024.0;
+      pair.reference_phase = double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 256.0 / 65536.0;
+    }
+    st.last_px[b] = pix;
+    st.last_pz[b] = piz;
+  }
+}
+
+}  // namespace jbf

@@ -1,0 +1,76 @@
+// Exact geometry of beams, transmit and receive paths
+
+#include "jbf_geometry.h"
+
+#include <cmath>
+
+namespace jbf {
+
+double degrees_to_radians(double degrees) { return degrees * M_PI / 180.0; }
+
+double distance(const Point& a, const Point& b) { return std::hypot(a.x - b.x, a.z - b.z); }
+
+Point element_position(const Config& config, int element) {
+  return {double(config.element_x[element]), double(config.element_z[element])};
+}
+
+static Point arc_point(const Config& config, double arc_degrees) {
+  double radius = config.curve_radius;
+  double phi = degrees_to_radians(arc_degrees);
+  return {radius * std::sin(phi), radius * std::cos(phi) - radius};
+}
+
+Point firing_origin(const Config& config, const FiringEntry& firing) {
+  if (config.array_type == kCurved) return arc_point(config, firing.origin / 8.0);
+  return {firing.origin * 256.0, 0.0};
+}
+
+BeamGeometry beam_geometry(const Config& config, const Line& line, unsigned beam) {
+  int offset = 2 * int(beam) - (int(line.scan.beams) - 1);
+  double steer = line.firing.angle / 4.0;
+  BeamGeometry geometry{};
+  double theta = 0.0;
+  if (config.array_type == kLinear) {
+    geometry.origin = {line.firing.origin * 256.0 + offset * double(line.scan.mla_spacing) * 8.0, 0.0};
+    theta = steer;
+  } else if (config.array_type == kPhased) {
+    geometry.origin = {line.firing.origin * 256.0, 0.0};
+    theta = steer + offset * line.scan.mla_spacing / 128.0;
+  } else {
+    double phi = line.firing.origin / 8.0 + offset * line.scan.mla_spacing / 128.0;
+    geometry.origin = arc_point(config, phi);
+    theta = phi + steer;
+  }
+  double radians = degrees_to_radians(theta);
+  geometry.direction = {std::sin(radians), std::cos(radians)};
+  return geometry;
+}
+
+// Output sample n lies two RF samples per sample along the beam
+Point beam_point(const BeamGeometry& beam, double sample) {
+  double range = 256.0 * sample;
+  return {beam.origin.x + range * beam.direction.x, beam.origin.z + range * beam.direction.z};
+}
+
+double transmit_time(const Config& config, const Line& line, const Point& point) {
+  Point origin = firing_origin(config, line.firing);
+  double focus = line.firing.focus * 64.0 * 128.0;
+  if (line.firing.mode == kFocused) {
+    double theta = degrees_to_radians(line.firing.angle / 4.0);
+    if (config.array_type == kCurved) theta += degrees_to_radians(line.firing.origin / 8.0);
+    Point direction{std::sin(theta), std::cos(theta)};
+    Point source{origin.x + focus * direction.x, origin.z + focus * direction.z};
+    double along = (point.x - source.x) * direction.x + (point.z - source.z) * direction.z;
+    double to_source = distance(source, point);
+    return along < 0 ? focus - to_source : focus + to_source;
+  }
+  // Plane and diverging directions are measured from the z axis on every array
+  double theta = degrees_to_radians(line.scan.tx_angle / 4.0);
+  Point direction{std::sin(theta), std::cos(theta)};
+  if (line.firing.mode == kPlane)
+    return (point.x - origin.x) * direction.x + (point.z - origin.z) * direction.z;
+  Point source{origin.x - focus * direction.x, origin.z - focus * direction.z};
+  return distance(point, source) - focus;
+}
+
+}  // namespace jbf

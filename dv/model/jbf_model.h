@@ -1,0 +1,66 @@
+// Transaction-level reference model of the receive and transmit paths
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "jbf_config.h"
+#include "jbf_geometry.h"
+
+namespace jbf {
+
+// RF frames as released to the block, by global frame number and slot
+class FrameSource {
+ public:
+  virtual ~FrameSource() = default;
+  virtual const std::array<int16_t, 128>& frame(int64_t global) = 0;
+};
+
+
+struct LineResult {
+  std::vector<int16_t> i;  // bit-exact, beam-interleaved as in the packet
+  std::vector<int16_t> q;
+  std::vector<double> ideal_i;  // double precision with exact geometry, same scale
+  std::vector<double> ideal_q;
+  std::vector<double> reference_i;  // double precision with the delays of the Geometry section unquantized
+  std::vector<double> reference_q;
+  bool out_of_window = false;
+  bool saturated = false;
+  bool uncertain = false;  // a weighted tap sits where the ring timing is not specified
+  unsigned read_lag = 0;
+  int64_t fire_round = 0;
+  int64_t t0 = 0;
+};
+
+struct TxPlan {
+  std::array<int64_t, 128> delay{};  // core cycles after the earliest element, -1 if silent
+  int64_t fire_to_edge = 0;          // core cycles from the fire to the earliest edge
+  int64_t t0 = 0;                    // fine units from the fire to the receive time zero
+};
+
+TxPlan transmit_plan(const Config& config, const Line& line);
+
+class Demodulator;
+
+// Receive path from the released frames to the packet samples
+class ReceiveModel {
+ public:
+  explicit ReceiveModel(FrameSource& frames);
+  ~ReceiveModel();
+  void acquired(int64_t acquired_frame);
+  // frame0 is the global frame released in slot 0 of the line's fire round
+  LineResult line(const Config& config, const Line& line, int64_t frame0);
+  int64_t acquired_frame() const { return acquired_frame_; }
+
+ private:
+  FrameSource& frames_;
+  Demodulator* demod_;
+  int64_t acquired_frame_ = 0;
+};
+unsigned samples_per_beam(const Config& config, const Line& line);
+int model_selftest();
+
+}  // namespace jbf

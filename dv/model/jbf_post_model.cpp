@@ -1,0 +1,72 @@
+// Post filter and output gain
+
+#include <algorithm>
+#include <cmath>
+
+#include "jbf_fixed.h"
+#include "jbf_stages.h"
+
+namespace jbf {
+
+namespace {
+
+std::vector<int64_t> halfband_exact(const std::vector<int64_t>& u, const std::vector<int>& h) {
+  std::vector<int64_t> v((u.size() + 1) / 2);
+  for (size_t i = 0; i < v.size(); i++) {
+    int64_t sum = 0;
+    for (size_t k = 0; k < h.size(); k++) {
+      int64_t index = int64_t(2 * i) - int64_t(k);
+      if (index >= 0 && index < int64_t(u.size())) sum += int64_t(h[k]) * u[index];
+    }
+    v[i] = std::clamp<int64_t>(floor_div(sum + (1 << 14), 1 << 15), -(1 << 23), (1 << 23) - 1);
+  }
+  return v;
+}
+
+std::vector<double> halfband_ideal(const std::vector<double>& u, const std::vector<int>& h) {
+  std::vector<double> v((u.size() + 1) / 2);
+  for (size_t i = 0; i < v.size(); i++) {
+    double sum = 0;
+    for (size_t k = 0; k < h.size(); k++) {
+      int64_t index = int64_t(2 * i) - int64_t(k);
+      if (index >= 0 && index < int64_t(u.size())) sum += h[k] * u[index];
+    }
+    v[i] = sum / 32768.0;
+  }
+  return v;
+}
+
+int64_t apply_gain(int64_t y, unsigned gain, bool* saturated) {
+  int64_t p = y * int64_t(gain);
+  int64_t magnitude = (std::llabs(p) + (int64_t{1} << 18)) >> 19;
+  int64_t r = p < 0 ? -magnitude : magnitude;
+  int64_t out = std::clamp<int64_t>(r, -32768, 32767);
+  if (out != r) *saturated = true;
+  return out;
+}
+
+}  // namespace
+
+// One component of one beam through the filter cascade and the gain
+PostOutput post_component(const std::vector<int64_t>& x, const std::vector<double>& ideal, unsigned decim_log2,
+                          unsigned gain, const std::vector<int>& hb2) {
+  PostOutput out;
+  std::vector<int64_t> u(x.size());
+  for (size_t n = 0; n < x.size(); n++) u[n] = floor_div(x[n], 1 << 9);
+  std::vector<double> w(ideal.size());
+  for (size_t n = 0; n < ideal.size(); n++) w[n] = ideal[n] * 128.0;
+  for (unsigned stage = 0; stage < decim_log2; stage++) {
+    u = halfband_exact(u, hb2);
+    w = halfband_ideal(w, hb2);
+  }
+  size_t kept = x.size() >> decim_log2;
+  out.exact.resize(kept);
+  out.ideal.resize(kept);
+  for (size_t m = 0; m < kept; m++) {
+    out.exact[m] = int16_t(apply_gain(u[m], gain, &out.saturated));
+    out.ideal[m] = w[m] * gain / 4096.0 / 128.0;
+  }
+  return out;
+}
+
+}  // namespace jbf

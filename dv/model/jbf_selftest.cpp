@@ -1,0 +1,255 @@
+// Self-checks of the model: bit-exact stages against their double-precision forms
+
+#include <cmath>
+#include <cstdio>
+#include <random>
+
+#include "jbf_fixed.h"
+#include "jbf_geometry.h"
+#include "jbf_stages.h"
+
+namespace jbf {
+
+namespace {
+
+int failures = 0;
+
+void expect(bool condition, const char* what, double value) {
+  std::printf("  %-52s %12.6g  %s\n", what, value, condition ? "ok" : "FAILED");
+  if (!condition) failures++;
+}
+
+double snr(double signal, double noise) { return noise > 0 ? 10.0 * std::log10(signal / noise) : 999.0; }
+
+class ToneFrames : public FrameSource {
+ public:
+  double cycles_per_frame = 5.0 / 37.5;
+  double amplitude = 6000.0;
+  std::array<int16_t, 128> buffer{};
+  const std::array<int16_t, 128>& frame(int64_t global) override {
+    for (int slot = 0; slot < 128; slot++) {
+      double phase = 2.0 * M_PI * (cycles_per_frame * double(global) + slot / 128.0);
+      buffer[slot] = int16_t(std::lround(amplitude * std::cos(phase) + 100.0 * std::sin(0.01 * double(global))));
+    }
+    return buffer;
+  }
+};
+
+void check_reciprocal() {
+  double worst = 0.0;
+  bool above = false;
+  for (uint64_t x = 1; x < (1u << 16); x++) {
+    Reciprocal r = reciprocal(x);
+    double exact = std::ldexp(1.0, 15 + r.shift) / double(x);
+    worst = std::max(worst, (exact - double(r.y)) / exact);
+    if (double(r.y) > exact) above = true;
+  }
+  expect(worst < 9.2e-5, "reciprocal relative error (spec below 9.2e-5)", worst);
+  expect(!above, "reciprocal never above the exact value", above);
+}
+
+void check_kernel() {
+  const auto& table = interp_table();
+  expect(table[0][0] == 0 && table[0][1] == 16384 && table[0][2] == 0 && table[0][3] == 0,
+         "kernel passes tap 1 at mu 0", table[0][1]);
+  int asymmetry = 0;
+  for (int f = 1; f < 256; f++)
+    for (int t = 0; t < 4; t++) asymmetry = std::max(asymmetry, std::abs(table[f][t] - table[256 - f][3 - t]));
+  expect(asymmetry <= 1, "kernel symmetry h_t(mu) = h_3-t(1-mu), LSB", asymmetry);
+}
+
+void check_rotation() {
+  double worst = 0.0;
+  for (unsigned phase = 0; phase < 65536; phase += 7) {
+    int c, s;
+    rotation(phase, &c, &s);
+    double angle = 2.0 * M_PI * phase / 65536.0;
+    worst = std::max(worst, std::hypot(c / 32767.0 - std::cos(angle), s / 32767.0 - std::sin(angle)));
+  }
+  expect(worst < M_PI / 4096 * 1.01 + 1e-4, "rotation error against exp(j 2 pi phase / 65536)", worst);
+}
+
+void check_demod() {
+  Config config;
+  config.nco_step = 8738;
+  config.dc_shift = 8;
+  ToneFrames frames;
+  Demodulator demod;
+  demod.reset(1000);
+  demod.run_to_round(config, frames, 600);
+  double signal = 0, noise = 0;
+  for (int slot = 0; slot < 128; slot += 5)
+    for (int64_t round = 300; round <= 600; round++) {
+      const Demodulator::Sample* sample = demod.sample(slot, round);
+      std::complex<double> exact(sample->exact.real(), sample->exact.imag());
+      signal += std::norm(sample->ideal);
+      noise += std::norm(exact - sample->ideal);
+    }
+  expect(snr(signal, noise) > 70.0, "demodulator exact against double, dB", snr(signal, noise));
+  const Demodulator::Sample* sample = demod.sample(0, 600);
+  double magnitude = std::abs(sample->ideal);
+  expect(std::fabs(magnitude / (2.0 * frames.amplitude) - 1.0) < 0.01, "baseband amplitude is 2A at 5 MHz",
+         magnitude / frames.amplitude);
+}
+
+void check_post() {
+  std::mt19937_64 rng(7);
+  std::normal_distribution<double> normal(0.0, 3000.0 * 65536.0);
+  for (unsigned decim = 0; decim < 4; decim++) {
+    std::vector<int64_t> x(512);
+    std::vector<double> ideal(512);
+    double state = 0;
+    for (size_t n = 0; n < x.size(); n++) {
+      state = 0.9 * state + 0.1 * normal(rng);
+      x[n] = int64_t(std::llround(state));
+      ideal[n] = double(x[n]) / 65536.0;
+    }
+    PostOutput out = post_component(x, ideal, decim, 0x1000, hb2_coefficients());
+    double signal = 0, noise = 0;
+    for (size_t m = 0; m < out.exact.size(); m++) {
+      signal += out.ideal[m] * out.ideal[m];
+      noise += (out.exact[m] - out.ideal[m]) * (out.exact[m] - out.ideal[m]);
+    }
+    // Output rounding alone gives 1/12 LSB squared
+    char label[64];
+    std::snprintf(label, sizeof(label), "post filter mean square error, D=%u, LSB^2", 1u << decim);
+    expect(noise / out.exact.size() < 0.1, label, noise / out.exact.size());
+  }
+  bool saturated = false;
+  PostOutput clip = post_component({int64_t(40000) * 65536}, {40000.0}, 0, 0x1000, hb2_coefficients());
+  saturated = clip.saturated && clip.exact[0] == 32767;
+  expect(saturated, "gain saturates and reports it", clip.exact[0]);
+}
+
+void check_pair() {
+  std::mt19937_64 rng(3);
+  std::uniform_int_distribution<int> tap(-20000, 20000);
+  double signal = 0, noise = 0;
+  for (int k = 0; k < 20000; k++) {
+    std::array<std::complex<int>, 4> taps;
+    for (auto& t : taps) t = {tap(rng), tap(rng)};
+    unsigned fraction = unsigned(rng() % 256);
+    unsigned phase = unsigned(rng() % 65536);
+    unsigned weight = unsigned(rng() % 32769);
+    std::complex<int64_t> r = pair_term(taps, fraction, phase, weight);
+    std::array<double, 4> h = interp_kernel(fraction / 256.0);
+    std::complex<double> v = 0;
+    for (int t = 0; t < 4; t++) v += h[t] * std::complex<double>(taps[t].real(), taps[t].imag());
+    double angle = 2.0 * M_PI * phase / 65536.0;
+    std::complex<double> ideal = 256.0 * weight / 32768.0 * std::complex<double>(std::cos(angle), std::sin(angle)) * v;
+    signal += std::norm(ideal);
+    noise += std::norm(std::complex<double>(double(r.real()), double(r.imag())) - ideal);
+  }
+  expect(snr(signal, noise) > 60.0, "pair term exact against double, random taps, dB", snr(signal, noise));
+}
+
+void check_sincos() {
+  double worst = 0.0;
+  for (int a = -32768; a < 32768; a++) {
+    SinCos sc = sincos_unit(a);
+    double angle = a / 128.0 * M_PI / 180.0;
+    worst = std::max(worst, std::fabs(sc.sin / 4194304.0 - std::sin(angle)));
+    worst = std::max(worst, std::fabs(sc.cos / 4194304.0 - std::cos(angle)));
+  }
+  expect(worst <= 0.76 / 4194304.0 * 1.0001, "sine and cosine error, units of 2^-22 (spec 0.76)", worst * 4194304.0);
+}
+
+// Point reflector echoes placed at the exact geometric delay
+class PointFrames : public FrameSource {
+ public:
+  Config config;
+  Line line;
+  int64_t frame0 = 0;
+  double t0 = 0;
+  Point target{0, 0};
+  double amplitude = 7000;
+  std::array<int16_t, 128> buffer{};
+  std::mt19937_64 rng{5};
+
+  const std::array<int16_t, 128>& frame(int64_t global) override {
+    double time = double(global - frame0) * 128.0;
+    double cycles = config.nco_step / 65536.0 / 128.0;
+    double sigma = 0.6 / cycles;
+    double arrival_tx = t0 + config.sys_offset + transmit_time(config, line, target);
+    std::uniform_real_distribution<double> noise(-0.5, 0.5);
+    for (int slot = 0; slot < 128; slot++) {
+      int element = config.channel_map[slot];
+      double arrival = arrival_tx + distance(target, element_position(config, element));
+      double dt = time - arrival;
+      double value = amplitude * std::exp(-dt * dt / (2 * sigma * sigma)) * std::cos(2 * M_PI * cycles * dt);
+      buffer[slot] = int16_t(std::lround(value + 3.0 * noise(rng)));
+    }
+    return buffer;
+  }
+};
+
+void check_line() {
+  PointFrames frames;
+  Config& config = frames.config;
+  double pitch = 0.3e-3 * kFinePerMetre;
+  for (int e = 0; e < 128; e++) config.element_x[e] = int32_t(std::lround((e - 63.5) * pitch));
+  config.nco_step = 8738;
+  config.window = kHann;
+  config.fnumber = 0x10;
+  config.sys_offset = 300;
+  config.dead[70] = true;
+  config.pattern[0].length = 2;
+  config.pattern[0].half_cycle = 60;
+  config.pattern[0].level[0] = 1;
+  config.pattern[0].level[1] = 2;
+  config.pattern[0].centroid = 60;
+  Line& line = frames.line;
+  line.scan.beams = 4;
+  line.scan.mla_spacing = 16;
+  line.scan.depth = 200;
+  line.firing.focus = 5;
+  line.firing.origin = 3;
+  frames.target = {3 * 256.0 + 100.0, 12e-3 * kFinePerMetre};
+  int64_t acquired = 5000;
+  frames.frame0 = acquired + 4 * 300;
+  frames.t0 = double(transmit_plan(config, line).t0);
+
+  for (unsigned decim = 0; decim < 2; decim++) {
+    config.decim_log2 = decim;
+    config.out_gain = 0xFFFF;
+    ReceiveModel model(frames);
+    model.acquired(acquired);
+    LineResult result = model.line(config, line, frames.frame0);
+    double signal = 0, noise = 0, exact_noise = 0, peak = 0;
+    for (size_t k = 0; k < result.i.size(); k++) {
+      double ei = result.i[k] - result.reference_i[k];
+      double eq = result.q[k] - result.reference_q[k];
+      signal += result.reference_i[k] * result.reference_i[k] + result.reference_q[k] * result.reference_q[k];
+      noise += ei * ei + eq * eq;
+      ei = result.i[k] - result.ideal_i[k];
+      eq = result.q[k] - result.ideal_q[k];
+      exact_noise += ei * ei + eq * eq;
+      peak = std::max(peak, std::hypot(double(result.i[k]), double(result.q[k])));
+    }
+    char label[80];
+    // The fixed-point chain of the specification lands in the mid 60s here, so this only guards the model
+    std::snprintf(label, sizeof(label), "line bit-exact against double, point, D=%u, dB", 1u << decim);
+    expect(snr(signal, noise) > 60.0, label, snr(signal, noise));
+    std::snprintf(label, sizeof(label), "line against exact geometry (reported), D=%u, dB", 1u << decim);
+    expect(true, label, snr(signal, exact_noise));
+    std::snprintf(label, sizeof(label), "line peak magnitude, read lag %u", result.read_lag);
+    expect(peak > 10000 && !result.saturated && !result.out_of_window, label, peak);
+  }
+}
+
+}  // namespace
+
+int model_selftest() {
+  failures = 0;
+  check_reciprocal();
+  check_kernel();
+  check_rotation();
+  check_demod();
+  check_post();
+  check_pair();
+  check_sincos();
+  check_line();
+  return failures;
+}
+
+}  // namespace jbf

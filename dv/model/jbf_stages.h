@@ -1,0 +1,135 @@
+// Model stages, one per specification section
+
+#pragma once
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <vector>
+
+#include "jbf_model.h"
+
+namespace jbf {
+
+struct PostOutput {
+  std::vector<int16_t> exact;
+  std::vector<double> ideal;  // output LSB, no rounding or saturation
+  bool saturated = false;
+};
+
+const std::vector<int>& hb1_coefficients();
+const std::vector<int>& hb2_coefficients();
+void nco(unsigned step, int64_t frame, int* cosine, int* negative_sine);
+
+// Demodulator state of all 128 lane-channel slots since the last acquisition
+class Demodulator {
+ public:
+  struct Sample {
+    std::complex<int> exact;
+    std::complex<double> ideal;
+  };
+
+  void reset(int64_t acquired_frame);
+  void run_to_round(const Config& config, FrameSource& frames, int64_t round);
+  const Sample* sample(int slot, int64_t round) const;
+  void forget_before(int64_t round);
+  int64_t rounds_done() const { return next_frame_ / 4; }
+  int64_t acquired_frame() const { return acquired_frame_; }
+
+ private:
+  struct Channel {
+    int64_t mean = 0;
+    double ideal_mean = 0.0;
+    std::array<std::complex<int64_t>, 11> v{};
+    std::array<std::complex<double>, 11> ideal_v{};
+    std::array<std::complex<int64_t>, 31> u{};
+    std::array<std::complex<double>, 31> ideal_u{};
+  };
+  int64_t acquired_frame_ = 0;
+  int64_t next_frame_ = 0;
+  int64_t first_round_ = 0;
+  std::array<Channel, 128> channels_{};
+  std::array<std::deque<Sample>, 128> baseband_{};
+};
+
+struct Reciprocal {
+  int64_t y;  // unsigned 1.15
+  int shift;
+};
+Reciprocal reciprocal(uint64_t x);
+
+struct ApodTerms {
+  int shift = 0;
+  int64_t rho = 16384;
+  int64_t kappa = 0;
+};
+
+struct ApodResult {
+  bool in_aperture = false;
+  bool dead = false;
+  uint16_t weight = 0;
+  double ideal_weight = 0.0;      // exact window at the exact position, same aperture decision
+  double reference_weight = 0.0;  // exact window at the position formed from the integer geometry
+};
+
+ApodTerms apod_terms(const Config& config);
+ApodResult apodize(const Config& config, const ApodTerms& terms, int element, unsigned n, int64_t range,
+                   int64_t point_x, int64_t point_z, int64_t center_x, double ideal_center_x);
+
+std::array<double, 4> interp_kernel(double mu);
+const std::array<std::array<int, 4>, 256>& interp_table();
+void rotation(unsigned phase, int* cosine, int* sine);
+std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
+                                unsigned weight);
+std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_t live);
+
+// Geometry of one line, stepped through its output samples in order
+struct PairGeometry {
+  int64_t window_index = 0;  // absolute round of tap 0, not wrapped
+  unsigned fraction = 0;
+  unsigned phase = 0;
+  int64_t range = 0;
+  unsigned tap_before_start = 0;
+  double ideal_position = 0.0;      // exact geometry: window position in rounds, absolute, tap 1 at floor
+  double ideal_phase = 0.0;         // exact geometry: rotation in cycles
+  double reference_position = 0.0;  // delay as the Geometry section forms it, before quantization
+  double reference_phase = 0.0;
+};
+
+struct BeamPoint {
+  int64_t x = 0;
+  int64_t z = 0;
+  int64_t center_x = 0;
+  int64_t center_z = 0;
+  double ideal_x = 0.0;
+  double ideal_z = 0.0;
+  double ideal_center_x = 0.0;
+};
+
+class LineGeometry {
+ public:
+  LineGeometry(const Config& config, const Line& line, int64_t t0, int64_t fire_round);
+  unsigned read_lag() const { return read_lag_; }
+  // Advance to output sample n (0, 1, 2 and so on) and fill every beam and pair
+  void step(unsigned n);
+  const BeamPoint& beam(unsigned b) const { return beams_[b]; }
+  const PairGeometry& pair(unsigned b, int slot) const { return pairs_[b][slot]; }
+
+ private:
+  struct State;
+  const Config& config_;
+  Line line_;
+  int64_t t0_;
+  int64_t fire_round_;
+  unsigned read_lag_ = 0;
+  std::array<BeamPoint, 4> beams_{};
+  std::array<std::array<PairGeometry, 128>, 4> pairs_{};
+  std::shared_ptr<State> state_;
+};
+
+PostOutput post_component(const std::vector<int64_t>& x, const std::vector<double>& ideal, unsigned decim_log2,
+                          unsigned gain, const std::vector<int>& hb2);
+
+}  // namespace jbf

@@ -1,0 +1,129 @@
+// Interpolation, rotation, weighting and renormalization
+
+#include <algorithm>
+#include <cmath>
+
+#include "jbf_fixed.h"
+#include "jbf_stages.h"
+
+namespace jbf {
+
+namespace {
+
+long double sinc(long double x) {
+  if (std::fabs(double(x)) < 1e-300) return 1.0L;
+  long double px = M_PIl * x;
+  return std::sin(px) / px;
+}
+
+}  // namespace
+
+// Least-squares 4-tap fractional delay over +-0.35 of the baseband rate
+std::array<double, 4> interp_kernel(double mu) {
+  long double g[4][5];
+  for (int t = 0; t < 4; t++) {
+    for (int k = 0; k < 4; k++) g[t][k] = 0.7L * sinc(0.7L * (t - k));
+    g[t][4] = 0.7L * sinc(0.7L * (t - 1 - (long double)mu));
+  }
+  for (int col = 0; col < 4; col++) {
+    int pivot = col;
+    for (int row = col + 1; row < 4; row++)
+      if (std::fabs(double(g[row][col])) > std::fabs(double(g[pivot][col]))) pivot = row;
+    for (int k = 0; k < 5; k++) std::swap(g[col][k], g[pivot][k]);
+    for (int row = 0; row < 4; row++) {
+      if (row == col) continue;
+      long double factor = g[row][col] / g[col][col];
+      for (int k = col; k < 5; k++) g[row][k] -= factor * g[col][k];
+    }
+  }
+  std::array<double, 4> h;
+  for (int t = 0; t < 4; t++) h[t] = double(g[t][4] / g[t][t]);
+  return h;
+}
+
+const std::array<std::array<int, 4>, 256>& interp_table() {
+  static std::array<std::array<int, 4>, 256> table;
+  static bool ready = false;
+  if (!ready) {
+    for (int f = 0; f < 256; f++) {
+      std::array<double, 4> h = interp_kernel(f / 256.0);
+      for (int t = 0; t < 4; t++) table[f][t] = int(std::lround(16384.0 * h[t]));
+    }
+    ready = true;
+  }
+  return table;
+}
+
+// Rotation by the top 12 phase bits from a first-octant table
+void rotation(unsigned phase, int* cosine, int* sine) {
+  static int k_table[512];
+  static int s_table[512];
+  static bool ready = false;
+  if (!ready) {
+    for (int j = 0; j < 512; j++) {
+      k_table[j] = int(std::lround(32767.0 * std::cos(2.0 * M_PI * (j + 0.5) / 4096.0)));
+      s_table[j] = int(std::lround(32767.0 * std::sin(2.0 * M_PI * (j + 0.5) / 4096.0)));
+    }
+    ready = true;
+  }
+  unsigned p = (phase & 0xFFFF) / 16;
+  unsigned octant = p / 512;
+  unsigned i = p % 512;
+  unsigned j = (octant & 1) ? 511 - i : i;
+  int k = k_table[j];
+  int s = s_table[j];
+  static const int cos_sel[8] = {0, 1, 1, 0, 0, 1, 1, 0};  // 0 uses K, 1 uses S
+  static const int cos_sign[8] = {1, 1, -1, -1, -1, -1, 1, 1};
+  static const int sin_sel[8] = {1, 0, 0, 1, 1, 0, 0, 1};
+  static const int sin_sign[8] = {1, 1, 1, 1, -1, -1, -1, -1};
+  *cosine = cos_sign[octant] * (cos_sel[octant] ? s : k);
+  *sine = sin_sign[octant] * (sin_sel[octant] ? s : k);
+}
+
+std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
+                                unsigned weight) {
+  const std::array<int, 4>& h = interp_table()[fraction & 0xFF];
+  int64_t sum_i = 0;
+  int64_t sum_q = 0;
+  for (int t = 0; t < 4; t++) {
+    sum_i += int64_t(h[t]) * taps[t].real();
+    sum_q += int64_t(h[t]) * taps[t].imag();
+  }
+  int64_t v_i = std::clamp<int64_t>(floor_div(sum_i + (1 << 13), 1 << 14), -32768, 32767);
+  int64_t v_q = std::clamp<int64_t>(floor_div(sum_q + (1 << 13), 1 << 14), -32768, 32767);
+  int cosine = 0;
+  int sine = 0;
+  rotation(phase, &cosine, &sine);
+  int64_t c = floor_div(int64_t(weight) * cosine + (1 << 14), 1 << 15);
+  int64_t s = floor_div(int64_t(weight) * sine + (1 << 14), 1 << 15);
+  int64_t y_i = v_i * c - v_q * s;
+  int64_t y_q = v_i * s + v_q * c;
+  return {floor_div(y_i + 64, 128), floor_div(y_q + 64, 128)};
+}
+
+std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_t live) {
+  if (live == 0) return {0, 0};
+  if (all == live) return sum;
+  Reciprocal r = reciprocal(uint64_t(live));
+  int shift_all = 63 - __builtin_clzll(uint64_t(all));
+  int64_t a = int64_t((uint64_t(all) << 15) >> shift_all);
+  int64_t g = floor_div(a * r.y, 1 << 15);
+  int e = std::min(shift_all - r.shift, 22);
+  auto scale = [&](int64_t s) {
+    __int128 product = __int128(s) * g;
+    __int128 value;
+    if (e >= 15) {
+      value = product << (e - 15);
+    } else {
+      __int128 divisor = __int128(1) << (15 - e);
+      value = product / divisor;
+      if ((product % divisor != 0) && (product < 0)) value -= 1;
+    }
+    const __int128 low = -(__int128(1) << 31);
+    const __int128 high = (__int128(1) << 31) - 1;
+    return int64_t(std::min(std::max(value, low), high));
+  };
+  return {scale(sum.real()), scale(sum.imag())};
+}
+
+}  // namespace jbf

@@ -1,0 +1,84 @@
+// Front-end and echo models
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <vector>
+
+namespace tb {
+
+struct Scatterer {
+  double x;  // fine units
+  double z;
+  double amplitude;
+};
+
+// Acoustic scene: element geometry, scatterers and the echo field they return
+class EchoScene {
+ public:
+  std::vector<double> element_x;
+  std::vector<double> element_z;
+  std::vector<Scatterer> scatterers;
+  double cycles_per_fine = 0.0;   // centre frequency
+  double sigma_fine = 600.0;      // pulse envelope
+  double amplitude_scale = 3000;  // ADC counts per unit echo
+
+  // Add the echoes of one firing, given each element's first edge in core cycles
+  // and the acoustic centroid of its pattern; returns the first frame touched.
+  int64_t add_firing(const std::vector<int64_t>& edge_cycle, const std::vector<int>& first_sign,
+                     double centroid_cycles);
+
+  double value(int64_t frame, int element) const;
+  void forget_before(int64_t frame);
+
+ private:
+  std::deque<std::array<float, 128>> field_;
+  int64_t field_base_ = 0;
+  std::array<float, 128>& row(int64_t frame);
+};
+
+struct LaneDrive {
+  int lag = 0;                 // whole frames between sampling and arrival
+  bool present = true;         // drive frames at all
+  int64_t index_shift = 0;     // added to the frame index (slip tests)
+  int64_t rise_count = 0;
+  int64_t first_frame = 0;     // no frame before this global frame
+};
+
+struct FrameOut {
+  bool valid;
+  uint8_t index;
+  int16_t samples[16];
+  int64_t frame;
+};
+
+class FrontEnds {
+ public:
+  FrontEnds();
+  EchoScene scene;
+  LaneDrive lanes[8];
+  std::array<int, 128> slot_element;  // element carried by each lane-channel slot
+  uint8_t index_base = 0;
+  double noise_lsb = 1.0;
+  int only_slot = -1;  // drive a single lane-channel slot, zero elsewhere
+  double tone_amplitude = 0.0;  // continuous wave added to every slot
+  double tone_cycles_per_frame = 0.0;
+  uint64_t noise_seed = 1;
+  int64_t presented_max = -1;
+
+  FrameOut next_frame(int lane);
+  const std::array<int16_t, 128>& frame(int64_t global);  // by slot
+  bool have_frame(int64_t global) const;
+  int64_t first_recorded() const { return recorded_base_; }
+  int64_t last_recorded() const { return recorded_base_ + int64_t(recorded_.size()) - 1; }
+  int16_t quantize(double value, int64_t global, int slot) const;
+
+ private:
+  std::deque<std::array<int16_t, 128>> recorded_;
+  int64_t recorded_base_ = 0;
+};
+
+}  // namespace tb
