@@ -28,25 +28,25 @@ module jbf_post
   localparam int unsigned CoeffW = Hb2CoeffW;
   localparam int unsigned CoeffFracW = Hb2FracW;
 
-  // Filter data is Q17.7 in output LSBs
+  // Filter data is Q18.12 in output LSBs. Four times the input range holds the gain of the
+  // three-stage cascade, so the filter never clamps.
   localparam int unsigned NumStages = 3;
   localparam int unsigned StageW = 2;
   localparam int unsigned InFracW = 16;
-  localparam int unsigned DataW = 24;
-  localparam int unsigned DataFracW = 7;
+  localparam int unsigned DataW = 30;
+  localparam int unsigned DataFracW = 12;
   localparam int unsigned InShift = InFracW - DataFracW;
   localparam int unsigned SumW = DataW + 1;
-  localparam int unsigned LoW = 9;
+  localparam int unsigned LoW = CoeffFracW;
   localparam int unsigned AccW = 32;
-  localparam int unsigned AccLoW = LoW + 1 + CoeffW + 4;
-  localparam int unsigned StageShift = CoeffFracW - LoW;
-  localparam logic signed [AccW-1:0] AccInit = AccW'(1) <<< (CoeffFracW - LoW - 1);
+  localparam int unsigned AccLoW = LoW + CoeffFracW + 2;
+  localparam logic signed [AccLoW-1:0] AccLoInit = AccLoW'(1) <<< (CoeffFracW - 1);
   localparam logic signed [CoeffW-1:0] PassCoeff = CoeffW'(1) <<< (CoeffFracW - 1);
 
-  // Output gain, unsigned 4.12
+  // Output gain, unsigned 8.8
   localparam int unsigned OutGainW = 16;
-  localparam int unsigned OutGainFracW = 12;
-  localparam int unsigned GainLoW = 8;
+  localparam int unsigned OutGainFracW = 8;
+  localparam int unsigned GainLoW = DataW - 16;
   localparam int unsigned GainProductW = 32;
   localparam int unsigned GainShift = DataFracW + OutGainFracW - GainLoW;
   localparam logic signed [GainProductW-1:0] GainHalf = GainProductW'(1) <<< (GainShift - 1);
@@ -158,8 +158,13 @@ module jbf_post
   logic signed [AccLoW-1:0] acc_lo_q_q;
   logic acc_done_q;
 
-  logic signed [AccW-1:0] combine_i_q;
-  logic signed [AccW-1:0] combine_q_q;
+  // Only the low DataW bits are kept, the rest are sign copies checked by jbf_post_checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [AccW-1:0] combine_i;
+  logic signed [AccW-1:0] combine_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  data_t combine_i_q;
+  data_t combine_q_q;
 
   cdata_t result_q;
   post_ctrl_t result_ctrl;
@@ -183,30 +188,14 @@ module jbf_post
   logic sat_hit_i;
   logic sat_hit_q;
 
-  // Saturate a rounded filter value to the data width
-  function automatic data_t saturate_data(input logic signed [AccW-1:0] value);
-    logic signed [AccW-1:0] limit_hi;
-    logic signed [AccW-1:0] limit_lo;
-    limit_hi = AccW'((1 << (DataW - 1)) - 1);
-    limit_lo = -(AccW'(1) <<< (DataW - 1));
-    if (value > limit_hi) begin
-      return data_t'(limit_hi);
-    end
-    if (value < limit_lo) begin
-      return data_t'(limit_lo);
-    end
-    return data_t'(value);
-  endfunction
-
   // Round half away from zero. A negative sum whose discarded low product bits are all zero
-  // loses one before the shift, so that a negative half also rounds away from zero.
+  // takes one less bias, so that a negative half also rounds away from zero.
   function automatic logic signed [RoundedW-1:0] round_gain(
       input logic signed [GainProductW-1:0] sum, input logic exact);
+    logic signed [GainProductW-1:0] bias;
     logic signed [GainProductW-1:0] biased;
-    biased = sum + GainHalf;
-    if (sum < 0 && exact) begin
-      biased = biased - GainProductW'(1);
-    end
+    bias   = (sum < 0 && exact) ? GainHalf - GainProductW'(1) : GainHalf;
+    biased = sum + bias;
     return RoundedW'(biased >>> GainShift);
   endfunction
 
@@ -514,13 +503,13 @@ module jbf_post
     mac_lo_q_q <= AccLoW'($signed({1'b0, mac_sum_q_q[LoW-1:0]}) * mac_coeff_b_q);
   end
 
-  // Accumulate, with the rounding constant folded into the first product
+  // Accumulate, with the rounding constant folded into the first low product
   always_ff @(posedge clk) begin
     if (mac_first_c_q) begin
-      acc_hi_i_q <= AccInit + mac_hi_i_q;
-      acc_hi_q_q <= AccInit + mac_hi_q_q;
-      acc_lo_i_q <= mac_lo_i_q;
-      acc_lo_q_q <= mac_lo_q_q;
+      acc_hi_i_q <= mac_hi_i_q;
+      acc_hi_q_q <= mac_hi_q_q;
+      acc_lo_i_q <= AccLoInit + mac_lo_i_q;
+      acc_lo_q_q <= AccLoInit + mac_lo_q_q;
     end else begin
       acc_hi_i_q <= acc_hi_i_q + mac_hi_i_q;
       acc_hi_q_q <= acc_hi_q_q + mac_hi_q_q;
@@ -529,14 +518,23 @@ module jbf_post
     end
   end
 
-  // Combine the two sums, then round and saturate
+  // Combine the two sums
+  always_comb begin
+    combine_i = acc_hi_i_q + AccW'(acc_lo_i_q >>> LoW);
+    combine_q = acc_hi_q_q + AccW'(acc_lo_q_q >>> LoW);
+  end
+
   always_ff @(posedge clk) begin
     if (acc_done_q) begin
-      combine_i_q <= acc_hi_i_q + AccW'(acc_lo_i_q >>> LoW);
-      combine_q_q <= acc_hi_q_q + AccW'(acc_lo_q_q >>> LoW);
+      combine_i_q <= data_t'(combine_i);
+      combine_q_q <= data_t'(combine_q);
     end
-    result_q.i <= saturate_data(combine_i_q >>> StageShift);
-    result_q.q <= saturate_data(combine_q_q >>> StageShift);
+  end
+
+  // Register the result once more ahead of its fanout to the stage lines and the gain
+  always_ff @(posedge clk) begin
+    result_q.i <= combine_i_q;
+    result_q.q <= combine_q_q;
   end
 
   // Apply the output gain

@@ -14,15 +14,21 @@ module jbf_post_checker
     input logic            line_push,
     input logic            line_pop,
     input out_kind_e       post_out_kind,
-    input logic            post_all_saturated_q
+    input logic            post_all_saturated_q,
+    input logic            acc_done_q,
+    input logic      [2:0] combine_i_top,
+    input logic      [2:0] combine_q_top
 );
 
   localparam int unsigned TokenSpacing = 16;
   localparam int unsigned Centre = (Hb2Taps - 1) / 2;
   localparam int unsigned Products = (Hb2Taps + 1) / 4 + 1;
+  localparam int unsigned CascadeGainLimit = 158;
 
-  logic [4:0] since_sample_q;
-  logic [4:0] since_output_q;
+  logic [31:0] abs_sum;
+
+  logic [ 4:0] since_sample_q;
+  logic [ 4:0] since_output_q;
 
   // Check the half-band shape the datapath relies on
   initial begin
@@ -30,8 +36,15 @@ module jbf_post_checker
     else $error("Hb2Taps must be 4k+3");
     assert (Products < TokenSpacing)
     else $error("HB2 needs more products than one token slot holds");
-    assert (Hb2FracW >= 10 && Hb2CoeffW <= 16)
+    assert (Hb2FracW == 15 && Hb2CoeffW <= 16)
     else $error("HB2 coefficient format outside the multiplier split");
+    abs_sum = 0;
+    for (int k = 0; k < Hb2Taps; k++) begin
+      abs_sum += 32'(Hb2Coeff[k] < 0 ? -Hb2Coeff[k] : Hb2Coeff[k]);
+    end
+    // A cube below 4 keeps three stages inside the two bits of filter headroom
+    assert (abs_sum * 100 < CascadeGainLimit * (32'(1) << Hb2FracW))
+    else $error("HB2 gain exceeds the filter headroom");
     for (int k = 0; k < Hb2Taps; k++) begin
       assert (Hb2Coeff[k] == Hb2Coeff[Hb2Taps-1-k])
       else $error("HB2 coefficient %0d is not symmetric", k);
@@ -83,6 +96,17 @@ module jbf_post_checker
   a_line_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) line_count_q <= 2'd2);
 
+  // Check that the filter result fits the data width
+  a_result_fits_i :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_done_q |-> combine_i_top == '0 || combine_i_top == '1)
+  else $error("post filter result overflows the data width (I)");
+
+  a_result_fits_q :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_done_q |-> combine_q_top == '0 || combine_q_top == '1)
+  else $error("post filter result overflows the data width (Q)");
+
   a_saturated_on_sample :
   assert property (@(posedge clk) disable iff (!rst_n)
     post_all_saturated_q |-> post_out_kind == OutSample);
@@ -97,6 +121,9 @@ bind jbf_post jbf_post_checker u_jbf_post_checker (
     .line_push           (line_push),
     .line_pop            (line_pop),
     .post_out_kind       (post_out_sample_q.kind),
-    .post_all_saturated_q(post_all_saturated_q)
+    .post_all_saturated_q(post_all_saturated_q),
+    .acc_done_q          (acc_done_q),
+    .combine_i_top       (combine_i[31:29]),
+    .combine_q_top       (combine_q[31:29])
 );
 `endif

@@ -72,7 +72,7 @@ module jbf_regs_scan
       read_lag: '0,
       sys_offset: '0,
       decim_log2: '0,
-      out_gain: 16'h1000,
+      out_gain: 16'h0100,
       tx_aperture: '0
   };
 

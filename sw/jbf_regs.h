@@ -69,7 +69,7 @@
 #define JBF_FIRING_COUNT_RESET   0x00000001u
 #define JBF_ARRAY_RESET          0x00007F00u
 #define JBF_APOD_RESET           0x00000020u
-#define JBF_POST_RESET           0x10000000u
+#define JBF_POST_RESET           0x01000000u
 #define JBF_GAIN_TRIM_RESET      0x04000400u
 #define JBF_CHAN_MAP_RESET(w)                                                  \
   ((4u * (uint32_t)(w) + 0u) | ((4u * (uint32_t)(w) + 1u) << 8) |              \
@@ -209,6 +209,7 @@
 /* POST */
 #define JBF_POST_DECIM_SHIFT           0
 #define JBF_POST_DECIM_MASK            0x00000003u
+/* Output gain, unsigned 8.8 (0x0100 is 1.0) */
 #define JBF_POST_GAIN_SHIFT            16
 #define JBF_POST_GAIN_MASK             0xFFFF0000u
 

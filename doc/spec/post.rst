@@ -31,8 +31,8 @@ significant bit of the 16-bit output.
      - 16
      - output LSB
    * - Filter data (``u`` and ``v`` below)
-     - 24
-     - 7
+     - 30
+     - 12
      - output LSB
    * - HB2 coefficient ``h[k]``
      - 16
@@ -40,7 +40,7 @@ significant bit of the 16-bit output.
      - 
    * - ``POST.out_gain``, unsigned
      - 16
-     - 12
+     - 8
      - 
    * - Output I and Q
      - 16
@@ -52,22 +52,23 @@ Filter
 
 The samples of one beam in one line are numbered ``n`` = 0 to ``depth`` - 1 in
 the order they arrive, with ``n`` = 0 on the sample marked ``sample_first``. Each
-input component ``x[n]`` is first cut to the filter format by dropping nine
+input component ``x[n]`` is first cut to the filter format by dropping four
 fraction bits::
 
-  u0[n] = floor(x[n] / 2^9)
+  u0[n] = floor(x[n] / 2^4)
 
 A half-band stage turns a sequence ``u`` into a sequence at half the rate::
 
-  v[i] = clamp(floor((sum over k of h[k] * u[2i - k] + 2^14) / 2^15),
-               -2^23, 2^23 - 1)
+  v[i] = floor((sum over k of h[k] * u[2i - k] + 2^14) / 2^15)
 
 The sum runs over the ``N`` = 31 taps of HB2 (``k`` = 0 to 30) and rounds half
 up. Samples before the start of the line are zero (``u[n]`` = 0 for ``n`` < 0).
-I and Q are filtered separately with the same coefficients. The filter range
-is twice the output range, so the clamp is reached only by inputs near full
-scale whose signs follow the coefficient signs over the whole filter length. A
-clamp in the filter is not reported.
+I and Q are filtered separately with the same coefficients.
+
+The filter has no clamp. Its range is four times the input range, which covers
+the product of the three stage gains (the sum of ``|h[k]|`` is 1.49 times
+2^15, and 1.49 cubed is 3.33). The largest value that any input can produce is
+1.63 times the input range, after three stages.
 
 The stages form a cascade, ``u1`` = stage(``u0``), ``u2`` = stage(``u1``) and
 ``u3`` = stage(``u2``), and the filter output ``y`` is ``u`` with the index
@@ -89,8 +90,29 @@ Each component of ``y[m]`` is multiplied by the gain ``g`` (``POST.out_gain``),
 rounded half away from zero and saturated to 16 bits::
 
   p = y[m] * g
-  r = sign(p) * floor((|p| + 2^18) / 2^19)
+  r = sign(p) * floor((|p| + 2^19) / 2^20)
   out = clamp(r, -32768, 32767)
+
+The product ``p`` is exact, with 20 fraction bits, so the result depends only on
+the rounding and the clamp.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``POST.out_gain``
+     - Gain
+   * - 0x0001
+     - 1/256, the smallest
+   * - 0x0100
+     - 1.0, the reset value
+   * - 0xFFFF
+     - 255.996, the largest
+
+At a gain of 1.0, one output LSB is 256 ring LSB (see Beamforming). Echoes
+well below full scale use only a small part of the 16-bit output at this gain,
+and the output rounding then limits their accuracy. You should raise the gain
+until the strongest echo of interest comes close to full scale. Note that a
+gain of 0 gives zero output.
 
 ``post_all_saturated_q`` is high with an output sample whose I or Q was
 clamped. It raises ``ERR.SATURATED`` and the trailer flag of the line.

@@ -179,9 +179,9 @@ otherwise.
      - [23:0] system offset added to every receive delay, fine units
    * - 0x0124
      - ``POST``
-     - 0x10000000
+     - 0x01000000
      - [1:0] output decimation, log2 (1, 2, 4 or 8). [31:16] output gain,
-       unsigned, 12 fraction bits
+       unsigned, 8 fraction bits (1/256 to 255.996)
    * - 0x0128
      - ``TX_APERTURE``
      - 0

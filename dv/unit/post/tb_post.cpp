@@ -1,5 +1,8 @@
 // Post filter unit test
 
+#include <algorithm>
+#include <climits>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -24,10 +27,18 @@ constexpr int kOutEnd = 3;
 constexpr int kRound = 64;
 constexpr int kSlot = 16;
 constexpr uint64_t kWatchdog = 4000000;
+constexpr int kUnityGain = 256;
+constexpr int kMaxGain = 65535;
+constexpr int kDataFrac = 12;
+constexpr int kCutShift = 16 - kDataFrac;
+constexpr int kGainShift = kDataFrac + 8;
+constexpr int64_t kDataLimit = int64_t{1} << 29;
+constexpr int32_t kInputMax = INT32_MAX;
+constexpr int32_t kInputMin = INT32_MIN;
 
 struct Line {
   int decim = 0;
-  int gain = 4096;
+  int gain = kUnityGain;
   int depth = 1;
   int beams = 1;
   int abort_at = -1;  // interleaved token index replaced by the abort token
@@ -91,22 +102,28 @@ class PostModel {
         if (n >= 0) acc += coeff_[k] * u[n];
       }
       const int64_t rounded = floor_shift(acc + (int64_t{1} << (frac_ - 1)), frac_);
-      v.push_back(clamp(rounded, -(int64_t{1} << 23), (int64_t{1} << 23) - 1));
+      // The filter has no clamp, so a value outside the data width is a model or spec error
+      if (rounded >= kDataLimit || rounded < -kDataLimit) fail("filter value outside 30 bits");
+      if (rounded > peak_) peak_ = rounded;
+      if (-rounded > peak_) peak_ = -rounded;
+      v.push_back(rounded);
     }
     return v;
   }
 
   std::vector<int64_t> filter(const std::vector<int32_t>& x, int decim) const {
     std::vector<int64_t> y;
-    for (int32_t value : x) y.push_back(floor_shift(value, 9));
+    for (int32_t value : x) y.push_back(floor_shift(value, kCutShift));
     for (int s = 0; s < decim; s++) y = stage(y);
     return y;
   }
 
+  int64_t peak() const { return peak_; }
+
   static int gain(int64_t y, int g, int* saturated) {
     const int64_t p = y * g;
-    const int64_t half = int64_t{1} << 18;
-    const int64_t r = p >= 0 ? (p + half) >> 19 : -((-p + half) >> 19);
+    const int64_t half = int64_t{1} << (kGainShift - 1);
+    const int64_t r = p >= 0 ? (p + half) >> kGainShift : -((-p + half) >> kGainShift);
     if (r > 32767 || r < -32768) *saturated = 1;
     return static_cast<int>(clamp(r, -32768, 32767));
   }
@@ -161,6 +178,7 @@ class PostModel {
  private:
   std::vector<int64_t> coeff_;
   int frac_ = 15;
+  mutable int64_t peak_ = 0;
 };
 
 int plusarg_int(const char* name, int fallback) {
@@ -183,6 +201,30 @@ class Stimulus {
   explicit Stimulus(uint32_t seed) : rng_(seed) {}
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  // Spread gains evenly in decibels over the whole register range
+  int log_gain() {
+    const double exponent = std::uniform_real_distribution<double>(0.0, 16.0)(rng_);
+    return static_cast<int>(std::clamp<long>(std::lround(std::exp2(exponent)), 1, kMaxGain));
+  }
+
+  // Input amplitude that drives the output a little past full scale at this gain
+  static int32_t amplitude_for(int gain) {
+    const double amplitude = 36000.0 * kUnityGain / gain * 65536.0;
+    return static_cast<int32_t>(std::min<double>(amplitude, kInputMax));
+  }
+
+  void fill_full_range(Line* line) {
+    std::uniform_int_distribution<int32_t> any(kInputMin, kInputMax);
+    line->xi.assign(line->beams, {});
+    line->xq.assign(line->beams, {});
+    for (int b = 0; b < line->beams; b++) {
+      for (int n = 0; n < line->depth; n++) {
+        line->xi[b].push_back(any(rng_));
+        line->xq[b].push_back(any(rng_));
+      }
+    }
+  }
 
   void fill_random(Line* line, int amplitude) {
     line->xi.assign(line->beams, {});
@@ -256,7 +298,29 @@ uint64_t schedule(const std::vector<Line>& lines, Stimulus* stim,
   return last_token;
 }
 
-std::vector<Line> build_lines(const std::string& test, Stimulus* stim) {
+// Input that drives cascade output `target` to its positive limit, from the impulse response
+std::vector<int32_t> worst_case(const PostModel& model, int decim, int depth, int target) {
+  const int spacing = 1 << decim;
+  std::vector<int64_t> response(static_cast<size_t>(depth), 0);
+  for (int phase = 0; phase < spacing; phase++) {
+    std::vector<int32_t> impulse(static_cast<size_t>(depth), 0);
+    impulse[static_cast<size_t>(phase)] = 1 << 28;
+    const std::vector<int64_t> y = model.filter(impulse, decim);
+    for (size_t m = 0; m < y.size(); m++) {
+      const int index = spacing * static_cast<int>(m) - phase;
+      if (index >= 0 && index < depth) response[static_cast<size_t>(index)] = y[m];
+    }
+  }
+  std::vector<int32_t> x(static_cast<size_t>(depth), 0);
+  for (int n = 0; n < depth; n++) {
+    const int index = spacing * target - n;
+    if (index < 0) continue;
+    x[static_cast<size_t>(n)] = response[static_cast<size_t>(index)] < 0 ? kInputMin : kInputMax;
+  }
+  return x;
+}
+
+std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const PostModel& model) {
   std::vector<Line> lines;
   auto add_line = [&](int decim, int gain, int depth, int beams) -> Line& {
     Line line;
@@ -271,7 +335,7 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim) {
   if (test.rfind("impulse", 0) == 0) {
     const int decim = test.back() - '0';
     for (int beams = 1; beams <= 4; beams++) {
-      Line& line = add_line(decim, 4096, 96, beams);
+      Line& line = add_line(decim, kUnityGain, 96, beams);
       stim->fill_zero(&line);
       for (int b = 0; b < beams; b++) {
         line.xi[b][3 + 5 * b] = 1000 << 16;
@@ -281,18 +345,18 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim) {
   } else if (test.rfind("random", 0) == 0) {
     const int decim = test.back() - '0';
     for (int k = 0; k < 6; k++) {
-      Line& line = add_line(decim, stim->uniform(256, 8192), stim->uniform(1, 120),
-                            stim->uniform(1, 4));
-      stim->fill_random(&line, 20000 << 16);
+      const int gain = stim->log_gain();
+      Line& line = add_line(decim, gain, stim->uniform(1, 120), stim->uniform(1, 4));
+      stim->fill_random(&line, Stimulus::amplitude_for(gain));
     }
   } else if (test == "gain_saturation") {
     for (int k = 0; k < 8; k++) {
-      Line& line = add_line(k % 4, stim->uniform(4096, 65535), stim->uniform(16, 64),
+      Line& line = add_line(k % 4, stim->uniform(kUnityGain, kMaxGain), stim->uniform(16, 64),
                             stim->uniform(1, 4));
       stim->fill_random(&line, 32767 << 16);
     }
     // Exact halves after gain 0.5 and 0.25, both signs
-    Line& tie = add_line(0, 2048, 64, 2);
+    Line& tie = add_line(0, kUnityGain / 2, 64, 2);
     stim->fill_zero(&tie);
     for (int b = 0; b < 2; b++) {
       for (int n = 0; n < 64; n++) {
@@ -301,41 +365,98 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim) {
         tie.xq[b][n] = (u + stim->uniform(0, 255)) * 512 + stim->uniform(0, 511);
       }
     }
-    Line& quarter = add_line(1, 1024, 64, 1);
+    Line& quarter = add_line(1, kUnityGain / 4, 64, 1);
     stim->fill_random(&quarter, 4000 << 16);
+  } else if (test == "gain_range") {
+    // Fixed gains at the ends and around unity, then gains spread in decibels
+    const int fixed[] = {1, 2, 3, 127, 255, 256, 257, 4095, 4096, 32768, 65534, kMaxGain};
+    int k = 0;
+    for (int gain : fixed) {
+      Line& line = add_line(k % 4, gain, stim->uniform(24, 64), stim->uniform(1, 4));
+      stim->fill_random(&line, Stimulus::amplitude_for(gain));
+      k++;
+    }
+    for (int j = 0; j < 12; j++, k++) {
+      const int gain = stim->log_gain();
+      Line& line = add_line(k % 4, gain, stim->uniform(24, 64), stim->uniform(1, 4));
+      stim->fill_random(&line, Stimulus::amplitude_for(gain));
+    }
+    // Exact halves at the smallest gain, where one output LSB is 2^24 input LSB
+    Line& tie = add_line(0, 1, 64, 2);
+    stim->fill_zero(&tie);
+    for (int b = 0; b < 2; b++) {
+      for (int n = 0; n < 64; n++) {
+        const int32_t whole = stim->uniform(-120, 119);
+        tie.xi[b][n] = whole * (1 << 24) + (1 << 23);
+        tie.xq[b][n] = whole * (1 << 24) + (1 << 23) + (n % 2 ? 16 : -16);
+      }
+    }
+  } else if (test == "extremes") {
+    // Full-scale inputs whose signs follow the cascade response, at both polarities
+    const int gains[] = {1, 37, kUnityGain, kMaxGain};
+    const int depths[] = {16, 64, 128, 256};
+    for (int decim = 0; decim < 4; decim++) {
+      const int depth = depths[decim];
+      const int target = (depth >> decim) - 4;
+      const std::vector<int32_t> peak = worst_case(model, decim, depth, target);
+      for (int gain : gains) {
+        Line& line = add_line(decim, gain, depth, 2);
+        stim->fill_full_range(&line);
+        for (int n = 0; n < depth; n++) {
+          if (n > (target << decim)) break;
+          if (peak[n] == 0) continue;
+          line.xi[0][n] = peak[n];
+          line.xq[0][n] = peak[n] == kInputMax ? kInputMin : kInputMax;
+          line.xi[1][n] = peak[n] == kInputMax ? kInputMin : kInputMax;
+          line.xq[1][n] = peak[n];
+        }
+      }
+    }
+    // Constant extremes, where unity gain gives exactly -32768 and a rounded +32768
+    for (int decim = 0; decim < 4; decim++) {
+      for (int gain : {kUnityGain, kMaxGain, 1}) {
+        Line& line = add_line(decim, gain, 64, 1);
+        line.xi.assign(1, std::vector<int32_t>(64, kInputMax));
+        line.xq.assign(1, std::vector<int32_t>(64, kInputMin));
+      }
+    }
   } else if (test == "leakage") {
     // A loud line, then a silent one that must come out silent
     for (int decim = 0; decim < 4; decim++) {
-      Line& loud = add_line(decim, 4096, 80, 4);
+      Line& loud = add_line(decim, kUnityGain, 80, 4);
       stim->fill_random(&loud, 30000 << 16);
-      Line& quiet = add_line(decim, 65535, 80, 4);
+      Line& quiet = add_line(decim, kMaxGain, 80, 4);
       stim->fill_zero(&quiet);
-      Line& small = add_line(decim, 4096, 40, 4);
+      Line& small = add_line(decim, kUnityGain, 40, 4);
       stim->fill_random(&small, 10 << 16);
     }
   } else if (test == "abort") {
     for (int k = 0; k < 12; k++) {
-      Line& line = add_line(k % 4, stim->uniform(1024, 16384), stim->uniform(20, 60),
-                            stim->uniform(1, 4));
+      Line& line = add_line(k % 4, stim->uniform(kUnityGain / 4, 4 * kUnityGain),
+                            stim->uniform(20, 60), stim->uniform(1, 4));
       stim->fill_random(&line, 20000 << 16);
       const int total = line.depth * line.beams;
       const int where = k % 3;
       line.abort_at = where == 0 ? 0 : (where == 1 ? stim->uniform(1, total - 2) : total - 1);
-      Line& next = add_line(k % 4, 4096, stim->uniform(10, 40), stim->uniform(1, 4));
+      Line& next = add_line(k % 4, kUnityGain, stim->uniform(10, 40), stim->uniform(1, 4));
       stim->fill_random(&next, 20000 << 16);
     }
   } else if (test == "short_lines") {
     // Depths below the decimation give lines with no output samples
     for (int k = 0; k < 24; k++) {
-      Line& line = add_line(k % 4, 4096, stim->uniform(1, 12), stim->uniform(1, 4));
+      Line& line = add_line(k % 4, kUnityGain, stim->uniform(1, 12), stim->uniform(1, 4));
       stim->fill_random(&line, 20000 << 16);
       if (k % 5 == 4) line.abort_at = stim->uniform(0, line.depth * line.beams - 1);
     }
   } else if (test == "mixed") {
     for (int k = 0; k < 30; k++) {
-      Line& line = add_line(stim->uniform(0, 3), stim->uniform(1, 65535), stim->uniform(1, 150),
-                            stim->uniform(1, 4));
-      stim->fill_random(&line, stim->uniform(1, 32767) << 16);
+      const int gain = stim->log_gain();
+      Line& line = add_line(stim->uniform(0, 3), gain, stim->uniform(1, 150), stim->uniform(1, 4));
+      if (stim->uniform(0, 5) == 0) {
+        stim->fill_full_range(&line);
+      } else {
+        stim->fill_random(&line, stim->uniform(1, Stimulus::amplitude_for(gain) >> 16) << 16);
+      }
       if (stim->uniform(0, 4) == 0) line.abort_at = stim->uniform(0, line.depth * line.beams - 1);
     }
   } else {
@@ -369,7 +490,7 @@ int main(int argc, char** argv) {
   std::printf("tb_post: HB2 has %zu taps, %d fraction bits\n", coeff.size(), top->hb2_frac);
 
   Stimulus stim(static_cast<uint32_t>(seed));
-  const std::vector<Line> lines = build_lines(g_test, &stim);
+  const std::vector<Line> lines = build_lines(g_test, &stim, model);
   std::map<uint64_t, InputEvent> fires;
   std::map<uint64_t, InputEvent> tokens;
   std::vector<std::vector<uint64_t>> token_cycles;
@@ -469,6 +590,14 @@ int main(int argc, char** argv) {
          " tokens");
   }
   if (g_test == "gain_saturation" && saturations == 0) fail("no saturation was exercised");
+  if (g_test == "extremes") {
+    // The three-stage cascade can reach 1.63 times the input range, and the stimulus must get there
+    const int64_t input_range = int64_t{1} << (31 - kCutShift);
+    std::printf("tb_post: filter peak %.4f times the input range\n",
+                static_cast<double>(model.peak()) / static_cast<double>(input_range));
+    if (model.peak() * 10 < input_range * 16) fail("filter peak below 1.6 times the input range");
+    if (saturations == 0) fail("no saturation was exercised");
+  }
   std::printf("tb_post: %zu tokens matched, %d saturated\n", received, saturations);
   std::printf("PASS %s\n", g_test.c_str());
   return 0;

@@ -317,7 +317,7 @@ void test_reset() {
   check(cfg_field("firing_count") == 1, "active FIRING_COUNT reset");
   check(cfg_field("element_last") == 127, "active element_last reset");
   check(cfg_field("fnumber") == 0x20, "active F-number reset");
-  check(cfg_field("out_gain") == 0x1000, "active output gain reset");
+  check(cfg_field("out_gain") == 0x0100, "active output gain reset");
   for (int s = 0; s < 128; s++) {
     check(cfg_field("channel_map", s, 7) == static_cast<uint64_t>(s), "active channel map reset");
     check(cfg_field("gain_trim", s, 12) == 0x400, "active gain trim reset");
