@@ -50,7 +50,7 @@ struct Config {
   unsigned read_lag = 0;
   uint32_t sys_offset = 0;
   unsigned decim_log2 = 0;
-  uint16_t out_gain = 0x1000;  // 4.12
+  uint16_t out_gain = 0x0100;  // 8.8
   uint32_t tx_aperture = 0;
   std::array<Pattern, 4> pattern{};
   std::array<uint8_t, 128> channel_map{};

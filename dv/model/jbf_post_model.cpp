@@ -18,7 +18,7 @@ std::vector<int64_t> halfband_exact(const std::vector<int64_t>& u, const std::ve
       int64_t index = int64_t(2 * i) - int64_t(k);
       if (index >= 0 && index < int64_t(u.size())) sum += int64_t(h[k]) * u[index];
     }
-    v[i] = std::clamp<int64_t>(floor_div(sum + (1 << 14), 1 << 15), -(1 << 23), (1 << 23) - 1);
+    v[i] = floor_div(sum + (1 << 14), 1 << 15);
   }
   return v;
 }
@@ -38,7 +38,7 @@ std::vector<double> halfband_ideal(const std::vector<double>& u, const std::vect
 
 int64_t apply_gain(int64_t y, unsigned gain, bool* saturated) {
   int64_t p = y * int64_t(gain);
-  int64_t magnitude = (std::llabs(p) + (int64_t{1} << 18)) >> 19;
+  int64_t magnitude = (std::llabs(p) + (int64_t{1} << 19)) >> 20;
   int64_t r = p < 0 ? -magnitude : magnitude;
   int64_t out = std::clamp<int64_t>(r, -32768, 32767);
   if (out != r) *saturated = true;
@@ -52,9 +52,9 @@ PostOutput post_component(const std::vector<int64_t>& x, const std::vector<doubl
                           unsigned gain, const std::vector<int>& hb2) {
   PostOutput out;
   std::vector<int64_t> u(x.size());
-  for (size_t n = 0; n < x.size(); n++) u[n] = floor_div(x[n], 1 << 9);
+  for (size_t n = 0; n < x.size(); n++) u[n] = floor_div(x[n], 1 << 4);
   std::vector<double> w(ideal.size());
-  for (size_t n = 0; n < ideal.size(); n++) w[n] = ideal[n] * 128.0;
+  for (size_t n = 0; n < ideal.size(); n++) w[n] = ideal[n] * 4096.0;
   for (unsigned stage = 0; stage < decim_log2; stage++) {
     u = halfband_exact(u, hb2);
     w = halfband_ideal(w, hb2);
@@ -64,7 +64,7 @@ PostOutput post_component(const std::vector<int64_t>& x, const std::vector<doubl
   out.ideal.resize(kept);
   for (size_t m = 0; m < kept; m++) {
     out.exact[m] = int16_t(apply_gain(u[m], gain, &out.saturated));
-    out.ideal[m] = w[m] * gain / 4096.0 / 128.0;
+    out.ideal[m] = w[m] * gain / 256.0 / 4096.0;
   }
   return out;
 }

@@ -104,7 +104,7 @@ void check_post() {
       x[n] = int64_t(std::llround(state));
       ideal[n] = double(x[n]) / 65536.0;
     }
-    PostOutput out = post_component(x, ideal, decim, 0x1000, hb2_coefficients());
+    PostOutput out = post_component(x, ideal, decim, 0x0100, hb2_coefficients());
     double signal = 0, noise = 0;
     for (size_t m = 0; m < out.exact.size(); m++) {
       signal += out.ideal[m] * out.ideal[m];
@@ -116,7 +116,7 @@ void check_post() {
     expect(noise / out.exact.size() < 0.1, label, noise / out.exact.size());
   }
   bool saturated = false;
-  PostOutput clip = post_component({int64_t(40000) * 65536}, {40000.0}, 0, 0x1000, hb2_coefficients());
+  PostOutput clip = post_component({int64_t(40000) * 65536}, {40000.0}, 0, 0x0100, hb2_coefficients());
   saturated = clip.saturated && clip.exact[0] == 32767;
   expect(saturated, "gain saturates and reports it", clip.exact[0]);
 }
@@ -211,7 +211,7 @@ void check_line() {
 
   for (unsigned decim = 0; decim < 2; decim++) {
     config.decim_log2 = decim;
-    config.out_gain = 0xFFFF;
+    config.out_gain = 0x0FFF;
     ReceiveModel model(frames);
     model.acquired(acquired);
     LineResult result = model.line(config, line, frames.frame0);

@@ -24,7 +24,7 @@ jbf::Config use_case_config(const UseCase& use_case) {
   config.fnumber = 0x20;
   config.window = jbf::kHann;
   config.decim_log2 = 0;
-  config.out_gain = 0x1000;
+  config.out_gain = 0x0100;
 
   // Two half-cycles at the centre frequency, centroid in the middle
   jbf::Pattern& pattern = config.pattern[0];
@@ -83,14 +83,23 @@ void Bench::acquire(int64_t frames_ahead) {
     drive.first_frame = start;
     latest_arrival = std::max(latest_arrival, env.lane_phase(lane) + (start + drive.lag) * kFrameTicks);
   }
-  acquired_frame = start;
+
+  // Take k as the newest head when the last lane shows its first frame. A lane with less lag has
+  // moved past frame start by then and keeps only its newest frame, so k can be start + 1.
+  int64_t newest = start;
+  for (int lane = 0; lane < kLanes; lane++) {
+    int64_t first_arrival = env.lane_phase(lane) + (start + env.frontends.lanes[lane].lag) * kFrameTicks;
+    newest = std::max(newest, start + (latest_arrival - first_arrival) / kFrameTicks);
+  }
+  acquired_frame = newest;
   frames.first_frame = start;
-  model.acquired(start - first_release_slot);
+  model.acquired(acquired_frame - first_release_slot);
   uint32_t count = env.read(JBF_ACQ_COUNT);
   env.run_until([&] { return env.read(JBF_ACQ_COUNT) != count; }, 20000, "acquisition");
   wait_acquired(env, 2000);
-  // Round 0 starts when the last lane's first frame has crossed its FIFO, a few cycles after it arrives
-  round0_cycle = latest_arrival / kCoreTicks + 4;
+
+  // Start round 0 a few cycles after the last lane's first frame has crossed its FIFO
+  round0_cycle = latest_arrival / kCoreTicks + 4 + round0_correction;
   std::printf("bench: acquired on frame %lld\n", static_cast<long long>(acquired_frame));
 }
 
@@ -377,32 +386,38 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
       env.expect(std::fabs(peak - truth) < 0.1, "calibrated peak %.3f samples from the reflector", peak - truth);
   }
 
-  // The specification does not fix which slot of round 0 releases frame k, so take the one under
-  // which the bit-exact model reproduces the calibration shot
+  // Check frame k and the round of the shot against the bit-exact model. Both are estimated from
+  // the lane timing, and an error of a whole round still aligns the echoes but shifts the NCO phase.
   const jbf::Packet& packet = env.parser.packets.back();
   const jbf::Line& line = lines.back();
   int64_t round = (line_frame0.back() - (acquired_frame - first_release_slot)) / 4;
   size_t fewest = SIZE_MAX;
-  int best = first_release_slot;
-  for (int slot = 0; slot < 4; slot++) {
-    jbf::ReceiveModel trial(frames);
-    trial.acquired(acquired_frame - slot);
-    jbf::LineResult result = trial.line(config, line, acquired_frame - slot + 4 * round);
-    size_t differ = 0;
-    for (size_t k = 0; k < std::min(result.i.size(), packet.i.size()); k++)
-      differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
-    std::printf("calibrate: frame k in slot %d of round 0 gives %zu of %zu samples different\n", slot, differ,
-                result.i.size());
-    if (differ < fewest) {
-      fewest = differ;
-      best = slot;
+  int64_t best_shift = 0;
+  int64_t best_rounds = 0;
+  for (int64_t shift = -1; shift <= 1 && !release_slot_forced; shift++) {
+    for (int64_t rounds = -1; rounds <= 1; rounds++) {
+      int64_t base = acquired_frame + shift - first_release_slot;
+      jbf::ReceiveModel trial(frames);
+      trial.acquired(base);
+      jbf::LineResult result = trial.line(config, line, base + 4 * (round + rounds));
+      size_t differ = 0;
+      for (size_t k = 0; k < std::min(result.i.size(), packet.i.size()); k++)
+        differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
+      std::printf("calibrate: frame k %+lld, round %+lld gives %zu of %zu samples different\n",
+                  static_cast<long long>(shift), static_cast<long long>(rounds), differ, result.i.size());
+      if (differ < fewest) {
+        fewest = differ;
+        best_shift = shift;
+        best_rounds = rounds;
+      }
     }
   }
-  if (!release_slot_forced && best != first_release_slot) {
-    first_release_slot = best;
-    model.acquired(acquired_frame - best);
-  }
-  std::printf("calibrate: frame k taken as released in slot %d of round 0\n", first_release_slot);
+  acquired_frame += best_shift;
+  model.acquired(acquired_frame - first_release_slot);
+  round0_correction -= 64 * best_rounds;
+  round0_cycle -= 64 * best_rounds;
+  std::printf("calibrate: frame %lld released in slot %d of round 0, round 0 estimate moved by %lld cycles\n",
+              static_cast<long long>(acquired_frame), first_release_slot, static_cast<long long>(-64 * best_rounds));
 
   env.frontends.scene.scatterers = saved;
   check_samples = saved_check;

@@ -55,7 +55,8 @@ class Bench {
   unsigned uncertain_lines = 0;
   int64_t acquired_frame = -1;   // frame k taken at acquisition
   int64_t round0_cycle = -1;     // estimated start of round 0
-  int first_release_slot = 2;    // slot of round 0 that releases frame k
+  int64_t round0_correction = 0; // cycles added to the round 0 estimate after calibration
+  int first_release_slot = 0;    // slot of round 0 that releases frame k
   bool release_slot_forced = false;
   int tolerance_lsb = 0;          // allowed difference from the bit-exact model
   bool dump_mismatches = false;   // write packet<N>.txt for a packet that differs

@@ -57,7 +57,7 @@ void test_calibrate(Env& env, const Args& args) {
   jbf::Config config = use_case_config(use_case);
   setup_scene(env, config, "point", 0.2);
   Bench bench(env);
-  bench.first_release_slot = int(args.number("release_slot", 2));
+  bench.first_release_slot = int(args.number("release_slot", 0));
   bench.release_slot_forced = args.number("release_slot", -1) >= 0;
   bench.start(config);
   uint32_t offset = bench.calibrate(config);
@@ -80,7 +80,7 @@ void test_bmode(Env& env, const Args& args) {
   setup_scene(env, config, scene, args.number("speckle", 20) / 100.0);
 
   Bench bench(env);
-  bench.first_release_slot = int(args.number("release_slot", 2));
+  bench.first_release_slot = int(args.number("release_slot", 0));
   bench.release_slot_forced = args.number("release_slot", -1) >= 0;
   bench.dump_mismatches = args.number("dump", 0) != 0;
   bool compare = args.number("compare", 1) != 0;

@@ -38,7 +38,7 @@ void test_reset_core(Env& env, const Args& args) {
   Bench bench(env);
   // Resets are judged on alignment and framing; exactness is the use-case tests' job
   bench.tolerance_lsb = 1;
-  bench.first_release_slot = int(args.number("release_slot", 2));
+  bench.first_release_slot = int(args.number("release_slot", 0));
   bench.release_slot_forced = args.number("release_slot", -1) >= 0;
   bench.start(config);
   config.sys_offset = bench.calibrate(config);
@@ -127,7 +127,7 @@ void test_reset_lane(Env& env, const Args& args) {
   Bench bench(env);
   // Resets are judged on alignment and framing; exactness is the use-case tests' job
   bench.tolerance_lsb = 1;
-  bench.first_release_slot = int(args.number("release_slot", 2));
+  bench.first_release_slot = int(args.number("release_slot", 0));
   bench.release_slot_forced = args.number("release_slot", -1) >= 0;
   bench.start(config);
   config.sys_offset = bench.calibrate(config);
