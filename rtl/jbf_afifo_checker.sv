@@ -2,6 +2,8 @@
 
 `ifndef SYNTHESIS
 
+// The side resets also gate the assertions through disable iff, which is not a flop
+/* verilator lint_off SYNCASYNCNET */
 module jbf_afifo_checker #(
     parameter  int unsigned Depth = 8,
     localparam int unsigned AddrW = $clog2(Depth),

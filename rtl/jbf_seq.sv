@@ -137,8 +137,10 @@ module jbf_seq
           end
         end
         SlotCheck: slot_q <= check_invalid ? SlotEmpty : SlotPrep;
+        // Ready from the previous preparation is still high in the request
+        // cycle, because the transmit unit drops it one cycle later.
         SlotPrep: begin
-          if (tx_seq_ready_q) begin
+          if (tx_seq_ready_q && !seq_tx_prep_valid_q) begin
             slot_q <= SlotReady;
           end
         end

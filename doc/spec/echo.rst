@@ -109,8 +109,10 @@ must therefore keep these rules, which an assertion checks:
   slot must arrive the same number of cycles after schedule cycle c in every
   slot, including after a re-acquisition.
 * The pairs of a cadence must have left the stream before the schedule starts
-  again, which the 32 cycles that ``run`` stays low at a re-acquisition allow
-  for any stream latency below 32 cycles.
+  again. At a re-acquisition ``run`` stays low for at least 2C + 3 cycles
+  (the fastest wait, search and match, then two frame periods to the first
+  release), so the pair stream latency must not exceed 2C + 3 cycles (35 in
+  the full build).
 * At most one write of a channel group may arrive in any C consecutive cycles.
   The demodulator writes one sample every four cycles in the order 0, 4, 8, 12,
   1, 5 and so on, which meets this.
@@ -120,7 +122,7 @@ Limits
 
 The ring holds 256 baseband samples per channel, 27.3 µs at 9.375 MS/s or
 about 41 mm of path. In the full build, for a pair generated in round R (by
-``afe_all_sched_q.round``) and a pair stream latency below 32 cycles, every
+``afe_all_sched_q.round``) and a pair stream latency below 50 cycles, every
 channel has stored index R - 2 and has not yet stored index R + 1. A window is
 therefore held in full whenever
 
