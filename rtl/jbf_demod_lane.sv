@@ -187,7 +187,7 @@ module jbf_demod_lane
     logic signed [HbW-1:0] hb1_line_q[Hb1Len];
     logic signed [HbW-1:0] hb1_tap_d9[Hb1Taps];
     logic signed [PreW-1:0] hb1_pre_q10[Hb1Pairs];
-    logic signed [HbW-1:0] hb1_centre_q10;
+    logic signed [PreW-1:0] hb1_centre_q10;
     logic signed [HbProdW-1:0] hb1_prod_q11[Hb1Pairs];
     logic signed [AccW-1:0] hb1_centre_q11;
     logic signed [AccW-1:0] hb1_sum_a_q12;
@@ -241,15 +241,17 @@ module jbf_demod_lane
       for (int p = 0; p < Hb1Pairs; p++) begin
         hb1_pre_q10[p] <= PreW'(hb1_tap_d9[2*p]) + PreW'(hb1_tap_d9[Hb1Span-2*p]);
       end
-      hb1_centre_q10 <= hb1_tap_d9[Hb1Centre];
+      hb1_centre_q10 <= PreW'(hb1_tap_d9[Hb1Centre]) + PreW'(1);
     end
 
-    // HB1 products, rounding folded into the centre tap
+    // HB1 products and centre term
+    // The centre tap is one half, so adding one to its sample before the
+    // scaling adds the 2^14 that rounds the 15-bit shift to nearest.
     always_ff @(posedge clk) begin
       for (int p = 0; p < Hb1Pairs; p++) begin
         hb1_prod_q11[p] <= hb1_pre_q10[p] * signed'(HbCoeffW'(Hb1Coeff[2*p]));
       end
-      hb1_centre_q11 <= AccW'(signed'({hb1_centre_q10, 1'b1, (HbFracW - 2)'(0)}));
+      hb1_centre_q11 <= AccW'(signed'({hb1_centre_q10, (HbFracW - 1)'(0)}));
     end
 
     // HB1 sum

@@ -17,7 +17,7 @@ Reciprocal reciprocal(uint64_t x) {
   int64_t divisor = 33 + 2 * i;
   int64_t y = ((int64_t{1} << 21) + divisor) / (2 * divisor);
   for (int step = 0; step < 2; step++) {
-    int64_t e = floor_div((int64_t{1} << 31) - m * y, 1 << 15);
+    int64_t e = floor_div((int64_t{1} << 31) - 1 - m * y, 1 << 15);
     y = floor_div(y * e, 1 << 15);
   }
   out.y = y;

@@ -116,7 +116,7 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           sum_q += h1[j] * state.v[(f - j) % 11].imag();
           ideal_sum += double(h1[j]) * state.ideal_v[(f - j) % 11];
         }
-        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 13)) >> 15, 15), saturate((sum_q + (1 << 13)) >> 15, 15)};
+        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 14)) >> 15, 15), saturate((sum_q + (1 << 14)) >> 15, 15)};
         state.ideal_u[(f / 2) % 31] = ideal_sum / 32768.0;
       }
 

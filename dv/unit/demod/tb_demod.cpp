@@ -121,7 +121,7 @@ struct ChannelModel {
     if ((slot & 1) != (channel & 1)) return false;
     for (int comp = 0; comp < 2; ++comp) {
       const auto& v = base[comp];
-      int64_t acc = at(v, k - 5) * 16384 + 8192;
+      int64_t acc = at(v, k - 5) * 16384 + 16384;
       for (int p = 0; p < 3; ++p) acc += kHb1[2 * p] * (at(v, k - 2 * p) + at(v, k - 10 + 2 * p));
       half[comp][size_t(k)] = clip_bits(acc >> 15, 15);
     }
