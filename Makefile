@@ -1,0 +1,126 @@
+# Juterbog-BF build flow
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+TOP := jbf_top
+
+# Builds: file list and top parameters
+BUILDS := full pnr formal
+LIST_full := rtl/jbf_full.f
+LIST_pnr := rtl/jbf_pnr.f
+LIST_formal := rtl/jbf_formal.f
+PARAMS_full := Lanes=8 Channels=16 Beams=4
+PARAMS_pnr := Lanes=2 Channels=16 Beams=4
+PARAMS_formal := Lanes=2 Channels=2 Beams=2
+
+# Source files of a list, and the same without checkers for synthesis
+sources = $(shell sed -e 's://.*$$::' $(1))
+synth_sources = $(filter-out %_checker.sv,$(call sources,$(1)))
+
+# Blanket lint waivers, each with its reason
+# SYNCASYNCNET: bound checkers use the asynchronous reset in disable iff, by design
+VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS)
+SLANG_LINT := slang -q -Werror --top $(TOP)
+
+# Synthesis in the OpenROAD flow
+FLOW_HOME ?= /opt/orfs/flow
+export TMPDIR := /tmp
+SYNTH_UNIT ?= jbf_top
+SYNTH_WORK := $(BUILD)/synth/$(SYNTH_UNIT)_full
+ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk JBF_ROOT=$(ROOT)
+PNR_UNITS ?= regs seq tx afe demod delay apod echo sum post out
+
+UNIT ?=
+TEST ?=
+
+.PHONY: all lint lint-lists elab test formal synth pnr mutants clean help \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+help:
+	@echo "make lint      Verilator -Wall and slang on the full, pnr and formal builds"
+	@echo "make elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make test      unit and top-level tests (UNIT=afe for one directory, TEST=glob)"
+	@echo "make formal    SymbiYosys proofs of the sample path and their simulation"
+	@echo "make synth     ASAP7 synthesis of the full build and its reports (SYNTH_UNIT=jbf_regs for one unit)"
+	@echo "make pnr       ASAP7 layout of the two-lane build, unit by unit"
+	@echo "make mutants   run the mutant table against its tests"
+
+# Lint every build with both tools, after checking that every list names every source
+lint: lint-lists $(addprefix lint-,$(BUILDS))
+
+lint-lists:
+	@for list in $(foreach build,$(BUILDS),$(LIST_$(build))); do \
+	  for file in rtl/*.sv; do \
+	    grep -qx "$$file" $$list || { echo "error: $$file is missing from $$list"; exit 1; }; \
+	  done; \
+	done
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "== lint $* ($(PARAMS_$*))"
+	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -f $(LIST_$*)
+	$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -f $(LIST_$*)
+	@echo "== lint $* clean"
+
+# Elaborate every build in Yosys and check it before anything is optimized
+# away. The slang frontend flattens the design, so loops through ports show up.
+elab_script = \
+  read_slang -D SYNTHESIS --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) $(call synth_sources,$(LIST_$(1))); \
+  hierarchy -check -top $(TOP); \
+  proc; \
+  write_rtlil $(BUILD)/infra/elab/$(1).il; \
+  check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH* t:$$_SR_*; \
+  tee -q -o $(BUILD)/infra/elab/$(1).stat stat
+
+# The slang frontend drives a variable that nothing assigns with x through a
+# buffer, which check does not report, so look for those buffers.
+UNDRIVEN_AWK := '/^  cell \$$buf /{cell=1; a=""; y=""} \
+  cell && /connect \\A /{a=$$0} \
+  cell && /connect \\Y /{y=$$3} \
+  /^  end$$/{if (cell && a ~ /[0-9]+\047[01]*x/) {print "undriven net " y; bad=1}; cell=0} \
+  END{exit bad}'
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "== elab $* ($(PARAMS_$*))"
+	@mkdir -p $(BUILD)/infra/elab
+	yosys -q -l $(BUILD)/infra/elab/$*.log -p '$(call elab_script,$*)'
+	@awk $(UNDRIVEN_AWK) $(BUILD)/infra/elab/$*.il
+	@echo "== elab $* clean"
+
+test:
+	python3 dv/run_tests.py $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+
+# Prove the sample path in SymbiYosys, then run the same properties in simulation
+formal:
+	bash dv/formal/run.sh
+
+# Synthesize the full build (or SYNTH_UNIT alone), time it and extract the figures
+synth:
+	@mkdir -p $(SYNTH_WORK)
+	$(ORFS) WORK_HOME=$(SYNTH_WORK) JBF_BUILD=full JBF_UNIT=$(SYNTH_UNIT) synth
+	$(ORFS) WORK_HOME=$(SYNTH_WORK) JBF_BUILD=full JBF_UNIT=$(SYNTH_UNIT) \
+	  RUN_SCRIPT=$(ROOT)/syn/sta.tcl run > $(SYNTH_WORK)/sta.log
+	python3 syn/report.py $(SYNTH_WORK) | tee $(SYNTH_WORK)/summary.txt
+
+# Lay out the two-lane build one unit at a time, to routing
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  echo "== pnr jbf_$$unit"; \
+	  mkdir -p $(BUILD)/synth/pnr/$$unit; \
+	  $(ORFS) WORK_HOME=$(BUILD)/synth/pnr/$$unit JBF_BUILD=pnr JBF_UNIT=jbf_$$unit route; \
+	done
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

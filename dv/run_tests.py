@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+"""Juterbog-BF test runner."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import signal
+import subprocess
+import sys
+import threading
+import time
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FILE_LIST = ROOT / "rtl" / "jbf_full.f"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+CHECKERS = ROOT / "dv" / "checkers"
+CHECKED_DIRS = ("tb", "unit/checkers")
+
+BUILD_JOBS = 2
+BUILD_TIMEOUT = 1800
+UNIT_TIMEOUT = 180
+TOP_TIMEOUT = 600
+LOG_TAIL = 20
+
+VERILATOR = [
+    "verilator", "--cc", "--exe", "--build", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+]
+
+
+class TestDir:
+    """One directory of tests, built once into one binary."""
+
+    def __init__(self, path, top, timeout):
+        self.path = path
+        self.name = path.relative_to(ROOT / "dv").as_posix()
+        self.top = top
+        self.timeout = timeout
+        self.tests = []
+
+    def build_dir(self, build_root):
+        return build_root / self.name
+
+    def binary(self, build_root):
+        return self.build_dir(build_root) / ("V" + self.top)
+
+
+def read_file_list(rtl_dir):
+    """Return the sources of jbf_full.f, with rtl/ mapped to rtl_dir."""
+    sources = []
+    for line in FILE_LIST.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        path = Path(line)
+        if path.parts[0] == "rtl":
+            path = Path(rtl_dir, *path.parts[1:])
+        else:
+            path = ROOT / path
+        sources.append(str(path))
+    return sources
+
+
+def find_dirs():
+    """Find every test directory that has a tests.txt, the slow top-level build first."""
+    dirs = []
+    if (ROOT / "dv" / "tb" / "tests.txt").exists():
+        dirs.append(TestDir(ROOT / "dv" / "tb", "jbf_top", TOP_TIMEOUT))
+    for tests_file in sorted((ROOT / "dv" / "unit").glob("*/tests.txt")):
+        unit = tests_file.parent.name
+        wrapper = tests_file.parent / f"tb_{unit}.sv"
+        top = f"tb_{unit}" if wrapper.exists() else f"jbf_{unit}"
+        dirs.append(TestDir(tests_file.parent, top, UNIT_TIMEOUT))
+    for test_dir in dirs:
+        for line in (test_dir.path / "tests.txt").read_text().splitlines():
+            fields = line.split("#")[0].split()
+            if fields:
+                test_dir.tests.append((fields[0], fields[1:]))
+    return dirs
+
+
+def read_known_failures():
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def test_seed(name):
+    """Fixed nonzero seed per test name."""
+    return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
+
+
+def run_limited(command, log_path, timeout, cwd=None):
+    """Run a command into a log file. Return its exit code, or None on time-out."""
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   cwd=cwd, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\nwall-clock limit of {timeout} s reached\n")
+            return None
+
+
+def build(test_dir, build_root, rtl_dir, jobs=BUILD_JOBS):
+    """Build one test directory. Return (ok, log path)."""
+    out = test_dir.build_dir(build_root)
+    out.mkdir(parents=True, exist_ok=True)
+    log_path = out / "build.log"
+    extra = sorted(test_dir.path.glob("*.sv")) + sorted(test_dir.path.glob("*.cpp"))
+    if test_dir.name in CHECKED_DIRS:
+        extra += sorted(CHECKERS.glob("*.sv")) + sorted(CHECKERS.glob("*.cpp"))
+    command = VERILATOR + [
+        "-j", str(jobs),
+        "--top-module", test_dir.top,
+        "--Mdir", str(out),
+        "-o", "V" + test_dir.top,
+        "-CFLAGS", f"-I{test_dir.path}",
+    ] + read_file_list(rtl_dir) + [str(path) for path in extra]
+    code = run_limited(command, log_path, BUILD_TIMEOUT)
+    return code == 0 and test_dir.binary(build_root).exists(), log_path
+
+
+def run_test(test_dir, build_root, name, plusargs, timeout=None):
+    """Run one test. Return ('pass' | 'fail' | 'timeout', seconds, log path)."""
+    out = test_dir.build_dir(build_root)
+    log_path = out / f"{name}.log"
+    command = [
+        str(test_dir.binary(build_root)),
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{test_seed(name)}",
+    ] + plusargs
+    start = time.monotonic()
+    code = run_limited(command, log_path, timeout or test_dir.timeout, cwd=out)
+    seconds = time.monotonic() - start
+    if code is None:
+        return "timeout", seconds, log_path
+    return ("pass" if code == 0 else "fail"), seconds, log_path
+
+
+def log_tail(log_path):
+    lines = Path(log_path).read_text(errors="replace").splitlines()
+    return "\n".join("    " + line for line in lines[-LOG_TAIL:])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", help="run one directory (a unit name, or tb)")
+    parser.add_argument("--test", help="run the tests whose name matches this glob")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tests run in parallel")
+    args = parser.parse_args()
+
+    build_root = ROOT / "build" / "test"
+    dirs = find_dirs()
+    if args.unit:
+        wanted = "tb" if args.unit == "tb" else f"unit/{args.unit}"
+        dirs = [d for d in dirs if d.name == wanted]
+    if args.test:
+        for test_dir in dirs:
+            test_dir.tests = [t for t in test_dir.tests if fnmatch.fnmatch(t[0], args.test)]
+    dirs = [d for d in dirs if d.tests]
+
+    known = read_known_failures()
+    names = [name for d in dirs for name, _ in d.tests]
+    for name in sorted({n for n in names if names.count(n) > 1}):
+        print(f"warning: test name {name} is used more than once")
+
+    counts = {"passed": 0, "failed": 0, "known": 0, "known_passed": 0, "executed": 0}
+    failures = []
+    lock = threading.Lock()
+
+    def report(test_dir, name, status, detail, log_path=None):
+        with lock:
+            label = f"{test_dir.name}/{name}"
+            reason = known.get(label, known.get(name))
+            if reason is not None:
+                if status == "pass":
+                    counts["known_passed"] += 1
+                    print(f"PASS   {label} {detail} (listed as a known failure)")
+                else:
+                    counts["known"] += 1
+                    print(f"KNOWN  {label} {detail}: {reason}")
+            elif status == "pass":
+                counts["passed"] += 1
+                print(f"PASS   {label} {detail}")
+            else:
+                counts["failed"] += 1
+                failures.append(label)
+                print(f"FAIL   {label} {detail}")
+                if log_path:
+                    print(log_tail(log_path))
+            sys.stdout.flush()
+
+    test_jobs = max(1, args.jobs)
+    build_workers = max(1, min(len(dirs), test_jobs // BUILD_JOBS))
+    print(f"{len(names)} tests in {len(dirs)} directories, "
+          f"{build_workers} builds and {test_jobs} tests at a time")
+    sys.stdout.flush()
+
+    with concurrent.futures.ThreadPoolExecutor(test_jobs) as test_pool, \
+            concurrent.futures.ThreadPoolExecutor(build_workers) as build_pool:
+        pending = []
+
+        def run_one(test_dir, name, plusargs):
+            status, seconds, log_path = run_test(test_dir, build_root, name, plusargs)
+            with lock:
+                counts["executed"] += 1
+            detail = f"({seconds:.1f} s)" if status != "timeout" else "(wall-clock limit)"
+            report(test_dir, name, status, detail, log_path)
+
+        def build_one(test_dir):
+            start = time.monotonic()
+            ok, log_path = build(test_dir, build_root, ROOT / "rtl")
+            seconds = time.monotonic() - start
+            with lock:
+                print(f"{'built' if ok else 'BUILD FAILED'} {test_dir.name} "
+                      f"(top {test_dir.top}, {seconds:.0f} s)")
+                if not ok:
+                    print(log_tail(log_path))
+                sys.stdout.flush()
+            for name, plusargs in test_dir.tests:
+                if ok:
+                    with lock:
+                        pending.append(test_pool.submit(run_one, test_dir, name, plusargs))
+                else:
+                    report(test_dir, name, "fail", "(build failed)")
+
+        for future in [build_pool.submit(build_one, d) for d in dirs]:
+            future.result()
+        for future in list(pending):
+            future.result()
+
+    if failures:
+        print("unexpected failures: " + " ".join(failures))
+    print(f"known failures: {counts['known']} failed as expected, "
+          f"{counts['known_passed']} passed")
+    if counts["executed"] == 0:
+        print("no test ran")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] or counts["executed"] == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

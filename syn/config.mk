@@ -1,0 +1,59 @@
+# Juterbog-BF on ASAP7
+
+JBF_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+JBF_BUILD ?= full
+JBF_UNIT ?= jbf_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(JBF_UNIT)
+export DESIGN_NICKNAME = $(JBF_UNIT)_$(JBF_BUILD)
+
+# Sources: the build's file list without the checkers
+JBF_LIST_full = rtl/jbf_full.f
+JBF_LIST_pnr = rtl/jbf_pnr.f
+JBF_SOURCES = $(filter-out %_checker.sv,$(shell sed -e 's://.*$$::' $(JBF_ROOT)/$(JBF_LIST_$(JBF_BUILD))))
+export VERILOG_FILES = $(addprefix $(JBF_ROOT)/,$(JBF_SOURCES))
+export VERILOG_DEFINES = -D JBF_ASAP7
+export SDC_FILE = $(JBF_ROOT)/syn/constraint.sdc
+
+# Build parameters, set only on the units that have them
+JBF_LANES_full = 8
+JBF_LANES_pnr = 2
+JBF_LANE_UNITS = jbf_top jbf_afe jbf_demod jbf_delay jbf_apod jbf_echo jbf_sum
+JBF_BEAM_UNITS = jbf_top jbf_delay jbf_apod jbf_sum
+export VERILOG_TOP_PARAMS = \
+  $(if $(filter $(JBF_UNIT),$(JBF_LANE_UNITS)),Lanes $(JBF_LANES_$(JBF_BUILD)) Channels 16) \
+  $(if $(filter $(JBF_UNIT),$(JBF_BEAM_UNITS)),Beams 4)
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+export ADDER_MAP_FILE :=
+
+# Map with the area script. The speed script took about four times as long on
+# jbf_regs (12 minutes against 3 in ABC alone), too slow for the full design.
+export ABC_AREA ?= 1
+
+# Raise the flow's array limit to let the constant tables through. They become
+# ROMs of up to 16,384 bits that map to logic, and the report still fails on any
+# writable array over 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Echo ring and firing table macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for synthesis, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
