@@ -1,0 +1,171 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. Each row below is a fault
+they showed with a concrete case, the change made, and the test or run that
+covers it. A second set of cases, found later by reading the plan against the
+requirements, is in the second table. "Not covered yet" means that no test of
+this project exercises the case so far.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A focused firing at 40 mm with a 20 mm transmit aperture fires the
+       edge element first, so receive delays were 30 RF samples short (81 for a
+       plane wave at 10 degrees); the pulse centroid also differs per pattern
+     - serious
+     - ``jbf_tx`` reports the normalization shift plus the pattern centroid
+       with each firing and ``jbf_delay`` adds it
+     - ``unit/tx`` tx_linear, tx_curved, tx_phased (t0 per mode, two patterns, asymmetric apertures); ``unit/delay`` sweeps add t0 in all three modes. At the top level only focused linear firings run so far
+   * - 2
+     - A swap prepared the next frame's first firing from the old list
+     - serious
+     - As row 7
+     - ``unit/seq`` seq_swap, seq_swap_seed2 (requests at random phases and twice in a frame, each frame checked against one list); ``tb`` second_frame
+   * - 3
+     - Acquisition at an index of 3 modulo 4 offset every channel's baseband
+       samples by 1 to 3 RF samples, differently after each acquisition
+     - serious
+     - The decimation phase is keyed to the round counter and firings start on
+       round boundaries
+     - ``unit/demod`` demod_restart and ``unit/afe`` afe_reacquire_1, afe_reacquire_2 (phase follows the round counter across restarts). A top-level run that acquires at each index residue is not written yet
+   * - 4
+     - Rotation by the stagger-adjusted delay put channels with c mod 4 = 3
+       144 degrees off at 5 MHz
+     - serious
+     - Each pair carries the window position and, separately, the geometric
+       residual for rotation; the NCO phase of frame 0 is captured per firing
+     - ``unit/sum`` sum_point_snr; ``tb`` bmode_point_1beam and bmode_point_4beam are bit-exact against the model. Two identical firings giving identical output is not tested yet
+   * - 5
+     - A frame edge near a ``clk`` edge resolves one cycle differently after a
+       re-acquisition, moving every receive time by 1.67 ns
+     - serious
+     - No fix inside the block. ``SYS_OFFSET`` is calibrated by software and
+       every acquisition raises a flag and increments ``ACQ_COUNT``
+     - ``unit/afe`` afe_reacquire_1, afe_reacquire_2; ``tb`` regs_access (REACQUIRE raises the flag) and calibrate (the ``SYS_OFFSET`` procedure)
+   * - 6
+     - A core reset alone left the FIFO write pointers running, so stale frames
+       were replayed
+     - serious
+     - Each FIFO resets as a whole through a two-way handshake
+     - ``tb`` reset_core, reset_lane (mid-traffic, access in the first cycle after each reset); ``unit/afe`` afe_core_reset_1/2, afe_fe_reset_1/2, afe_first_frame_1/2; ``formal`` FIFO proof
+   * - 7
+     - Entry 0 of list A was prefetched before a swap to list B and fired with
+       B's receive settings; the copy-back collided with sequencer reads
+     - serious
+     - While a swap is pending entry 0 is not prefetched; the swap happens at
+       the frame boundary and entry 0 is then fetched from the new bank;
+       sequencer reads have priority over the copy
+     - ``unit/seq`` seq_swap, seq_swap_seed2 (requests at random phases and twice in a frame, each frame checked against one list); ``tb`` second_frame
+   * - 8
+     - Abort closed the packet before the pipeline drained, leaving orphan
+       beats; post filter state leaked between lines; stale square-root
+       results reached the next firing
+     - serious
+     - In-band line markers and an abort marker, post state cleared at line
+       start, a generation bit on square-root requests
+     - ``unit/delay`` delay_abort, ``unit/sum`` sum_abort, ``unit/post`` post_abort and post_leakage, ``unit/out`` out_abort, ``unit/seq`` seq_abort, ``unit/tx`` tx_abort, ``unit/sqrt`` sqrt_generation. Abort at the top level is not tested yet
+   * - 9
+     - Zero-weight pairs raised out-of-window flags at shallow depth, marking
+       every line
+     - serious
+     - Only weighted pairs count, and such a pair leaves the live sum
+     - ``unit/echo`` echo_random, echo_directed (weighted and unweighted pairs past the ring)
+   * - 10
+     - A restarted front end 83 frames ahead caused endless fill and drop; an
+       index behind never rejoined; a silent lane stalled acquisition
+     - serious
+     - The index is a common timestamp, slip and missing decisions are bounded
+       by the FIFO depth, a lane outside the window is lost and rejoins with
+       no line in flight, acquisition has a timeout
+     - ``unit/afe`` afe_slip, afe_window, afe_lost, afe_silent, afe_silent_reset tests; ``tb`` reset_lane
+   * - 11
+     - Counting flops, on-chip memory exceeds 1.1 Mbit
+     - serious
+     - Memory is counted as RAM macro capacity; ``make synth`` reports macro
+       bits against the limit beside all flop-held storage
+     - ``make synth`` memory report: 1,114,112 macro bits against 1,153,434, flop bits listed beside it
+   * - 12
+     - One read lag per scan let plane waves at +-45 degrees spread past the
+       ring; a 98 mm aperture exceeds it within one sample
+     - serious
+     - The read lag is set per firing; the ring's 41 mm limit on in-aperture
+       spread is specified
+     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins). The geometry past the limit that raises the flag is not tested at the top level yet
+   * - 13
+     - The two-lane layout at about 100,000 cells needs about 30 GB to route
+     - serious
+     - ``make pnr`` runs the two-lane build unit by unit
+     - ``make pnr`` is set up for the two-lane build unit by unit but has not been run
+   * - 14
+     - A predicted delay step with bounded correction rang or lost lock near
+       the surface
+     - serious
+     - R is updated each round to the exact floor of the square root by
+       conditional-subtract stages over the geometric bound
+     - ``unit/delay`` delay_range_zero, delay_phased, delay_full_depth (every pair against the exact floor root and the exact geometry)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - With a swap pending, the frame's last line is dropped whole for lack of
+       output room, so no trailer is ever written and the swap waits forever
+     - serious
+     - The swap waits for ``jbf_out`` to consume the last line's end or abort
+       marker, whether it wrote a trailer or dropped the line
+     - ``unit/seq`` seq_swap_drop (the frame's last line held at the output for 3,000 cycles, then the swap)
+   * - 16
+     - A swap requested after entry 0 was prefetched (freeze, load, swap,
+       unfreeze) fires the old entry 0 in the new frame
+     - serious
+     - Every swap discards the prefetched entry and its transmit delays and
+       fetches entry 0 from the new bank before any firing
+     - ``unit/seq`` seq_swap_freeze (freeze, swap and unfreeze with entry 0 prefetched)
+   * - 17
+     - One read lag per scan cannot serve lines steered to +45 degrees from
+       both ends of a 40 mm array at 300 mm
+     - serious
+     - The receive part of the read lag is computed per firing from its
+       origin, angle and the array ends; the programmed lag is a margin
+     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins). The geometry past the limit that raises the flag is not tested at the top level yet
+   * - 18
+     - Plane and diverging firings at -10 and +10 degrees have only one angle,
+       so transmit and receive steering cannot differ
+     - serious
+     - The scan entry carries the transmit angle for plane and diverging
+       firings; the firing's angle steers the receive beams
+     - ``unit/tx`` tx_linear, tx_curved, tx_phased and ``unit/delay`` sweeps (plane and diverging firings use the scan entry's transmit angle, receive beams the firing's angle)
+   * - 19
+     - Four-frame FIFOs overflow within the permitted two frames of skew once
+       slack, clock phase and pointer synchronization are counted
+     - serious
+     - Eight-frame FIFOs
+     - ``unit/afe`` afe_skew_max_high_1, afe_skew_max_low_1, afe_skew_reacquire_1/2 (two frames of skew each way over clock phases, no frame refused)
+   * - 20
+     - Rounding the delay to 1/64 baseband sample costs about 4 dB against the
+       70 dB requirement at 20 mm and F/2
+     - serious
+     - Eight fraction bits reach the interpolator; the double-precision model
+       keeps delays unrounded
+     - ``unit/sum`` sum_point_snr (75.2 dB), sum_speckle_snr (72.9 dB); at the top level ``tb`` bmode tests reach 60 to 64 dB, a known issue
