@@ -39,7 +39,7 @@ Plan review
      - serious
      - The decimation phase is keyed to the round counter and firings start on
        round boundaries
-     - ``unit/demod`` demod_restart and ``unit/afe`` afe_reacquire_1, afe_reacquire_2 (phase follows the round counter across restarts). A top-level run that acquires at each index residue is not written yet
+     - ``tb`` acquire_residue_0 to acquire_residue_3 (acquisition at each index residue, output bit-exact and every delay within bound); ``unit/demod`` demod_restart
    * - 4
      - Rotation by the stagger-adjusted delay put channels with c mod 4 = 3
        144 degrees off at 5 MHz

@@ -76,6 +76,21 @@ void Bench::start(const jbf::Config& initial) {
 // Every lane starts on one global frame, so acquisition takes exactly that frame
 void Bench::acquire(int64_t frames_ahead) {
   int64_t start = int64_t(env.now / kFrameTicks) + frames_ahead;
+
+  // Move the start so that the acquired index has the requested residue
+  if (acquire_residue >= 0) {
+    int64_t latest = 0;
+    for (int lane = 0; lane < kLanes; lane++) {
+      latest = std::max(latest, env.lane_phase(lane) + env.frontends.lanes[lane].lag * kFrameTicks);
+    }
+    int64_t ahead = 0;
+    for (int lane = 0; lane < kLanes; lane++) {
+      int64_t first = env.lane_phase(lane) + env.frontends.lanes[lane].lag * kFrameTicks;
+      ahead = std::max(ahead, (latest - first) / kFrameTicks);
+    }
+    while (((start + ahead) & 3) != acquire_residue) start++;
+  }
+
   int64_t latest_arrival = 0;
   for (int lane = 0; lane < kLanes; lane++) {
     LaneDrive& drive = env.frontends.lanes[lane];

@@ -58,6 +58,7 @@ class Bench {
   int64_t round0_correction = 0; // cycles added to the round 0 estimate after calibration
   int first_release_slot = 0;    // slot of round 0 that releases frame k
   bool release_slot_forced = false;
+  int acquire_residue = -1;       // frame index k modulo 4 at acquisition, -1 for any
   int tolerance_lsb = 0;          // allowed difference from the bit-exact model
   bool dump_mismatches = false;   // write packet<N>.txt for a packet that differs
   unsigned frame_counter = 0;

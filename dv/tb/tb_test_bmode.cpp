@@ -84,6 +84,8 @@ void test_bmode(Env& env, const Args& args) {
   bench.release_slot_forced = args.number("release_slot", -1) >= 0;
   bench.dump_mismatches = args.number("dump", 0) != 0;
   bool compare = args.number("compare", 1) != 0;
+  bool snr_check = args.number("snr_check", 1) != 0;
+  bench.acquire_residue = int(args.number("residue", -1));
   bench.start(config);
   config.sys_offset = bench.calibrate(config);
 
@@ -127,7 +129,11 @@ void test_bmode(Env& env, const Args& args) {
               bench.model_noise > 0 ? 10.0 * std::log10(bench.signal_power / bench.model_noise) : 999.0);
   env.expect(bench.exact_mismatches == 0, "%llu samples differ from the bit-exact model",
              static_cast<unsigned long long>(bench.exact_mismatches));
-  env.expect(snr >= 70.0, "SNR %.1f dB below 70 dB", snr);
+  if (snr_check) env.expect(snr >= 70.0, "SNR %.1f dB below 70 dB", snr);
+  if (bench.acquire_residue >= 0) {
+    env.expect((bench.acquired_frame & 3) == bench.acquire_residue, "acquired at residue %lld, asked for %d",
+               static_cast<long long>(bench.acquired_frame & 3), bench.acquire_residue);
+  }
 }
 
 }  // namespace tb
