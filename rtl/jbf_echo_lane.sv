@@ -104,15 +104,16 @@ module jbf_echo_lane
   assign pair_data_d0 = apod_echo_pair_q.pair.kind == PairData;
   assign channel_d0   = apod_echo_pair_q.pair.channel[ChannelIdxW-1:0];
 
-  // Learn the offset of the pair stream from the schedule at the first pair. The
-  // position keeps counting while the schedule is stopped so that pairs still in
-  // flight after a re-acquisition are placed correctly.
+  // Learn the offset of the pair stream from the schedule at the first pair that
+  // arrives while the schedule runs, because the cycle count reads zero while it
+  // is stopped. The position keeps counting while the schedule is stopped so that
+  // pairs still in flight after a re-acquisition are placed correctly.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_q <= 1'b0;
       offset_q <= '0;
       position_q1 <= '0;
-    end else if (!locked_q && pair_data_d0) begin
+    end else if (!locked_q && pair_data_d0 && afe_echo_run_q) begin
       locked_q <= 1'b1;
       offset_q <= channel_d0 - afe_echo_cycle_q;
       position_q1 <= channel_d0;

@@ -91,8 +91,8 @@ Timing of writes
 
 A pair arriving in cycle t sees a write of its channel that arrived in cycle
 w when t - w >= C/2. This follows from the hold, whatever the latency of the
-pair stream. A write that arrives before the first ``PairData`` token after
-reset is stored at once and is seen by any later pair. With the demodulator
+pair stream. A write that arrives before the ring has locked to the pair stream
+(see below) is stored at once and is seen by any later pair. With the demodulator
 timing and the read lag of Geometry, a line only reads samples that were
 written many rounds earlier, so this boundary matters only for geometry past
 the limits of the ring.
@@ -101,7 +101,9 @@ Requirements on the streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ring learns the position of the read stream from the first ``PairData``
-token after reset and then predicts it from ``afe_all_sched_q.cycle``. You
+token after reset that arrives while ``afe_all_sched_q.run`` is high, and then
+predicts it from ``afe_all_sched_q.cycle``. A token that arrives while the
+schedule is stopped is not used, because the cycle count reads zero then. You
 must therefore keep these rules, which an assertion checks:
 
 * The pair stream must be in channel order 0 to C - 1 in every slot, one
