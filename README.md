@@ -89,6 +89,8 @@ placement; no layout has been run yet.
 | Use case 1, top level, against the bit-exact model | 0 of 25,600 samples differ (point, speckle, 64-line frame) | exact | `make test UNIT=tb` |
 | Beam samples recomputed by the retire checker | every sample of every bmode run equal to the recomputed sum of what was consumed | exact | `make test UNIT=tb` (jbf_retire_checker) |
 | 64-line frame of continuous input, TREADY 60% | 64 complete packets, no drop, no truncation | no sample dropped | `make test UNIT=tb` (bmode_frame64) |
+| Sample path: FIFO (depth 4, both clock domains), frames through the receive front | proved, unbounded (abc pdr) | proof | `make formal` |
+| Sample path: ring writes land once, in place, and held reads return them | proved to 52 cycles (abc bmc3) | proof | `make formal` |
 | Demodulator response, 1 to 10 MHz | passband within 0.0031 dB, rejection at least 73.6 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 
 Synthesis per unit, full build (8 lanes, 16 channels, 4 beams), from
@@ -141,7 +143,11 @@ also in dv/known_failures.txt, so they run in CI without failing it.
 7. `make synth` of the whole top did not finish in one run; per-unit runs
    stand in for it.
 8. The mutation table is not drawn yet, and the coverage target is not set
-   up. `make formal` runs outside CI.
+   up. `make formal` (about 22 minutes) runs outside CI. The FIFO is proved at
+   a depth of 4, not at the 8 and 16 frames of the builds (those did not
+   converge), the ring proof is bounded at 52 cycles, so it reaches no index
+   wrap, and the FIFO's overflow pulse can merge two overflows that arrive
+   close together.
 9. Flop storage is far above the plan's estimate (about 319 kbit against
    90 kbit), mostly the demodulator's filter state (140 kbit) and the pair
    state in jbf_delay (54 kbit).
