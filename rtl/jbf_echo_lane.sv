@@ -213,6 +213,9 @@ module jbf_echo_lane
     end
   end
 
+  // Skip the macro read of a pair that arrives before the ring has locked while the
+  // schedule is stopped, because a write is released at once then and could meet
+  // it in the same macro. Such a pair belongs to a line whose cadence was lost.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q1 <= 1'b0;
@@ -220,7 +223,7 @@ module jbf_echo_lane
       read_q3 <= 1'b0;
       read_q4 <= 1'b0;
     end else begin
-      read_q1 <= pair_data_d0;
+      read_q1 <= pair_data_d0 && (locked_q || afe_echo_run_q);
       read_q2 <= read_q1;
       read_q3 <= read_q2;
       read_q4 <= read_q3;

@@ -103,7 +103,12 @@ Requirements on the streams
 The ring learns the position of the read stream from the first ``PairData``
 token after reset that arrives while ``afe_all_sched_q.run`` is high, and then
 predicts it from ``afe_all_sched_q.cycle``. A token that arrives while the
-schedule is stopped is not used, because the cycle count reads zero then. You
+schedule is stopped is not used, because the cycle count reads zero then. A
+``PairData`` token that arrives before the ring has locked while the schedule
+is stopped does not read the macros. It leaves with zero taps and no
+out-of-window flag, because a write is released at once before the lock and
+could meet its read. Such a token can only belong to a line whose cadence was
+lost, which is aborted. You
 must therefore keep these rules, which an assertion checks:
 
 * The pair stream must be in channel order 0 to C - 1 in every slot, one

@@ -90,7 +90,7 @@ placement; no layout has been run yet.
 | Beam samples recomputed by the retire checker | every sample of every bmode run equal to the recomputed sum of what was consumed | exact | `make test UNIT=tb` (jbf_retire_checker) |
 | 64-line frame of continuous input, TREADY 60% | 64 complete packets, no drop, no truncation | no sample dropped | `make test UNIT=tb` (bmode_frame64) |
 | Sample path: FIFO (depth 4, both clock domains), frames through the receive front | proved, unbounded (abc pdr) | proof | `make formal` |
-| Sample path: ring writes land once, in place, and held reads return them | proved to 52 cycles (abc bmc3) only when no data pair reaches the ring while the schedule is stopped before it has locked; without that restriction the check fails at step 41 (a known issue) | proof | `make formal` |
+| Sample path: ring writes land once, in place, and held reads return them, no macro read and written at once | proved to 52 cycles (abc bmc3) | proof | `make formal` |
 | Demodulator response, 1 to 10 MHz | passband within 0.0031 dB, rejection at least 73.6 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 
 Synthesis per unit, full build (8 lanes, 16 channels, 4 beams), from
@@ -148,30 +148,24 @@ also in dv/known_failures.txt, so they run in CI without failing it.
    converge), the ring proof is bounded at 52 cycles, so it reaches no index
    wrap, and the FIFO's overflow pulse can merge two overflows that arrive
    close together.
-9. `make formal` fails: the unrestricted ring check (ring bmc) finds a write
-   and a read on one echo macro in the same cycle at step 41. The first cause
-   (the ring locking to a pair that arrived while the schedule was stopped)
-   is fixed, but the check still fails and the new trace has not been
-   analysed. It needs a data pair to reach the ring around a re-acquisition
-   before the ring has locked.
-10. Flop storage is far above the plan's estimate (about 319 kbit against
+9. Flop storage is far above the plan's estimate (about 319 kbit against
    90 kbit), mostly the demodulator's filter state (140 kbit) and the pair
    state in jbf_delay (54 kbit).
-11. The receive front has no timeout for lanes whose indices never agree
+10. The receive front has no timeout for lanes whose indices never agree
     during acquisition; only silent lanes are left out.
-12. A lane that rejoins after a front-end reset typically raises two to four
+11. A lane that rejoins after a front-end reset typically raises two to four
     MISSING events first, because its first frame is ahead of the expected
     index.
-13. The receive-front unit model was written by the designer of jbf_afe, so it
+12. The receive-front unit model was written by the designer of jbf_afe, so it
     is not an independent check.
-14. The read-lag bound does not cover the extra transmit time of focused MLA
+13. The read-lag bound does not cover the extra transmit time of focused MLA
     beams beyond the focus with wide spacing; the specification tells you to
     add that margin to `READ_LAG`.
-15. With the real demodulator delay, `tap_before_start` is never set in the
+14. With the real demodulator delay, `tap_before_start` is never set in the
     full build, so that path is exercised only by a reduced unit build.
-16. The testbench's own estimate of round 0 is one round early; the
+15. The testbench's own estimate of round 0 is one round early; the
     calibration shot corrects it, but the cause is not known.
-17. rtl/jbf_tx_prep.sv has about 580 lines of logic in one module and is not
+16. rtl/jbf_tx_prep.sv has about 580 lines of logic in one module and is not
     split.
-18. The post filter centres output m on input D m - 15 (D - 1), up to 105
+17. The post filter centres output m on input D m - 15 (D - 1), up to 105
     samples late at decimation 8, as the specification states.
