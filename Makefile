@@ -38,7 +38,7 @@ PNR_UNITS ?= regs seq tx afe demod delay apod echo sum post out
 UNIT ?=
 TEST ?=
 
-.PHONY: all lint lint-lists elab test formal synth pnr mutants clean help \
+.PHONY: all lint lint-lists elab test test-long formal synth pnr mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -47,6 +47,7 @@ help:
 	@echo "make lint      Verilator -Wall and slang on the full, pnr and formal builds"
 	@echo "make elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test      unit and top-level tests (UNIT=afe for one directory, TEST=glob)"
+	@echo "make test-long long top-level runs outside CI (dv/*/long*.txt)"
 	@echo "make formal    SymbiYosys proofs of the sample path and their simulation"
 	@echo "make synth     ASAP7 synthesis of the full build and its reports (SYNTH_UNIT=jbf_regs for one unit)"
 	@echo "make pnr       ASAP7 layout of the two-lane build, unit by unit"
@@ -98,6 +99,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test:
 	python3 dv/run_tests.py $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+
+# Long top-level runs, outside CI
+test-long:
+	python3 dv/run_tests.py --long $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
 
 # Prove the sample path in SymbiYosys, then run the same properties in simulation
 formal:

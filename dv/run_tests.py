@@ -64,7 +64,7 @@ def read_file_list(rtl_dir):
     return sources
 
 
-def find_dirs():
+def find_dirs(long_runs=False):
     """Find every test directory that has a tests.txt, the slow top-level build first."""
     dirs = []
     if (ROOT / "dv" / "tb" / "tests.txt").exists():
@@ -75,7 +75,13 @@ def find_dirs():
         top = f"tb_{unit}" if wrapper.exists() else f"jbf_{unit}"
         dirs.append(TestDir(tests_file.parent, top, UNIT_TIMEOUT))
     for test_dir in dirs:
-        for line in (test_dir.path / "tests.txt").read_text().splitlines():
+        lines = []
+        lists = sorted(test_dir.path.glob("tests*.txt"))
+        if long_runs:
+            lists = sorted(test_dir.path.glob("long*.txt"))
+        for tests_file in lists:
+            lines += tests_file.read_text().splitlines()
+        for line in lines:
             fields = line.split("#")[0].split()
             if fields:
                 test_dir.tests.append((fields[0], fields[1:]))
@@ -161,10 +167,14 @@ def main():
     parser.add_argument("--test", help="run the tests whose name matches this glob")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="tests run in parallel")
+    parser.add_argument("--long", action="store_true",
+                        help="run the long runs listed in long*.txt instead of the CI tests")
+    parser.add_argument("--build", default=os.environ.get("JBF_TEST_BUILD", str(ROOT / "build" / "test")),
+                        help="build folder for the test binaries and logs")
     args = parser.parse_args()
 
-    build_root = ROOT / "build" / "test"
-    dirs = find_dirs()
+    build_root = Path(args.build).resolve()
+    dirs = find_dirs(args.long)
     if args.unit:
         wanted = "tb" if args.unit == "tb" else f"unit/{args.unit}"
         dirs = [d for d in dirs if d.name == wanted]

@@ -19,6 +19,11 @@ long Args::number(const std::string& name, long fallback) const {
   return value.empty() ? fallback : std::strtol(value.c_str(), nullptr, 0);
 }
 
+std::map<std::string, TestFunction>& test_table() {
+  static std::map<std::string, TestFunction> table;
+  return table;
+}
+
 }  // namespace tb
 
 int main(int argc, char** argv) {
@@ -29,11 +34,14 @@ int main(int argc, char** argv) {
   std::string label = args.text("name", name);
   uint64_t seed = uint64_t(args.number("seed", 1));
 
-  const std::map<std::string, void (*)(tb::Env&, const tb::Args&)> tests = {
-      {"regs_reset", tb::test_regs_reset}, {"regs_access", tb::test_regs_access},
-      {"model_selftest", tb::test_model_selftest}, {"reset_core", tb::test_reset_core},
-      {"reset_lane", tb::test_reset_lane}, {"calibrate", tb::test_calibrate},
-      {"bmode", tb::test_bmode}};
+  auto& tests = tb::test_table();
+  tests.emplace("regs_reset", tb::test_regs_reset);
+  tests.emplace("regs_access", tb::test_regs_access);
+  tests.emplace("model_selftest", tb::test_model_selftest);
+  tests.emplace("reset_core", tb::test_reset_core);
+  tests.emplace("reset_lane", tb::test_reset_lane);
+  tests.emplace("calibrate", tb::test_calibrate);
+  tests.emplace("bmode", tb::test_bmode);
   auto found = tests.find(name);
   if (found == tests.end()) {
     std::printf("FAIL %s: unknown test\n", label.c_str());

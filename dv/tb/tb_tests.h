@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <map>
 #include <string>
 
 #include "tb_env.h"
@@ -16,6 +17,15 @@ class Args {
 
  private:
   VerilatedContext* context_;
+};
+
+using TestFunction = void (*)(Env&, const Args&);
+
+// Test table, filled by a Registration object in each test file
+std::map<std::string, TestFunction>& test_table();
+
+struct Registration {
+  Registration(const char* name, TestFunction function) { test_table()[name] = function; }
 };
 
 void test_regs_reset(Env& env, const Args& args);
