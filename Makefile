@@ -30,15 +30,22 @@ SLANG_LINT := slang -q -Werror --top $(TOP)
 # Synthesis in the OpenROAD flow
 FLOW_HOME ?= /opt/orfs/flow
 export TMPDIR := /tmp
+UNITS := regs seq tx afe demod delay apod echo sum post out
 SYNTH_UNIT ?= jbf_top
 SYNTH_WORK := $(BUILD)/synth/$(SYNTH_UNIT)_full
-ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk JBF_ROOT=$(ROOT)
-PNR_UNITS ?= regs seq tx afe demod delay apod echo sum post out
+SYNTH_JOBS ?= 3
+SYNTH_UNIT_HOME ?= $(BUILD)/synth
+ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk JBF_ROOT=$(ROOT) \
+  JBF_UNITS="$(addprefix jbf_,$(UNITS))"
+unit_work = $(SYNTH_UNIT_HOME)/jbf_$(1)_full
+unit_netlist = $(call unit_work,$(1))/results/asap7/jbf_$(1)_full/base/1_2_yosys.v
+TOP_RESULTS := $(BUILD)/synth/$(TOP)_full/results/asap7/$(TOP)_full/base
+PNR_UNITS ?= $(UNITS)
 
 UNIT ?=
 TEST ?=
 
-.PHONY: all lint lint-lists elab test test-long formal synth pnr mutants clean help \
+.PHONY: all lint lint-lists elab test test-long formal synth synth-top synth-stitch synth-unit pnr mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -108,13 +115,41 @@ test-long:
 formal:
 	bash dv/formal/run.sh
 
-# Synthesize the full build (or SYNTH_UNIT alone), time it and extract the figures
-synth:
+# Synthesize the full build as one netlist, or SYNTH_UNIT alone
+synth: synth-$(if $(filter $(TOP),$(SYNTH_UNIT)),top,unit)
+
+# Synthesize each unit to its own netlist, a few at a time because of memory,
+# then stitch them under the top level and time the whole
+synth-top:
+	@start=$$(date +%s); \
+	printf '%s\n' $(UNITS) | xargs -P $(SYNTH_JOBS) -n 1 bash -c \
+	  'unit=$$0; mkdir -p $(call unit_work,$${unit}) && echo "== synth jbf_$${unit}" && \
+	   $(ORFS) WORK_HOME=$(call unit_work,$${unit}) JBF_BUILD=full JBF_UNIT=jbf_$${unit} \
+	     $(call unit_netlist,$${unit}) > $(call unit_work,$${unit})/synth.log 2>&1 || \
+	   { echo "error: jbf_$${unit} failed, see $(call unit_work,$${unit})/synth.log"; exit 255; }'; \
+	$(MAKE) --no-print-directory synth-stitch; \
+	echo "== synth took $$(( $$(date +%s) - start )) s"
+
+# Stitch the unit netlists that are in SYNTH_UNIT_HOME, time and report them
+synth-stitch:
+	@mkdir -p $(SYNTH_WORK)
+	@echo "== synth top-level glue"
+	$(ORFS) WORK_HOME=$(SYNTH_WORK) JBF_BUILD=full JBF_UNIT=$(TOP) $(TOP_RESULTS)/1_2_yosys.v > $(SYNTH_WORK)/synth.log 2>&1
+	python3 syn/stitch.py --glue $(TOP_RESULTS)/1_2_yosys.v --output $(TOP_RESULTS)/$(TOP)_stitched.v \
+	  $(foreach unit,$(UNITS),jbf_$(unit)=$(call unit_netlist,$(unit)))
+	@echo "== time the stitched netlist"
+	$(ORFS) WORK_HOME=$(SYNTH_WORK) JBF_BUILD=full JBF_UNIT=$(TOP) RUN_SCRIPT=$(ROOT)/syn/sta.tcl \
+	  JBF_STA_DESIGN=$(TOP)_stitched.v JBF_STA_SDC=1_2_yosys.sdc run > $(SYNTH_WORK)/sta.log
+	python3 syn/report.py --sta $(SYNTH_WORK)/sta.log $(SYNTH_WORK) \
+	  $(foreach unit,$(UNITS),$(call unit_work,$(unit))) | tee $(SYNTH_WORK)/summary.txt
+
+# Synthesize and time one unit
+synth-unit:
 	@mkdir -p $(SYNTH_WORK)
 	$(ORFS) WORK_HOME=$(SYNTH_WORK) JBF_BUILD=full JBF_UNIT=$(SYNTH_UNIT) synth
 	$(ORFS) WORK_HOME=$(SYNTH_WORK) JBF_BUILD=full JBF_UNIT=$(SYNTH_UNIT) \
-	  RUN_SCRIPT=$(ROOT)/syn/sta.tcl run > $(SYNTH_WORK)/sta.log
-	python3 syn/report.py $(SYNTH_WORK) | tee $(SYNTH_WORK)/summary.txt
+	  RUN_SCRIPT=$(ROOT)/syn/sta.tcl JBF_STA_DESIGN=1_synth.odb JBF_STA_SDC=1_synth.sdc run > $(SYNTH_WORK)/sta.log
+	python3 syn/report.py --sta $(SYNTH_WORK)/sta.log $(SYNTH_WORK) | tee $(SYNTH_WORK)/summary.txt
 
 # Lay out the two-lane build one unit at a time, to routing
 pnr:

@@ -30,6 +30,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
+# Synthesize the top level as glue around the units, which are left as black
+# boxes and replaced by their own netlists before timing. The whole design in
+# one Yosys run did not finish within an hour. Flatten the glue, because the
+# hierarchy pass has no size estimate for a black box.
+ifeq ($(JBF_UNIT),jbf_top)
+export SYNTH_BLACKBOXES = $(or $(JBF_UNITS),$(error JBF_UNITS must list the units of jbf_top))
+export SYNTH_HIERARCHICAL = 0
+endif
 export ADDER_MAP_FILE :=
 
 # Map with the area script. The speed script took about four times as long on
