@@ -38,7 +38,7 @@ PNR_UNITS ?= regs seq tx afe demod delay apod echo sum post out
 UNIT ?=
 TEST ?=
 
-.PHONY: all lint lint-lists elab test test-long formal synth pnr mutants clean help \
+.PHONY: all lint lint-lists elab test test-long coverage formal synth pnr mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -48,6 +48,7 @@ help:
 	@echo "make elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test      unit and top-level tests (UNIT=afe for one directory, TEST=glob)"
 	@echo "make test-long long top-level runs outside CI (dv/*/long*.txt)"
+	@echo "make coverage  the suite with coverage builds, against 90% of lines and branches"
 	@echo "make formal    SymbiYosys proofs of the sample path and their simulation"
 	@echo "make synth     ASAP7 synthesis of the full build and its reports (SYNTH_UNIT=jbf_regs for one unit)"
 	@echo "make pnr       ASAP7 layout of the two-lane build, unit by unit"
@@ -103,6 +104,11 @@ test:
 # Long top-level runs, outside CI
 test-long:
 	python3 dv/run_tests.py --long $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+
+# Run the suite again with coverage builds, then sum lines, branches and cover points
+coverage:
+	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage $(if $(UNIT),--unit $(UNIT))
+	python3 scripts/coverage.py $(BUILD)/coverage
 
 # Prove the sample path in SymbiYosys, then run the same properties in simulation
 formal:

@@ -18,6 +18,8 @@ FILE_LIST = ROOT / "rtl" / "jbf_full.f"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 CHECKERS = ROOT / "dv" / "checkers"
 CHECKED_DIRS = ("tb", "unit/checkers")
+COVERAGE = ROOT / "dv" / "coverage"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 BUILD_JOBS = 2
 BUILD_TIMEOUT = 1800
@@ -120,7 +122,7 @@ def run_limited(command, log_path, timeout, cwd=None):
             return None
 
 
-def build(test_dir, build_root, rtl_dir, jobs=BUILD_JOBS):
+def build(test_dir, build_root, rtl_dir, jobs=BUILD_JOBS, coverage=False):
     """Build one test directory. Return (ok, log path)."""
     out = test_dir.build_dir(build_root)
     out.mkdir(parents=True, exist_ok=True)
@@ -128,7 +130,14 @@ def build(test_dir, build_root, rtl_dir, jobs=BUILD_JOBS):
     extra = sorted(test_dir.path.glob("*.sv")) + sorted(test_dir.path.glob("*.cpp"))
     if test_dir.name in CHECKED_DIRS:
         extra += sorted(CHECKERS.glob("*.sv")) + sorted(CHECKERS.glob("*.cpp"))
-    command = VERILATOR + [
+    flags = []
+    if coverage:
+        # Bind the dump module into whatever the top of this directory is
+        bind = out / "jbf_coverage_bind.sv"
+        bind.write_text(f"bind {test_dir.top} jbf_coverage_save u_coverage_save ();\n")
+        extra += [COVERAGE / "jbf_coverage_save.sv", COVERAGE / "jbf_coverage_save.cpp", bind]
+        flags = COVERAGE_FLAGS
+    command = VERILATOR + flags + [
         "-j", str(jobs),
         "--top-module", test_dir.top,
         "--Mdir", str(out),
@@ -139,7 +148,7 @@ def build(test_dir, build_root, rtl_dir, jobs=BUILD_JOBS):
     return code == 0 and test_dir.binary(build_root).exists(), log_path
 
 
-def run_test(test_dir, build_root, name, plusargs, timeout=None):
+def run_test(test_dir, build_root, name, plusargs, timeout=None, coverage=False):
     """Run one test. Return ('pass' | 'fail' | 'timeout', seconds, log path)."""
     out = test_dir.build_dir(build_root)
     log_path = out / f"{name}.log"
@@ -148,6 +157,8 @@ def run_test(test_dir, build_root, name, plusargs, timeout=None):
         "+verilator+rand+reset+2",
         f"+verilator+seed+{test_seed(name)}",
     ] + plusargs
+    if coverage:
+        command.append(f"+verilator+coverage+file+{out / (name + '.dat')}")
     start = time.monotonic()
     code = run_limited(command, log_path, timeout or test_dir.timeout, cwd=out)
     seconds = time.monotonic() - start
@@ -169,6 +180,8 @@ def main():
                         help="tests run in parallel")
     parser.add_argument("--long", action="store_true",
                         help="run the long runs listed in long*.txt instead of the CI tests")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage and keep a .dat per test")
     parser.add_argument("--build", default=os.environ.get("JBF_TEST_BUILD", str(ROOT / "build" / "test")),
                         help="build folder for the test binaries and logs")
     args = parser.parse_args()
@@ -225,7 +238,8 @@ def main():
         pending = []
 
         def run_one(test_dir, name, plusargs):
-            status, seconds, log_path = run_test(test_dir, build_root, name, plusargs)
+            status, seconds, log_path = run_test(test_dir, build_root, name, plusargs,
+                                                 coverage=args.coverage)
             with lock:
                 counts["executed"] += 1
             detail = f"({seconds:.1f} s)" if status != "timeout" else "(wall-clock limit)"
@@ -233,7 +247,7 @@ def main():
 
         def build_one(test_dir):
             start = time.monotonic()
-            ok, log_path = build(test_dir, build_root, ROOT / "rtl")
+            ok, log_path = build(test_dir, build_root, ROOT / "rtl", coverage=args.coverage)
             seconds = time.monotonic() - start
             with lock:
                 print(f"{'built' if ok else 'BUILD FAILED'} {test_dir.name} "

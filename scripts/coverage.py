@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Juterbog-BF coverage summary."""
+
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+TARGET = 90.0
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(build):
+    """Sum the counts of every coverage point over all runs under build."""
+    counts = defaultdict(int)
+    files = sorted(build.rglob("*.dat"))
+    for path in files:
+        if path.name.endswith("__verFiles.dat"):
+            continue
+        for line in path.read_text(errors="replace").splitlines():
+            match = POINT.match(line)
+            if not match:
+                continue
+            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+            key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("page", ""),
+                   fields.get("o", ""), fields.get("n", ""), fields.get("h", ""))
+            counts[key] += int(match.group(2))
+    return counts, len(files)
+
+
+def read_exclusions():
+    """Return {(file, line or None): reason}; every exclusion must give a reason."""
+    excluded = {}
+    if not EXCLUSIONS.exists():
+        return excluded
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        where, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"error: exclusion on line {number} of {EXCLUSIONS.name} gives no reason")
+        file, _, at = where.partition(":")
+        excluded[(file, int(at) if at else None)] = reason.strip()
+    return excluded
+
+
+def design_file(path):
+    relative = Path(path).resolve()
+    try:
+        relative = relative.relative_to(ROOT)
+    except ValueError:
+        return None
+    name = relative.as_posix()
+    if not name.startswith("rtl/") or name.endswith("_checker.sv"):
+        return None
+    return name
+
+
+def main():
+    build = Path(sys.argv[1]) if len(sys.argv) > 1 else ROOT / "build" / "coverage"
+    counts, runs = read_points(build)
+    if not counts:
+        print(f"error: no coverage data under {build}")
+        return 1
+    excluded = read_exclusions()
+
+    # Tally lines and branches of the design, and cover points everywhere
+    totals = {"line": [0, 0], "branch": [0, 0], "cover": [0, 0]}
+    per_file = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    missed = []
+    for (file, line, page, _, _, hier), count in sorted(counts.items()):
+        kind = {"v_line": "line", "v_branch": "branch"}.get(page.split("/")[0])
+        if page.startswith("v_user"):
+            totals["cover"][0] += 1
+            totals["cover"][1] += count > 0
+            if count == 0:
+                missed.append(f"cover point {Path(file).name}:{line} ({hier})")
+            continue
+        name = design_file(file)
+        if kind is None or name is None:
+            continue
+        if (name, None) in excluded or (name, line) in excluded:
+            continue
+        per_file[name][kind][0] += 1
+        per_file[name][kind][1] += count > 0
+        totals[kind][0] += 1
+        totals[kind][1] += count > 0
+        if count == 0:
+            missed.append(f"{kind} {name}:{line} ({hier})")
+
+    print(f"coverage from {runs} runs")
+    print(f"{'file':32} {'lines':>16} {'branches':>16}")
+    for name, data in sorted(per_file.items()):
+        cells = [f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-" for total, hit in
+                 (data["line"], data["branch"])]
+        print(f"{name:32} {cells[0]:>16} {cells[1]:>16}")
+    for (file, line), reason in sorted(excluded.items(), key=lambda item: (item[0][0], item[0][1] or 0)):
+        print(f"excluded {file}{':' + str(line) if line else ''}: {reason}")
+
+    report = build / "missed.txt"
+    report.write_text("\n".join(missed) + "\n")
+    print(f"points never reached: {len(missed)}, listed in {report}")
+
+    known = KNOWN_FAILURES.read_text() if KNOWN_FAILURES.exists() else ""
+    failed = False
+    for kind, label in (("line", "lines"), ("branch", "branches"), ("cover", "cover points")):
+        total, hit = totals[kind]
+        if total == 0:
+            print(f"FAIL   coverage/{kind}: no {label} found")
+            failed = True
+            continue
+        percent = 100.0 * hit / total
+        status = "PASS" if percent >= TARGET else "FAIL"
+        if status == "FAIL" and re.search(rf"^coverage/{kind}\s", known, re.M):
+            status = "KNOWN"
+        print(f"{status:6} coverage/{kind}: {hit} of {total} {label}, {percent:.1f}% (target {TARGET:.0f}%)")
+        failed |= status == "FAIL"
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
