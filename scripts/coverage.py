@@ -25,8 +25,9 @@ def read_points(build):
             if not match:
                 continue
             fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+            # Instances of one module share their points, so leave the hierarchy out
             key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("page", ""),
-                   fields.get("o", ""), fields.get("n", ""), fields.get("h", ""))
+                   fields.get("o", ""), fields.get("n", ""))
             counts[key] += int(match.group(2))
     return counts, len(files)
 
@@ -72,13 +73,13 @@ def main():
     totals = {"line": [0, 0], "branch": [0, 0], "cover": [0, 0]}
     per_file = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     missed = []
-    for (file, line, page, _, _, hier), count in sorted(counts.items()):
+    for (file, line, page, comment, _), count in sorted(counts.items()):
         kind = {"v_line": "line", "v_branch": "branch"}.get(page.split("/")[0])
         if page.startswith("v_user"):
             totals["cover"][0] += 1
             totals["cover"][1] += count > 0
             if count == 0:
-                missed.append(f"cover point {Path(file).name}:{line} ({hier})")
+                missed.append(f"cover point {Path(file).name}:{line} ({comment})")
             continue
         name = design_file(file)
         if kind is None or name is None:
@@ -90,7 +91,7 @@ def main():
         totals[kind][0] += 1
         totals[kind][1] += count > 0
         if count == 0:
-            missed.append(f"{kind} {name}:{line} ({hier})")
+            missed.append(f"{kind} {name}:{line} ({comment})")
 
     print(f"coverage from {runs} runs")
     print(f"{'file':32} {'lines':>16} {'branches':>16}")

@@ -17,6 +17,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "table.rst"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+MAX_WAIVERS = 2
 WORK = ROOT / "build" / "mutants"
 SEED = "juterbog-bf mutants"
 DRAW_SIZE = 30
@@ -417,13 +419,41 @@ def run(ids, jobs):
             print(f"{row['id']} {results[row['id']]:14} {row['file']}:{row['line']} ({row['test']})")
             sys.stdout.flush()
 
+    # A survivor passes only with a written waiver, and only two may have one
+    waivers = read_waivers()
+    if len(waivers) > MAX_WAIVERS:
+        print(f"error: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+    for ident, outcome in results.items():
+        if outcome == "survived" and ident in waivers:
+            results[ident] = "waived"
+            print(f"{ident} waived: {waivers[ident]}")
+
     report = WORK / "results.txt"
     report.write_text("".join(f"{row['id']} {results[row['id']]}\n" for row in rows))
     counts = {}
     for outcome in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    return 0 if counts.get("killed", 0) == len(rows) else 1
+    caught = counts.get("killed", 0) + counts.get("waived", 0)
+    print(f"{caught} passed, {len(rows) - caught} failed")
+    return 0 if caught == len(rows) else 1
+
+
+def read_waivers():
+    """Return {id: reason} from the waiver list; a waiver without a reason is an error."""
+    waivers = {}
+    if not WAIVERS.exists():
+        return waivers
+    for line in WAIVERS.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        ident, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"error: waiver {ident} gives no reason")
+        waivers[ident] = reason.strip()
+    return waivers
 
 
 def main():
