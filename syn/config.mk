@@ -61,8 +61,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and layout
+# Floorplan and layout. The sequencer and the output unit take the whole
+# configuration bus, and their 9,900 pins need a perimeter of about 950 um, so
+# size their die by the pins rather than by the cells.
+JBF_PIN_BOUND_UNITS = jbf_seq jbf_out
+ifneq ($(filter $(JBF_UNIT),$(JBF_PIN_BOUND_UNITS)),)
+export DIE_AREA = 0 0 260 260
+export CORE_AREA = 5 5 255 255
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100

@@ -57,7 +57,7 @@ def copy_glue(path, units, output):
         if other and "_ASAP7_" not in other.group(1) and other.group(1) not in units:
             connections[other.group(1)] = set()
         start = PARAMETERS.match(line)
-        if start and start.group(1) in units:
+        if start:
             skipping = True
             instance = start.group(1)
             continue
