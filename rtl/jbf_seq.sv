@@ -6,7 +6,7 @@ module jbf_seq
     input logic clk,
     input logic rst_n,
 
-    // Only the list length, scan table, pattern validity and scan controls are used
+    // Only the list length, scan table, pattern validity, decimation and scan controls are used
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t   regs_all_cfg_q,
     input ctrl_t  regs_all_ctrl_q,
@@ -43,6 +43,11 @@ module jbf_seq
 );
 
   localparam int unsigned OutstandingW = 3;
+
+  // A line runs depth + 15 (D - 1) samples, for the post filter's tail at a
+  // decimation of D, and the sum must fit the 12-bit sample count
+  localparam int unsigned SampleCountMax = 2 ** DepthW - 1;
+  localparam int unsigned PostTail = 15;
 
   typedef enum logic [2:0] {
     SlotEmpty,
@@ -85,6 +90,7 @@ module jbf_seq
   logic last_entry;
   logic trig_rise;
   scan_entry_t check_scan;
+  logic [DepthW-1:0] depth_limit;
   logic check_invalid;
 
   assign round_start = afe_all_sched_q.run && afe_all_sched_q.cycle == '0;
@@ -111,9 +117,20 @@ module jbf_seq
       timing_met && !regs_all_ctrl_q.freeze && scan_wanted &&
       !(frame_start && regs_seq_swap_pending_q);
 
+  // Limit the depth by the decimation
+  always_comb begin
+    unique case (regs_all_cfg_q.decim_log2)
+      2'd0: depth_limit = DepthW'(SampleCountMax);
+      2'd1: depth_limit = DepthW'(SampleCountMax - PostTail);
+      2'd2: depth_limit = DepthW'(SampleCountMax - 3 * PostTail);
+      default: depth_limit = DepthW'(SampleCountMax - 7 * PostTail);
+    endcase
+  end
+
   // Check the fetched entry and its scan entry
   assign check_scan = regs_all_cfg_q.scan[slot_firing_q.scan_index];
   assign check_invalid = slot_firing_q.mode == 2'd3 || check_scan.depth == '0 ||
+      check_scan.depth > depth_limit ||
       !regs_all_cfg_q.pattern_valid[check_scan.pattern_sel] ||
       (frame_start && (regs_all_cfg_q.firing_count == '0 ||
        regs_all_cfg_q.firing_count > 11'(FiringEntries)));

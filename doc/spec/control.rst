@@ -20,6 +20,17 @@ Firing
   that of the line being fired, with a minimum of one round.
   ``ERR.PRI_STRETCH`` is raised at most once per line.
 
+  The decision is taken in the cycle in which ``afe_all_sched_q.cycle`` is
+  0, and ``seq_all_fire_q`` is high in the next cycle, in which
+  ``afe_all_sched_q.cycle`` is 1. The line's ``fire_round`` is the value of
+  ``afe_all_sched_q.round`` in both cycles.
+
+Line in flight
+  ``seq_afe_idle_q`` is low while a line is in flight. It goes low in the
+  cycle in which ``seq_all_fire_q`` is high. It goes high again in the cycle
+  after ``delay_seq_line_done_q`` is high, or in the cycle in which
+  ``seq_all_abort_q`` is high, whichever comes first.
+
 Prefetch
   While line f receives, entry f+1 is read and its transmit delays are
   computed. Entry 0 of the next frame is prefetched in the same way, unless a
@@ -60,6 +71,11 @@ Configuration check
   Each firing entry is checked when it is fetched, together with the scan
   entry it selects. Mode 3, a depth of 0, or a selected pattern of length 0 is
   invalid, and so is a ``FIRING_COUNT`` of 0 or above 1,024 at a frame start.
+  A depth is also invalid when it exceeds 4,095 - 15 (D - 1), where D is the
+  output decimation in ``POST``. The line runs 15 (D - 1) samples past its
+  depth to flush the post filter, and the total must fit the 12-bit sample
+  count, so the deepest valid line is 4,095, 4,080, 4,050 or 3,990 samples at
+  a decimation of 1, 2, 4 or 8.
   The invalid line is not fired, the scan stops and ``ERR.CONFIG_INVALID`` is
   raised. The frame index advances as for an abort. The scan restarts on
   ``CMD.SINGLE``, a rising edge of ``CTRL.RUN``, or an applied swap.

@@ -250,7 +250,8 @@ Sixteen entries of two words at 0x0800 + 8s (word 0) and 0x0804 + 8s (word
        step; curved and phased arrays, angular, 1/64 degree per step
    * - 0
      - 21:10
-     - Depth: output samples per beam before decimation, 1 to 4,095
+     - Depth: output samples per beam before decimation, 1 to 4,095, less
+       at an output decimation above 1 (see Configuration check)
    * - 0
      - 23:22
      - Pulse pattern select

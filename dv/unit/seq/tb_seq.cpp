@@ -47,6 +47,7 @@ struct List {
   uint32_t count = 1;
   std::vector<uint32_t> firing = std::vector<uint32_t>(JBF_FIRING_ENTRIES, 0);
   uint64_t scan[JBF_SCAN_ENTRIES] = {};
+  uint32_t decim_log2 = 0;
   int id = 0;
 };
 
@@ -181,6 +182,12 @@ bool entry_valid(const List& list, uint32_t index, bool frame_start) {
   uint32_t word = list.firing[index];
   uint64_t scan = scan_of(list, word);
   if (JBF_FIELD_GET(JBF_FIRING_MODE, word) == 3 || depth_of(scan) == 0) {
+    return false;
+  }
+
+  // The line with its post-filter tail must fit the 12-bit sample count
+  uint32_t decimation = 1u << list.decim_log2;
+  if (depth_of(scan) + 15 * (decimation - 1) > 4095) {
     return false;
   }
   if (frame_start && (list.count == 0 || list.count > JBF_FIRING_ENTRIES)) {
@@ -550,6 +557,7 @@ List make_list(int id, uint32_t count, uint32_t max_depth, uint32_t max_pri) {
 // Write a list into the shadow copy
 void load_shadow(const List& list) {
   write_reg(JBF_FIRING_COUNT, list.count);
+  write_reg(JBF_POST, JBF_FIELD(JBF_POST_DECIM, list.decim_log2) | JBF_FIELD(JBF_POST_GAIN, 0x0100));
   for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
     write_reg(JBF_SCAN_WORD0(s), static_cast<uint32_t>(list.scan[s]));
     write_reg(JBF_SCAN_WORD1(s), static_cast<uint32_t>(list.scan[s] >> 32));
@@ -861,6 +869,34 @@ void test_config() {
   report("config");
 }
 
+// Entries deeper than the sample count allows at their decimation are invalid
+void test_depth_limit() {
+  const uint32_t limits[4] = {4095, 4080, 4050, 3990};
+  for (uint32_t decim_log2 = 1; decim_log2 < 4; decim_log2++) {
+    // Fire the deepest valid line, then stop on the next one
+    List list = make_list(static_cast<int>(decim_log2), 3, 2, 2);
+    list.decim_log2 = decim_log2;
+    list.firing[0] = (list.firing[0] & ~JBF_FIRING_SCAN_INDEX_MASK) |
+                     JBF_FIELD(JBF_FIRING_SCAN_INDEX, 0);
+    list.firing[1] = (list.firing[1] & ~JBF_FIRING_SCAN_INDEX_MASK) |
+                     JBF_FIELD(JBF_FIRING_SCAN_INDEX, 1);
+    list.scan[0] = (list.scan[0] & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
+                   JBF_FIELD(JBF_SCAN_DEPTH, limits[decim_log2]);
+    list.scan[1] = (list.scan[1] & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
+                   JBF_FIELD(JBF_SCAN_DEPTH, limits[decim_log2] + 1);
+    uint64_t fires = model.fires;
+    uint64_t errors = model.config_errors;
+    start_list(list);
+    set_ctrl(JBF_CTRL_RUN_MASK);
+    run_until([&] { return model.config_errors > errors; }, 100000, "CONFIG_INVALID for depth");
+    check(model.fires == fires + 1, "the line at the depth limit did not fire exactly once");
+    set_ctrl(0);
+    command(JBF_CMD_ABORT_MASK);
+    run_cycles(200);
+    report("depth limit");
+  }
+}
+
 // Loss of the cadence during a line aborts it
 void test_reacquire() {
   List a = make_list(1, 4, 5, 2);
@@ -925,6 +961,8 @@ int main(int argc, char** argv) {
     test_config();
   } else if (test == "reacquire") {
     test_reacquire();
+  } else if (test == "depth_limit") {
+    test_depth_limit();
   } else {
     fail("unknown test " + test);
   }
