@@ -65,7 +65,9 @@ def owner(module, top):
 def unit_of(pin):
     """Name the unit of a timing start or end point of the stitched netlist."""
     if "/" not in pin:
-        return "port" if "[" in pin or not pin.startswith("_") else "top level"
+        return "port"
+    if pin.count("/") == 1:
+        return "top level"
     return pin.split("/", 1)[0].removeprefix("u_")
 
 
