@@ -16,15 +16,13 @@ module jbf_echo_checker
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
-    input logic                                              afe_echo_run_q,
-    input logic           [$clog2(Channels)-1:0]             afe_echo_cycle_q,
+    input logic                                              echo_lane_run_q1,
+    input logic           [$clog2(Channels)-1:0]             echo_lane_position_q1,
     input echo_write_t                                       demod_echo_write_q,
     input weighted_pair_t                                    apod_echo_pair_q,
     input window_pair_t                                      echo_sum_pair_q,
     input logic                                              echo_all_oow_q,
-    input logic                                              locked_q,
-    input logic           [$clog2(Channels)-1:0]             offset_q,
-    input logic           [$clog2(Channels)-1:0]             position_q1,
+    input weighted_pair_t                                    pair_q1,
     input logic           [          Groups-1:0]             hold_valid_q,
     input logic           [          Groups-1:0]             release_d,
     input logic           [           Banks-1:0][Groups-1:0] macro_read,
@@ -36,12 +34,9 @@ module jbf_echo_checker
   localparam int unsigned GroupW = $clog2(Groups);
 
   logic pair_data;
-  logic [ChannelIdxW-1:0] expected_position;
   logic [Groups-1:0] write_group;
 
-  assign pair_data = apod_echo_pair_q.pair.kind == PairData;
-  assign expected_position = afe_echo_run_q ? afe_echo_cycle_q + offset_q :
-      position_q1 + ChannelIdxW'(1);
+  assign pair_data = pair_q1.pair.kind == PairData;
 
   always_comb begin
     write_group = '0;
@@ -59,11 +54,11 @@ module jbf_echo_checker
     end
   end
 
-  // Pairs keep channel order at a fixed offset from the schedule
+  // Pairs arrive in channel order at the fixed latency from the schedule
   a_pair_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      locked_q && pair_data |-> apod_echo_pair_q.pair.channel[ChannelIdxW-1:0] ==
-      expected_position);
+      pair_data |-> echo_lane_run_q1 &&
+      pair_q1.pair.channel[ChannelIdxW-1:0] == echo_lane_position_q1);
 
   // A held write is released before the next one of its group arrives
   a_hold_free :
@@ -71,7 +66,7 @@ module jbf_echo_checker
       (write_group & hold_valid_q & ~release_d) == '0);
 
   a_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) locked_q |-> $onehot0(release_d));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(release_d));
 
   // Every pair leaves at the fixed latency, unchanged
   a_pass_through :
@@ -101,21 +96,19 @@ bind jbf_echo_lane jbf_echo_checker #(
     .Banks   (Banks),
     .Groups  (Groups)
 ) u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .afe_echo_run_q    (afe_echo_run_q),
-    .afe_echo_cycle_q  (afe_echo_cycle_q),
-    .demod_echo_write_q(demod_echo_write_q),
-    .apod_echo_pair_q  (apod_echo_pair_q),
-    .echo_sum_pair_q   (echo_sum_pair_q),
-    .echo_all_oow_q    (echo_all_oow_q),
-    .locked_q          (locked_q),
-    .offset_q          (offset_q),
-    .position_q1       (position_q1),
-    .hold_valid_q      (hold_valid_q),
-    .release_d         (release_d),
-    .macro_read        (macro_read),
-    .macro_write       (macro_write)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .echo_lane_run_q1     (echo_lane_run_q1),
+    .echo_lane_position_q1(echo_lane_position_q1),
+    .demod_echo_write_q   (demod_echo_write_q),
+    .apod_echo_pair_q     (apod_echo_pair_q),
+    .echo_sum_pair_q      (echo_sum_pair_q),
+    .echo_all_oow_q       (echo_all_oow_q),
+    .pair_q1              (pair_q1),
+    .hold_valid_q         (hold_valid_q),
+    .release_d            (release_d),
+    .macro_read           (macro_read),
+    .macro_write          (macro_write)
 );
 
 `endif

@@ -7,8 +7,8 @@ module jbf_echo_lane
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  logic                                  afe_echo_run_q,
-    input  logic           [$clog2(Channels)-1:0] afe_echo_cycle_q,
+    input  logic                                  echo_lane_run_q1,
+    input  logic           [$clog2(Channels)-1:0] echo_lane_position_q1,
     input  echo_write_t                           demod_echo_write_q,
     input  weighted_pair_t                        apod_echo_pair_q,
     output window_pair_t                          echo_sum_pair_q,
@@ -46,12 +46,7 @@ module jbf_echo_lane
     return (AddrW'(channel & ChannelW'(GroupChannels - 1)) << RowW) | AddrW'(row);
   endfunction
 
-  // Read stream position
-  logic locked_q;
-  logic [ChannelIdxW-1:0] offset_q;
-  logic [ChannelIdxW-1:0] position_q1;
   logic pair_data_d0;
-  logic [ChannelIdxW-1:0] channel_d0;
 
   // Write hold
   logic [Groups-1:0] hold_valid_q;
@@ -102,35 +97,14 @@ module jbf_echo_lane
   logic oow_d4;
 
   assign pair_data_d0 = apod_echo_pair_q.pair.kind == PairData;
-  assign channel_d0   = apod_echo_pair_q.pair.channel[ChannelIdxW-1:0];
-
-  // Learn the offset of the pair stream from the schedule at the first pair that
-  // arrives while the schedule runs, because the cycle count reads zero while it
-  // is stopped. The position keeps counting while the schedule is stopped so that
-  // pairs still in flight after a re-acquisition are placed correctly.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locked_q <= 1'b0;
-      offset_q <= '0;
-      position_q1 <= '0;
-    end else if (!locked_q && pair_data_d0 && afe_echo_run_q) begin
-      locked_q <= 1'b1;
-      offset_q <= channel_d0 - afe_echo_cycle_q;
-      position_q1 <= channel_d0;
-    end else if (locked_q && afe_echo_run_q) begin
-      position_q1 <= afe_echo_cycle_q + offset_q;
-    end else begin
-      position_q1 <= position_q1 + ChannelIdxW'(1);
-    end
-  end
-
-  // Release a held write when the read is half a slot away from its channel
+  // Release a held write when the read is half a slot away from its channel,
+  // or at once while no cadence is in the pair stream
   always_comb begin
     release_d = '0;
     release_write_d = '0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      if (hold_valid_q[g] && (!locked_q ||
-          hold_q[g].channel[ChannelIdxW-1:0] + ChannelIdxW'(HalfSlot) == position_q1)) begin
+      if (hold_valid_q[g] && (!echo_lane_run_q1 ||
+          hold_q[g].channel[ChannelIdxW-1:0] + ChannelIdxW'(HalfSlot) == echo_lane_position_q1)) begin
         release_d = '0;
         release_d[g] = 1'b1;
         release_write_d = hold_q[g];
@@ -213,9 +187,7 @@ module jbf_echo_lane
     end
   end
 
-  // Skip the macro read of a pair that arrives before the ring has locked while the
-  // schedule is stopped, because a write is released at once then and could meet
-  // it in the same macro. Such a pair belongs to a line whose cadence was lost.
+  // Follow the macro read of each data pair
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q1 <= 1'b0;
@@ -223,7 +195,7 @@ module jbf_echo_lane
       read_q3 <= 1'b0;
       read_q4 <= 1'b0;
     end else begin
-      read_q1 <= pair_data_d0 && (locked_q || afe_echo_run_q);
+      read_q1 <= pair_data_d0;
       read_q2 <= read_q1;
       read_q3 <= read_q2;
       read_q4 <= read_q3;

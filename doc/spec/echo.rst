@@ -22,8 +22,10 @@ groups and eight macros per lane.
 The write of channel c is held until the read stream is at channel
 (c + C/2) mod C, half a slot away, where C is the channel count per lane. The
 read then uses the group two away from the write (one away with C = 2), so
-a write and a read often meet in one residue bank but never in one macro. A
-bound assertion checks this for every macro in every cycle.
+a write and a read often meet in one residue bank but never in one macro. While
+no cadence is in the pair stream there is no read to avoid, and a write is
+released in the cycle after it arrives. A bound assertion checks for every
+macro in every cycle that it is not read and written at once.
 
 Window read
 ~~~~~~~~~~~
@@ -81,56 +83,61 @@ other than ``PairData`` carry zero taps and no flag. Bits of
    * - Age of a write before a pair sees it
      - C/2 cycles (8 in the full build)
 
-A core reset clears every count, drops any held write and forgets the learned
-position of the pair stream. Tokens presented during reset are discarded, and
+A core reset clears every count, drops any held write and clears the ring's
+delayed copy of ``run``. Tokens presented during reset are discarded, and
 ``echo_sum_pair_q`` carries all-zero idle tokens until the first token presented
 after reset comes out, 5 cycles later.
+
+Position of the pair stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pair stream reaches the ring a fixed number of cycles P after the schedule
+cycle that produced it, set by the pipelines of ``jbf_delay`` (21 cycles) and
+``jbf_apod`` (15 cycles). P is the ``PairLatency`` parameter of ``jbf_echo``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Pair stream latency P from ``afe_all_sched_q`` to ``apod_echo_pair_q``
+     - 36 cycles
+
+The ring delays ``afe_all_sched_q.run`` by P cycles and counts the channel of
+the stream from the delayed rising edge, because the schedule cycle is zero
+when ``run`` rises and steps by one while it stays high. Pairs of a cadence
+that are still in flight when the schedule restarts are therefore placed by
+their own cadence, however short the restart. You must keep these rules,
+which an assertion checks:
+
+* A ``PairData`` token for channel c must arrive exactly P cycles after a
+  schedule cycle with ``run`` high and ``cycle`` mod C equal to c.
+* At most one write of a channel group may arrive in any C consecutive cycles.
+  The demodulator writes one sample every four cycles in the order 0, 4, 8, 12,
+  1, 5 and so on, which meets this.
+
+If the pipeline of ``jbf_delay`` or ``jbf_apod`` changes length, P must be
+changed with it.
 
 Timing of writes
 ~~~~~~~~~~~~~~~~
 
-A pair arriving in cycle t sees a write of its channel that arrived in cycle
-w when t - w >= C/2. This follows from the hold, whatever the latency of the
-pair stream. A write that arrives before the ring has locked to the pair stream
-(see below) is stored at once and is seen by any later pair. With the demodulator
-timing and the read lag of Geometry, a line only reads samples that were
-written many rounds earlier, so this boundary matters only for geometry past
-the limits of the ring.
+A write that arrives in cycle w is seen by a pair of its channel that arrives
+in cycle t when
 
-Requirements on the streams
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+* t - w >= C/2, if ``run`` was high in cycle w - P, or
+* t > w, if ``run`` was low in cycle w - P (no cadence in the pair stream).
 
-The ring learns the position of the read stream from the first ``PairData``
-token after reset that arrives while ``afe_all_sched_q.run`` is high, and then
-predicts it from ``afe_all_sched_q.cycle``. A token that arrives while the
-schedule is stopped is not used, because the cycle count reads zero then. A
-``PairData`` token that arrives before the ring has locked while the schedule
-is stopped does not read the macros. It leaves with zero taps and no
-out-of-window flag, because a write is released at once before the lock and
-could meet its read. Such a token can only belong to a line whose cadence was
-lost, which is aborted. You
-must therefore keep these rules, which an assertion checks:
-
-* The pair stream must be in channel order 0 to C - 1 in every slot, one
-  token per cycle, at a fixed latency from ``afe_all_sched_q``. Channel c of a
-  slot must arrive the same number of cycles after schedule cycle c in every
-  slot, including after a re-acquisition.
-* The pairs of a cadence must have left the stream before the schedule starts
-  again. At a re-acquisition ``run`` stays low for at least 2C + 3 cycles
-  (the fastest wait, search and match, then two frame periods to the first
-  release), so the pair stream latency must not exceed 2C + 3 cycles (35 in
-  the full build).
-* At most one write of a channel group may arrive in any C consecutive cycles.
-  The demodulator writes one sample every four cycles in the order 0, 4, 8, 12,
-  1, 5 and so on, which meets this.
+With the demodulator timing and the read lag of Geometry, a line only reads
+samples that were written many rounds earlier, so this boundary matters only
+for geometry past the limits of the ring.
 
 Limits
 ~~~~~~
 
 The ring holds 256 baseband samples per channel, 27.3 µs at 9.375 MS/s or
 about 41 mm of path. In the full build, for a pair generated in round R (by
-``afe_all_sched_q.round``) and a pair stream latency below 50 cycles, every
-channel has stored index R - 2 and has not yet stored index R + 1. A window is
+``afe_all_sched_q.round``), every channel has stored index R - 2 and has not yet stored index R + 1. A window is
 therefore held in full whenever
 
   R - 255 <= ``window_index`` and ``window_index`` + 3 <= R - 2

@@ -3,13 +3,13 @@
 module jbf_formal_ring
   import jbf_pkg::*;
 #(
-    parameter  int unsigned Lanes            = 2,
-    parameter  int unsigned Channels         = 2,
-    // Allow the first data pair to reach the ring while the schedule is stopped
-    parameter  bit          FirstPairStopped = 1'b1,
-    localparam int unsigned Banks            = TapCount,
-    localparam int unsigned Groups           = Channels,
-    localparam int unsigned AddrW            = 8
+    parameter  int unsigned Lanes       = 2,
+    parameter  int unsigned Channels    = 2,
+    // Pair stream latency of the ring under proof
+    parameter  int unsigned PairLatency = 3,
+    localparam int unsigned Banks       = TapCount,
+    localparam int unsigned Groups      = Channels,
+    localparam int unsigned AddrW       = 8
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -28,7 +28,6 @@ module jbf_formal_ring
 
   localparam int unsigned HalfSlot = Channels / 2;
   localparam int unsigned SlotCycles = Channels;
-  localparam int unsigned MaxLatency = 4;
   // A write of channel c leaves 4c + 25 cycles after its round starts, which
   // is c + 25 cycles after its last sample (cycle 3c of the round)
   localparam int unsigned LastCycle1 = 3;
@@ -96,8 +95,9 @@ module jbf_formal_ring
   );
 
   jbf_echo #(
-      .Lanes   (Lanes),
-      .Channels(Channels)
+      .Lanes      (Lanes),
+      .Channels   (Channels),
+      .PairLatency(PairLatency)
   ) u_echo (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -117,37 +117,39 @@ module jbf_formal_ring
     if (init_q) assume (!rst_n);
   end
 
-  // Pick the tracked lane, channel, index and pair latency once
+  // Pick the tracked lane, channel and index once
   logic                  track_lane_q;
   logic                  track_channel_q;
   logic [RingIndexW-1:0] track_index_q;
-  logic [           1:0] latency_q;
 
   always_ff @(posedge clk) begin
     track_lane_q    <= track_lane_q;
     track_channel_q <= track_channel_q;
     track_index_q   <= track_index_q;
-    latency_q       <= latency_q;
   end
 
-  // Send pairs in channel order at a fixed latency from the schedule
-  logic [MaxLatency:1] pair_run_q;
-  logic [MaxLatency:1] pair_channel_q;
-  logic                pair_run;
-  logic                pair_channel;
+  // Send pairs in channel order at the ring's latency from the schedule
+  logic [PairLatency:1] pair_run_q;
+  logic [PairLatency:1] pair_channel_q;
+  logic                 pair_run;
+  logic                 pair_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_run_q     <= '0;
       pair_channel_q <= '0;
     end else begin
-      pair_run_q     <= {pair_run_q[MaxLatency-1:1], afe_all_sched_q.run};
-      pair_channel_q <= {pair_channel_q[MaxLatency-1:1], afe_all_sched_q.cycle[0]};
+      pair_run_q[1]     <= afe_all_sched_q.run;
+      pair_channel_q[1] <= afe_all_sched_q.cycle[0];
+      for (int k = 2; k <= PairLatency; k++) begin
+        pair_run_q[k]     <= pair_run_q[k-1];
+        pair_channel_q[k] <= pair_channel_q[k-1];
+      end
     end
   end
 
-  assign pair_run = pair_run_q[int'(latency_q)+1];
-  assign pair_channel = pair_channel_q[int'(latency_q)+1];
+  assign pair_run = pair_run_q[PairLatency];
+  assign pair_channel = pair_channel_q[PairLatency];
 
   always_comb begin
     apod_echo_pair_q = '0;
@@ -159,27 +161,6 @@ module jbf_formal_ring
         apod_echo_pair_q[lane].pair.tap_before_start = pair_before_start[lane];
         apod_echo_pair_q[lane].in_aperture = pair_weighted[lane];
         apod_echo_pair_q[lane].weight = WeightW'(pair_weighted[lane]);
-      end
-    end
-  end
-
-  // Optionally keep the first data pair of each lane inside a running cadence
-  logic [Lanes-1:0] data_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_seen_q <= '0;
-    end else begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (pair_run && pair_kind[lane] == PairData) data_seen_q[lane] <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (!FirstPairStopped && !data_seen_q[lane] && !afe_all_sched_q.run) begin
-        assume (pair_kind[lane] != PairData);
       end
     end
   end

@@ -1,7 +1,7 @@
 [tasks]
-bmc open bounded
-locked_bmc locked bounded
-locked_cover locked reach
+bmc short bounded
+late_bmc late bounded
+late_cover late reach
 
 [options]
 bounded: mode bmc
@@ -14,8 +14,8 @@ bounded: abc bmc3
 reach: smtbmc yices
 
 [script]
-open: read_slang --top jbf_formal_ring -G FirstPairStopped=1 -f files.f
-locked: read_slang --top jbf_formal_ring -G FirstPairStopped=0 -f files.f
+short: read_slang --top jbf_formal_ring -G PairLatency=3 -f files.f
+late: read_slang --top jbf_formal_ring -G PairLatency=9 -f files.f
 prep -top jbf_formal_ring
 
 [file files.f]

@@ -4,7 +4,7 @@ set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="$root/dv/formal"
-out="$root/build/formal"
+out="${JBF_FORMAL_BUILD:-$root/build/formal}"
 export TMPDIR=/tmp
 mkdir -p "$out"
 
@@ -14,8 +14,8 @@ proofs=(
   "front prove"
   "front cover"
   "ring bmc"
-  "ring locked_bmc"
-  "ring locked_cover"
+  "ring late_bmc"
+  "ring late_cover"
 )
 
 failed=0
@@ -42,7 +42,9 @@ run_proof() {
   results+=("$line")
 }
 
+# Run only the proofs of one file if one is named, for example "ring"
 for proof in "${proofs[@]}"; do
+  [[ -n "${1:-}" && "${proof%% *}" != "$1" ]] && continue
   # shellcheck disable=SC2086
   run_proof $proof
 done

@@ -24,6 +24,7 @@ struct Lane {
   int phase = 0;
   int frames = 0;
   int index_offset = 0;
+  int stuck_index = -1;
   int first_frame = 0;
   int second_frame = 0;
   bool fast = false;
@@ -41,7 +42,6 @@ class Bench {
     top_->track_index = 10 + random_() % 8;
     top_->track_channel = random_() % 2;
     top_->read_lag = 6;
-    top_->pair_delay = test == "first_pair_stopped" ? 6 : 2;
     top_->lane_enable = 0x3;
     top_->reacquire = 0;
     top_->afe_frame_valid = 0;
@@ -122,6 +122,18 @@ class Bench {
     if (reads == 0) return fail("no window read covered the tracked index");
     // With nothing disturbed, all four colored frames must come out
     if (test_ == "steady" && colored != 2 * kLanes) return fail("a colored frame was lost");
+    unsigned missing = top_->missing_seen;
+    unsigned silent = top_->silent_seen;
+    unsigned up = top_->lane_up;
+    std::printf("  missing events %u, lanes left out %x, lanes up %x\n", missing, silent, up);
+    // A lane rejoins after its front-end reset without MISSING events
+    if (test_ == "afe_reset" && (missing != 0 || up != 0x3)) {
+      return fail("lane 1 did not rejoin cleanly");
+    }
+    // The search timeout leaves out the lane that never agrees, and only it
+    if (test_ == "disagree" && (silent != 0x2 || up != 0x1)) {
+      return fail("lane 1 was not left out alone");
+    }
     std::printf("PASS path_%s\n", test_.c_str());
     return 0;
   }
@@ -145,7 +157,8 @@ class Bench {
     int color = 0;
     if (frame == state.first_frame) color = kColorFirst;
     if (frame == state.second_frame) color = kColorSecond;
-    put(top_->afe_frame_index, 8 * lane, 8, uint32_t(frame + state.index_offset) & 0xff);
+    int index = state.stuck_index >= 0 ? state.stuck_index : frame + state.index_offset;
+    put(top_->afe_frame_index, 8 * lane, 8, uint32_t(index) & 0xff);
     put(top_->frame_color, 2 * lane, 2, uint32_t(color));
     put(top_->frame_fill, 14 * lane, 14, uint32_t(random_() & 0x3fff));
     set_bit(top_->afe_frame_valid, lane, true);
@@ -165,11 +178,14 @@ class Bench {
     } else if (test_ == "core_reset") {
       if (now == 300) top_->rst_n = 0;
       if (now == 305) top_->rst_n = 1;
+    } else if (test_ == "disagree") {
+      // Lane 1 repeats one index behind lane 0's, so the two never agree
+      lanes_[1].stuck_index = 0xf0;
     } else if (test_ == "reacquire") {
       top_->reacquire = now == 140;
-    } else if (test_ == "first_pair_stopped") {
-      // Restart the cadence as soon as it runs, so that the first pairs reach
-      // the ring after the schedule has stopped again
+    } else if (test_ == "quick_restart") {
+      // Restart the cadence as soon as it runs, so that its first pairs reach
+      // the ring after the next cadence has started
       top_->reacquire = top_->run && !restarted_;
       if (top_->run) restarted_ = true;
     }

@@ -5,6 +5,8 @@ module tb_path
 #(
     parameter  int unsigned Lanes    = 2,
     parameter  int unsigned Channels = 2,
+    // Longer than the fastest re-acquisition, so pairs of two cadences meet
+    parameter  int unsigned PairLatency = 9,
     localparam int unsigned ColorW   = 2,
     localparam int unsigned Banks    = TapCount,
     localparam int unsigned Groups   = Channels
@@ -20,20 +22,20 @@ module tb_path
     input  logic [     Lanes-1:0]                  lane_enable,
     input  logic                                   reacquire,
     input  logic [RingIndexW-1:0]                  read_lag,
-    input  logic [           2:0]                  pair_delay,
     input  logic [RingIndexW-1:0]                  track_index,
     input  logic                                   track_channel,
     output logic                                   run,
     output logic [    RoundW-1:0]                  round,
     output logic [  NumLanes-1:0]                  lane_up,
     output logic [          31:0]                  events_seen,
+    output logic [          31:0]                  missing_seen,
+    output logic [  NumLanes-1:0]                  silent_seen,
     output logic [          31:0]                  shown_checks,
     output logic [          31:0]                  read_checks,
     output logic [          31:0]                  land_checks,
     output logic [          31:0]                  colored_shown
 );
 
-  localparam int unsigned PairStages = 8;
   localparam int unsigned ColorLsb = 12;
 
   logic           [   Lanes-1:0][Channels-1:0][SampleW-1:0] afe_frame_data;
@@ -112,8 +114,9 @@ module tb_path
   );
 
   jbf_echo #(
-      .Lanes   (Lanes),
-      .Channels(Channels)
+      .Lanes      (Lanes),
+      .Channels   (Channels),
+      .PairLatency(PairLatency)
   ) u_echo (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -124,8 +127,8 @@ module tb_path
       .echo_all_oow_q    (echo_all_oow_q)
   );
 
-  // Send one weighted pair per cycle, a fixed latency behind the schedule
-  sched_t sched_q[PairStages];
+  // Send one weighted pair per cycle, the ring's latency behind the schedule
+  sched_t sched_q[PairLatency];
   sched_t pair_sched;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,13 +136,13 @@ module tb_path
       sched_q <= '{default: '0};
     end else begin
       sched_q[0] <= afe_all_sched_q;
-      for (int stage = 1; stage < PairStages; stage++) begin
+      for (int stage = 1; stage < PairLatency; stage++) begin
         sched_q[stage] <= sched_q[stage-1];
       end
     end
   end
 
-  assign pair_sched = sched_q[pair_delay];
+  assign pair_sched = sched_q[PairLatency-1];
 
   always_comb begin
     apod_echo_pair_q = '0;
@@ -216,6 +219,19 @@ module tb_path
     end else if (|{afe_all_event_q.slip, afe_all_event_q.missing, afe_all_event_q.lost,
                    afe_all_event_q.overflow}) begin
       events_seen <= events_seen + 32'd1;
+    end
+  end
+
+  // Count MISSING events and note the lanes left out at acquisition
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missing_seen <= '0;
+      silent_seen  <= '0;
+    end else begin
+      if (|afe_all_event_q.missing) begin
+        missing_seen <= missing_seen + 32'd1;
+      end
+      silent_seen <= silent_seen | afe_all_event_q.silent;
     end
   end
 

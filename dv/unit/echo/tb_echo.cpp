@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <deque>
 #include <map>
+#include <algorithm>
 #include <memory>
 #include <random>
 #include <string>
@@ -25,6 +26,9 @@ constexpr int kPairW = 105;
 constexpr int kWindowW = 234;
 constexpr int kWriteW = 53;
 constexpr int kDemodLatency = 23;
+// Pair stream latency of the full ring (Echo ring section) and of the small one
+constexpr int kPairLatency = 36;
+constexpr int kSmallPairLatency = 11;
 
 std::string g_test = "random";
 std::string g_name = "echo";
@@ -108,8 +112,6 @@ struct ChannelState {
 
 struct LaneModel {
   std::vector<ChannelState> channels;
-  bool locked = false;
-  uint64_t lock_time = 0;
   std::deque<std::pair<uint64_t, WriteEvent>> writes;  // by arrival time
   std::map<uint64_t, Bits> expected;
   std::map<uint64_t, bool> expected_oow;
@@ -135,6 +137,10 @@ struct Bench {
   int line_start = 0;
   std::vector<LaneModel> lane;
   std::map<uint64_t, std::pair<int, int>> pair_slots;  // arrival -> channel (-1 idle), round
+  std::vector<uint8_t> run_log;                         // run as driven in each cycle
+  bool ran(uint64_t time, uint64_t back) const {
+    return time >= back && time - back < run_log.size() && run_log[size_t(time - back)] != 0;
+  }
   Bench(int lanes_, int channels_, int latency_)
       : lanes(lanes_), channels(channels_), latency(latency_), lane(size_t(lanes_)) {
     for (auto& model : lane) model.channels.resize(size_t(channels));
@@ -144,11 +150,11 @@ struct Bench {
 
 class Harness {
  public:
-  Harness(int latency, int small_latency)
+  Harness()
       : rng_(g_seed),
         dut_(new Vtb_echo),
-        full_(kLanes, kChannels, latency),
-        small_(1, kSmallChannels, small_latency) {}
+        full_(kLanes, kChannels, kPairLatency),
+        small_(1, kSmallChannels, kSmallPairLatency) {}
 
   std::mt19937_64 rng_;
   std::unique_ptr<Vtb_echo> dut_;
@@ -160,13 +166,13 @@ class Harness {
 
   uint64_t rand(uint64_t n) { return rng_() % n; }
 
-  // Visible state of a channel for a pair arriving now
-  void settle(LaneModel& model, ChannelState& state, int channels) {
+  // Visible state of a channel for a pair arriving now. A write is held for
+  // half a slot, unless no cadence is in the pair stream when it arrives.
+  void settle(Bench& bench, ChannelState& state) {
     while (!state.pending.empty()) {
       const WriteEvent& w = state.pending.front();
-      bool visible = (model.locked && w.time >= model.lock_time)
-                         ? w.time + uint64_t(channels / 2) <= now_
-                         : w.time < now_;
+      bool stopped = !bench.ran(w.time, uint64_t(bench.latency));
+      bool visible = stopped ? w.time < now_ : w.time + uint64_t(bench.channels / 2) <= now_;
       if (!visible) break;
       if (state.count != 0 && w.index == ((state.newest + 1) & 0xffff)) {
         state.count = std::min(state.count + 1, kRing);
@@ -232,7 +238,7 @@ class Harness {
     pair.bits.set(kDead, 1, rand(10) == 0);
     if (rand(8) == 0) pair.bits.set(kWeight, 16, 0);
     ChannelState& state = model.channels[size_t(channel)];
-    settle(model, state, bench.channels);
+    settle(bench, state);
     if (bench.channels == kChannels && state.count >= 8 && round >= 8) {
       int lag = (round - state.newest) & 0xffff;
       if (lag > 2) fail("newest stored index " + std::to_string(state.newest) + " for pair round " + std::to_string(round) + " channel " + std::to_string(channel) + " lanes " + std::to_string(bench.channels));
@@ -249,12 +255,8 @@ class Harness {
     out.put(pair.bits, 129, kPairW);
     bool oow = false;
     if (pair.kind() == kData) {
-      if (!model.locked) {
-        model.locked = true;
-        model.lock_time = now_;
-      }
       ChannelState& state = model.channels[size_t(pair.channel())];
-      settle(model, state, bench.channels);
+      settle(bench, state);
       for (int t = 0; t < 4; ++t) {
         int index = (pair.window() + t) & 0xffff;
         bool held = state.count > 0 && ((state.newest - index) & 0xffff) < state.count;
@@ -368,6 +370,8 @@ class Harness {
   }
 
   void cycle() {
+    full_.run_log.push_back(full_.run);
+    small_.run_log.push_back(small_.run);
     schedule(full_);
     schedule(small_);
     Bits write_bits(kLanes * kWriteW), pair_bits(kLanes * kPairW);
@@ -421,8 +425,9 @@ class Harness {
     for (Bench* bench : {&full_, &small_}) {
       bench->run = false;
       bench->pair_slots.clear();
+      // The reset also clears the ring's copy of the schedule
+      std::fill(bench->run_log.begin(), bench->run_log.end(), 0);
       for (auto& model : bench->lane) {
-        model.locked = false;
         model.writes.clear();
         model.expected.clear();
         model.expected_oow.clear();
@@ -462,18 +467,15 @@ class Harness {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const char* arg;
-  int latency = -1;
+  int gap = 40;
   if ((arg = Verilated::commandArgsPlusMatch("test=")) && *arg) g_test = std::string(arg + 6);
   if ((arg = Verilated::commandArgsPlusMatch("seed=")) && *arg) g_seed = std::stoull(arg + 6);
-  if ((arg = Verilated::commandArgsPlusMatch("latency=")) && *arg) latency = std::stoi(arg + 9);
+  if ((arg = Verilated::commandArgsPlusMatch("gap=")) && *arg) gap = std::stoi(arg + 5);
   g_name = "echo_" + g_test;
   if ((arg = Verilated::commandArgsPlusMatch("name=")) && *arg) g_name = std::string(arg + 6);
-  std::mt19937_64 pick(g_seed * 7919);
-  if (latency < 0) latency = 3 + int(pick() % 28);
-  int small_latency = 3 + int(pick() % 28);
   std::printf("echo test %s seed %llu pair latency %d (small %d)\n", g_test.c_str(),
-              (unsigned long long)g_seed, latency, small_latency);
-  Harness h(latency, small_latency);
+              (unsigned long long)g_seed, kPairLatency, kSmallPairLatency);
+  Harness h;
   h.reset();
   int rounds_cycles = 64;
   if (g_test == "random") {
@@ -498,13 +500,16 @@ int main(int argc, char** argv) {
     h.start(h.full_, 100);
     h.start(h.small_, 100);
     h.run_cycles(400 * rounds_cycles + 21);
-    std::printf("re-acquisition in mid-stream\n");
-    h.full_.run = false;
-    h.small_.run = false;
-    h.run_cycles(40);
-    h.start(h.full_, 0);
-    h.start(h.small_, 0);
-    h.run_cycles(400 * rounds_cycles);
+    // Restart three times, each with run low for the given number of cycles
+    for (int restart = 0; restart < 3; ++restart) {
+      std::printf("re-acquisition in mid-stream, run low for %d cycles\n", gap);
+      h.full_.run = false;
+      h.small_.run = false;
+      h.run_cycles(gap);
+      h.start(h.full_, 0);
+      h.start(h.small_, 0);
+      h.run_cycles(150 * rounds_cycles + 7 + 13 * restart);
+    }
   } else {
     fail("unknown test " + g_test);
   }

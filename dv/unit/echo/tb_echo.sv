@@ -5,6 +5,7 @@ module tb_echo
 #(
     parameter int unsigned Lanes = 2,
     parameter int unsigned SmallChannels = 2,
+    parameter int unsigned SmallLatency = 11,
     localparam int unsigned PairW = $bits(weighted_pair_t),
     localparam int unsigned WindowW = $bits(window_pair_t),
     localparam int unsigned WriteW = $bits(echo_write_t)
@@ -55,8 +56,9 @@ module tb_echo
   );
 
   jbf_echo #(
-      .Lanes   (1),
-      .Channels(SmallChannels)
+      .Lanes      (1),
+      .Channels   (SmallChannels),
+      .PairLatency(SmallLatency)
   ) u_small (
       .clk               (clk),
       .rst_n             (rst_n),
