@@ -227,8 +227,11 @@ Acquisition
   that old frames in a FIFO do not count toward the slack. A lane that
   presents nothing for 64 frame periods (1,024 core cycles) is left out,
   raises its ``LANE_SILENT`` flag and is treated as lost. Frames are then
-  dropped until the heads of all remaining lanes carry the same index k, and
-  the cadence starts with two frames of slack: the first release takes place
+  dropped until the heads of all remaining lanes carry the same index k. A
+  lane whose index does not come to agree with the others within about five
+  frame periods is also left out with its ``LANE_SILENT`` flag, provided at
+  least half of the remaining lanes agree (see the search timeout below). The
+  cadence starts with two frames of slack: the first release takes place
   two frame periods later and releases index k. Every acquisition increments
   ``ACQ_COUNT``, sets ``STATUS.ACQUIRED`` and raises the ``ACQUIRED`` sticky
   flag, because the firing-to-sample latency can differ by one core cycle
@@ -268,12 +271,14 @@ Steady state
   the window.
 
   A lost lane drops every frame that is behind the expected index or more
-  than 8 ahead of it. At a release at which its head is within d from 0 to 8
-  and ``seq_afe_idle_q`` was high in the previous cycle (no line in flight),
-  the lane rejoins and that release is decided by the table above. A lane
-  whose front end is in reset is lost at the next release. It rejoins like
-  any lost lane once its FIFO is out of reset and its frames are inside the
-  window.
+  than 8 ahead of it, and keeps a head from d = 0 to 8. At a release at which
+  its head has d = 0 and ``seq_afe_idle_q`` was high in the previous cycle (no
+  line in flight), the lane rejoins and delivers the head frame with no event.
+  A head that is ahead waits until the expected index reaches it, so a lane
+  rejoins without ``MISSING`` events even though its first frames after a
+  front-end reset are ahead of the cadence by the slack. A lane whose front end
+  is in reset is lost at the next release. It rejoins like any lost lane once
+  its FIFO is out of reset and its frames are inside the window.
 
   A frame that arrives while the FIFO is full is discarded and raises
   ``LANE_ERR.OVERFLOW``. With two frames of skew between front ends, plus any
@@ -374,6 +379,10 @@ Timing of the receive front
        - in the 64C-th cycle of the wait and search, counted from the first
          wait cycle, and again every 64C cycles until the match.
          ``event.silent`` follows three cycles later
+     * - Search timeout
+       - in the (4C + 16)-th cycle of the search, counted from the first
+         search cycle, and again every 4C + 16 cycles until the match.
+         ``event.silent`` follows three cycles later
      * - Release decision for slot s
        - cycle D. The first decision is 2C cycles after the match cycle
      * - Samples of the slot
@@ -402,6 +411,13 @@ Timing of the receive front
      The expected index becomes T.
   #. Timeout. A lane that has not presented by a timeout cycle is left out.
      If no lane has presented, a new acquisition starts at once.
+  #. Search timeout. In a search timeout cycle that is not a match cycle, if
+     at least one lane's registered head equals T and these lanes are at
+     least half of the lanes still taking part, every other lane is left out.
+     Otherwise nothing happens and the search goes on. The time of 4C + 16
+     cycles covers two frames of skew between front ends with margin, and a
+     lane that holds its head at T keeps at most seven frames meanwhile, so
+     the search timeout never refuses a frame.
 
 
 .. include:: spec/demod.rst

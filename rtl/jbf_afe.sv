@@ -32,6 +32,10 @@ module jbf_afe
   // Silent-lane timeout, 64 frame periods
   localparam int unsigned TimeoutCycles = 64 * SlotCycles;
   localparam int unsigned TimerW = $clog2(TimeoutCycles);
+  // Search timeout, four frame periods and the settling of the target
+  localparam int unsigned SearchCycles = 4 * SlotCycles + 16;
+  localparam int unsigned SearchW = $clog2(SearchCycles);
+  localparam int unsigned LaneCountW = $clog2(Lanes + 1) + 1;
   // Two frame periods of slack from the match to the first release
   localparam int unsigned StartCycles = 2 * SlotCycles;
   localparam int unsigned StartW = $clog2(StartCycles);
@@ -48,6 +52,7 @@ module jbf_afe
   logic                                          reacquire_q;
   logic                                          idle_q;
   logic       [     TimerW-1:0]                  timer_q;
+  logic       [    SearchW-1:0]                  search_timer_q;
   logic       [FrameIndexW-1:0]                  target_q;
   logic                                          target_valid_q;
   logic                                          target_hold_q;
@@ -63,6 +68,10 @@ module jbf_afe
 
   logic                                          acq_start;
   logic                                          timeout;
+  logic                                          search_timeout;
+  logic                                          half_at_target;
+  logic       [ LaneCountW-1:0]                  acq_count;
+  logic       [ LaneCountW-1:0]                  target_count;
   logic                                          all_presented;
   logic                                          all_settled;
   logic                                          any_presented;
@@ -121,12 +130,30 @@ module jbf_afe
   assign any_presented = |(lane_ctl_acq & lane_ctl_presented);
   assign all_settled = &(~lane_ctl_acq | lane_ctl_settled);
   assign all_at_target = &(~lane_ctl_acq | lane_ctl_at_target_q);
+
+  // Count the lanes taking part and those at the target
+  always_comb begin
+    acq_count = '0;
+    target_count = '0;
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      acq_count = acq_count + LaneCountW'(lane_ctl_acq[lane]);
+      target_count = target_count + LaneCountW'(lane_ctl_acq[lane] && lane_ctl_at_target_q[lane]);
+    end
+  end
+
+  assign half_at_target = (target_count != '0) && ({target_count, 1'b0} >= {1'b0, acq_count});
   assign ahead_lanes = lane_ctl_acq & lane_ctl_ahead_q;
 
   // The timeout repeats until the match, so a lane whose front end goes into
   // reset during the search is also left out.
   assign timeout = ((phase_q == PhaseWait) || (phase_q == PhaseSearch)) &&
       (timer_q == TimerW'(TimeoutCycles - 1));
+
+  // A search that finds no common index in time leaves out the lanes that are
+  // not at the target, but only if at least half are, so that one lane with a
+  // wrong index cannot push out the others. It repeats until the match.
+  assign search_timeout = (phase_q == PhaseSearch) && !match && half_at_target &&
+      (search_timer_q == SearchW'(SearchCycles - 1));
 
   assign acq_start = (phase_q == PhaseInit) || reacquire_q ||
       ((phase_q == PhaseRun) && !(|lane_ctl_up)) || (timeout && !any_presented);
@@ -201,6 +228,17 @@ module jbf_afe
     end
   end
 
+  // Time the search
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_timer_q <= '0;
+    end else if (phase_q != PhaseSearch || search_timer_q == SearchW'(SearchCycles - 1)) begin
+      search_timer_q <= '0;
+    end else begin
+      search_timer_q <= search_timer_q + SearchW'(1);
+    end
+  end
+
   // Run the slot cadence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,6 +309,7 @@ module jbf_afe
         .ctl_lane_enable        (regs_all_ctrl_q.lane_enable[lane]),
         .ctl_lane_wait          (phase_q == PhaseWait),
         .ctl_lane_timeout       (timeout),
+        .ctl_lane_search_timeout(search_timeout),
         .ctl_lane_search        (phase_q == PhaseSearch),
         .ctl_lane_expected_valid((phase_q == PhaseStart) || (phase_q == PhaseRun)),
         .ctl_lane_target_q      (target_q),

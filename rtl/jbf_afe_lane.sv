@@ -25,6 +25,7 @@ module jbf_afe_lane
     input logic                   ctl_lane_enable,
     input logic                   ctl_lane_wait,
     input logic                   ctl_lane_timeout,
+    input logic                   ctl_lane_search_timeout,
     input logic                   ctl_lane_search,
     input logic                   ctl_lane_expected_valid,
     input logic [FrameIndexW-1:0] ctl_lane_target_q,
@@ -146,7 +147,10 @@ module jbf_afe_lane
   assign lane_ctl_presented = seen_q || fifo_valid;
   assign lane_ctl_settled = settled_q || (fifo_count <= CountW'(AcqKeep));
 
-  assign silent_now = lane_ctl_acq && ctl_lane_timeout && !lane_ctl_presented;
+  // Leave out a lane that presents nothing, or whose head does not reach the
+  // target while another lane's does
+  assign silent_now = lane_ctl_acq && ((ctl_lane_timeout && !lane_ctl_presented) ||
+      (ctl_lane_search_timeout && !lane_ctl_at_target_q));
 
   // Decide drops, releases and lane events
   always_comb begin
@@ -208,11 +212,13 @@ module jbf_afe_lane
         end
 
         LaneLost: begin
-          if (ctl_lane_decide_q && fifo_valid && expected_forward && ctl_lane_idle_q) begin
+          // Rejoin only on the expected frame. A head that is ahead is kept
+          // until the cadence reaches it, which avoids a MISSING event for
+          // every frame of slack.
+          if (ctl_lane_decide_q && fifo_valid && expected_match && ctl_lane_idle_q) begin
             state_next    = LaneUp;
-            release_frame = expected_match;
-            fifo_pop      = expected_match;
-            missing_now   = !expected_match;
+            release_frame = 1'b1;
+            fifo_pop      = 1'b1;
           end else begin
             fifo_pop = fifo_valid && !(ctl_lane_expected_valid && expected_forward);
           end
