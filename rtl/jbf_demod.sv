@@ -25,7 +25,6 @@ module jbf_demod
 
   localparam int unsigned ChannelIdxW = $clog2(Channels);
   localparam int unsigned SchedStages = 13;
-  localparam int unsigned DrainStage = 21;
   localparam int unsigned EntryStage = 13;
   localparam int unsigned RetimeDepth = 3;
   localparam int unsigned RetimeSelW = 2;
@@ -33,12 +32,21 @@ module jbf_demod
   localparam int unsigned Steps = 4;
   localparam int unsigned MacStages = 9;
   localparam int unsigned FrameW = PhaseW - SlotW;
+  localparam int unsigned PairsPerStep = 2;
+  localparam int unsigned SameTaps = (Hb1Taps - 1) / 2;
+  localparam int unsigned Hb1Centre = (Hb1Taps - 1) / 2;
+  localparam int unsigned Hb2ATaps = (Hb2Taps + 1) / 2;
+  // Rounds since the cadence started, counted up to this value
+  localparam int unsigned AgeLimit = 16;
+  localparam int unsigned AgeW = $clog2(AgeLimit) + 1;
+  localparam int unsigned EarlyW = AgeW + SlotW;
 
   typedef struct packed {
     logic valid;
     logic [RetimeSelW-1:0] delay;
     logic [ChannelW-1:0] channel;
     logic [RoundW-1:0] round;
+    logic [AgeW-1:0] age;
   } entry_t;
 
   typedef struct packed {
@@ -48,9 +56,22 @@ module jbf_demod
   } meta_t;
 
   sched_t sched_q[1:SchedStages];
-  logic [DrainStage:SchedStages+1] run_q;
-  logic run_q9;
-  logic hb2_clear_q;
+  logic [AgeW-1:0] age_q[1:SchedStages];
+  logic [AgeW-1:0] age_d0;
+  logic first_q1;
+  logic [EarlyW-1:0] frame_d8;
+  logic same_q9;
+  logic other_q9;
+  logic [SameTaps-1:0] same_valid_q9;
+  logic centre_valid_q9;
+  logic [AgeW-1:0] push_age_d;
+  logic [AgeW-1:0] push_age_q;
+  logic [AgeW-1:0] mac_age_q;
+  logic [StepW-1:0] step_next;
+  logic [AgeW-1:0] step_age;
+  logic [PairsPerStep-1:0] hb2_a_valid_q;
+  logic [PairsPerStep-1:0] hb2_b_valid_q;
+  logic hb2_centre_valid_q;
   logic [ChannelIdxW-1:0] channel_d13;
   logic [SlotW-1:0] slot_d13;
   logic [SlotW-1:0] phase_d13;
@@ -88,18 +109,53 @@ module jbf_demod
     end
   end
 
-  // Keep the HB2 history until the last pushes of a cadence have been read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= '0;
-      hb2_clear_q <= 1'b1;
-    end else begin
-      run_q <= {run_q[DrainStage-1:SchedStages+1], sched_q[SchedStages].run};
-      hb2_clear_q <= !sched_q[SchedStages].run && !run_q[DrainStage];
+  // Count the rounds since run rose, up to 16, for the taps that would reach
+  // before the cadence
+  always_comb begin
+    age_d0 = '0;
+    if (afe_all_sched_q.run && sched_q[1].run) begin
+      age_d0 = age_q[1];
+      if (afe_all_sched_q.cycle == '0 && age_q[1] != AgeW'(AgeLimit)) begin
+        age_d0 = age_q[1] + AgeW'(1);
+      end
     end
   end
 
-  assign run_q9 = sched_q[9].run;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '{default: '0};
+      first_q1 <= 1'b0;
+    end else begin
+      age_q[1] <= age_d0;
+      for (int k = 2; k <= SchedStages; k++) begin
+        age_q[k] <= age_q[k-1];
+      end
+      first_q1 <= afe_all_sched_q.run && age_d0 == '0 &&
+          afe_all_sched_q.cycle[ChannelIdxW+:SlotW] == '0;
+    end
+  end
+
+  // Frame number within the cadence, saturating, for the HB1 taps
+  assign frame_d8 = {age_q[8], sched_q[8].cycle[ChannelIdxW+:SlotW]};
+
+  // Tell the lanes which HB1 history registers to shift and which taps hold
+  // frames of this cadence. A frame has the output's parity when its slot and
+  // its channel have the same parity.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_q9 <= 1'b0;
+      other_q9 <= 1'b0;
+      same_valid_q9 <= '0;
+      centre_valid_q9 <= 1'b0;
+    end else begin
+      same_q9  <= sched_q[8].run && (sched_q[8].cycle[ChannelIdxW] == sched_q[8].cycle[0]);
+      other_q9 <= sched_q[8].run && (sched_q[8].cycle[ChannelIdxW] != sched_q[8].cycle[0]);
+      for (int t = 0; t < SameTaps; t++) begin
+        same_valid_q9[t] <= frame_d8 >= EarlyW'(2 * t + 2);
+      end
+      centre_valid_q9 <= frame_d8 >= EarlyW'(Hb1Centre);
+    end
+  end
 
   // Classify the HB1 output arriving next cycle. Even-phase entries arrive at
   // cycle 17s + 4n of a round and are delayed by 3 - s, so one HB2 MAC of four
@@ -113,6 +169,7 @@ module jbf_demod
     entry_d13.valid = sched_q[EntryStage].run && slot_d13 == phase_d13;
     entry_d13.channel = ChannelW'(channel_d13);
     entry_d13.round = sched_q[EntryStage].round;
+    entry_d13.age = age_q[EntryStage];
     if (Channels == 2) begin
       entry_d13.delay = RetimeSelW'(2) + RetimeSelW'(slot_d13);
     end else begin
@@ -140,15 +197,18 @@ module jbf_demod
     a_push_d = 1'b0;
     a_select_d = '0;
     push_meta_d = '0;
+    push_age_d = '0;
     if (entry_d13.valid && entry_d13.delay == '0) begin
       a_push_d = 1'b1;
       push_meta_d = '{valid: 1'b1, channel: entry_d13.channel, round: entry_d13.round};
+      push_age_d = entry_d13.age;
     end
     for (int k = 0; k < RetimeDepth; k++) begin
       if (pend_q[k].valid && pend_q[k].delay == RetimeSelW'(k + 1)) begin
         a_push_d = 1'b1;
         a_select_d = RetimeSelW'(k + 1);
         push_meta_d = '{valid: 1'b1, channel: pend_q[k].channel, round: pend_q[k].round};
+        push_age_d = pend_q[k].age;
       end
     end
   end
@@ -158,10 +218,12 @@ module jbf_demod
       a_push_q <= 1'b0;
       a_select_q <= '0;
       push_meta_q <= '0;
+      push_age_q <= '0;
     end else begin
       a_push_q <= a_push_d;
       a_select_q <= a_select_d;
       push_meta_q <= push_meta_d;
+      push_age_q <= push_age_d;
     end
   end
 
@@ -170,12 +232,37 @@ module jbf_demod
     if (!rst_n) begin
       step_valid_q <= 1'b0;
       step_q <= '0;
+      mac_age_q <= '0;
     end else if (a_push_q) begin
       step_valid_q <= 1'b1;
       step_q <= '0;
+      mac_age_q <= push_age_q;
     end else if (step_valid_q) begin
       step_valid_q <= step_q != StepW'(Steps - 1);
       step_q <= step_q + StepW'(1);
+    end
+  end
+
+  // Zero the HB2 taps that reach before the cadence. Output frame 4r + q
+  // reads HB1 outputs back to frame 4r + q - 60, and tap m of a pair needs
+  // r >= m. The centre tap needs 4r + q >= 30.
+  assign step_next = a_push_q ? '0 : step_q + StepW'(1);
+  assign step_age  = a_push_q ? push_age_q : mac_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hb2_a_valid_q <= '0;
+      hb2_b_valid_q <= '0;
+      hb2_centre_valid_q <= 1'b0;
+    end else begin
+      for (int p = 0; p < PairsPerStep; p++) begin
+        hb2_a_valid_q[p] <= step_age >= AgeW'(PairsPerStep * step_next + p);
+        hb2_b_valid_q[p] <= step_age >= AgeW'(Hb2ATaps - 1 - PairsPerStep * step_next - p);
+      end
+      if (a_push_d) begin
+        hb2_centre_valid_q <= {push_age_d, push_meta_d.channel[SlotW-1:0]} >=
+            (AgeW + SlotW)'(Hb2Taps - 1);
+      end
     end
   end
 
@@ -207,26 +294,30 @@ module jbf_demod
     jbf_demod_lane #(
         .Channels(Channels)
     ) u_lane (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .afe_lane_valid        (afe_demod_sample_q[lane].valid),
-        .afe_lane_sample       (afe_demod_sample_q[lane].sample),
-        .regs_lane_gain_trim   (regs_all_cfg_q.gain_trim[lane*LaneChannels+:LaneChannels]),
-        .regs_lane_dc_shift    (regs_all_cfg_q.dc_shift),
-        .ctrl_lane_channel_d0  (afe_all_sched_q.cycle[ChannelIdxW-1:0]),
-        .ctrl_lane_run_q1      (sched_q[1].run),
-        .ctrl_lane_run_q2      (sched_q[2].run),
-        .ctrl_lane_run_q9      (run_q9),
-        .ctrl_lane_hb2_clear_q (hb2_clear_q),
-        .nco_lane_cos_q6       (nco_lane_cos_q6),
-        .nco_lane_nsin_q6      (nco_lane_nsin_q6),
-        .ctrl_lane_b_push_q14  (b_push_q14),
-        .ctrl_lane_a_push_q    (a_push_q),
-        .ctrl_lane_a_select_q  (a_select_q),
-        .ctrl_lane_step_valid_q(step_valid_q),
-        .ctrl_lane_step_q      (step_q),
-        .lane_echo_i_q         (lane_echo_i_q[lane]),
-        .lane_echo_q_q         (lane_echo_q_q[lane])
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .afe_lane_valid              (afe_demod_sample_q[lane].valid),
+        .afe_lane_sample             (afe_demod_sample_q[lane].sample),
+        .regs_lane_gain_trim         (regs_all_cfg_q.gain_trim[lane*LaneChannels+:LaneChannels]),
+        .regs_lane_dc_shift          (regs_all_cfg_q.dc_shift),
+        .ctrl_lane_channel_d0        (afe_all_sched_q.cycle[ChannelIdxW-1:0]),
+        .ctrl_lane_first_q1          (first_q1),
+        .ctrl_lane_same_q9           (same_q9),
+        .ctrl_lane_other_q9          (other_q9),
+        .ctrl_lane_same_valid_q9     (same_valid_q9),
+        .ctrl_lane_centre_valid_q9   (centre_valid_q9),
+        .nco_lane_cos_q6             (nco_lane_cos_q6),
+        .nco_lane_nsin_q6            (nco_lane_nsin_q6),
+        .ctrl_lane_b_push_q14        (b_push_q14),
+        .ctrl_lane_a_push_q          (a_push_q),
+        .ctrl_lane_a_select_q        (a_select_q),
+        .ctrl_lane_step_valid_q      (step_valid_q),
+        .ctrl_lane_step_q            (step_q),
+        .ctrl_lane_hb2_a_valid_q     (hb2_a_valid_q),
+        .ctrl_lane_hb2_b_valid_q     (hb2_b_valid_q),
+        .ctrl_lane_hb2_centre_valid_q(hb2_centre_valid_q),
+        .lane_echo_i_q               (lane_echo_i_q[lane]),
+        .lane_echo_q_q               (lane_echo_q_q[lane])
     );
 
     assign demod_echo_write_q[lane] = '{

@@ -8,7 +8,9 @@ module jbf_demod_lane
     localparam int unsigned ChannelIdxW = $clog2(Channels),
     localparam int unsigned RetimeDepth = 3,
     localparam int unsigned RetimeSelW = 2,
-    localparam int unsigned StepW = 2
+    localparam int unsigned StepW = 2,
+    localparam int unsigned SameTaps = (Hb1Taps - 1) / 2,
+    localparam int unsigned PairsPerStep = 2
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -17,10 +19,11 @@ module jbf_demod_lane
     input  logic        [LaneChannels-1:0][GainW-1:0] regs_lane_gain_trim,
     input  logic        [             3:0]            regs_lane_dc_shift,
     input  logic        [ ChannelIdxW-1:0]            ctrl_lane_channel_d0,
-    input  logic                                      ctrl_lane_run_q1,
-    input  logic                                      ctrl_lane_run_q2,
-    input  logic                                      ctrl_lane_run_q9,
-    input  logic                                      ctrl_lane_hb2_clear_q,
+    input  logic                                      ctrl_lane_first_q1,
+    input  logic                                      ctrl_lane_same_q9,
+    input  logic                                      ctrl_lane_other_q9,
+    input  logic        [    SameTaps-1:0]            ctrl_lane_same_valid_q9,
+    input  logic                                      ctrl_lane_centre_valid_q9,
     input  logic signed [         IqW-1:0]            nco_lane_cos_q6,
     input  logic signed [         IqW-1:0]            nco_lane_nsin_q6,
     input  logic                                      ctrl_lane_b_push_q14,
@@ -28,6 +31,9 @@ module jbf_demod_lane
     input  logic        [  RetimeSelW-1:0]            ctrl_lane_a_select_q,
     input  logic                                      ctrl_lane_step_valid_q,
     input  logic        [       StepW-1:0]            ctrl_lane_step_q,
+    input  logic        [PairsPerStep-1:0]            ctrl_lane_hb2_a_valid_q,
+    input  logic        [PairsPerStep-1:0]            ctrl_lane_hb2_b_valid_q,
+    input  logic                                      ctrl_lane_hb2_centre_valid_q,
     output logic signed [         IqW-1:0]            lane_echo_i_q,
     output logic signed [         IqW-1:0]            lane_echo_q_q
 );
@@ -53,14 +59,15 @@ module jbf_demod_lane
   localparam int unsigned Hb1Span = Hb1Taps - 1;
   localparam int unsigned Hb1Pairs = (Hb1Taps + 1) / 4;
   localparam int unsigned Hb1Centre = Hb1Span / 2;
-  localparam int unsigned Hb1Len = Hb1Span * Channels;
+  // HB1 keeps the samples of the output's parity and, for the centre tap,
+  // those of the other parity
+  localparam int unsigned OtherTaps = (Hb1Centre + 1) / 2;
   localparam int unsigned Hb2ATaps = (Hb2Taps + 1) / 2;
   localparam int unsigned Hb2Pairs = Hb2ATaps / 2;
   localparam int unsigned Hb2ALen = (Hb2ATaps - 1) * Channels + 1;
   // Pushes are retimed to every fourth cycle, which leaves the centre-phase
   // sample of every channel at the same depth of the B line.
-  localparam int unsigned Hb2BLen = Channels / 2 + ((Hb2Taps - 3) / 4) * Channels + 1;
-  localparam int unsigned PairsPerStep = 2;
+  localparam int unsigned Hb2BTaps = (Hb2Taps + 1) / 4;
 
   localparam logic signed [HbW-1:0] HbMax = {1'b0, {(HbW - 1) {1'b1}}};
   localparam logic signed [HbW-1:0] HbMin = {1'b1, {(HbW - 1) {1'b0}}};
@@ -106,6 +113,7 @@ module jbf_demod_lane
   logic signed [TrimW-1:0] trim_q7;
   logic signed [IqW-1:0] cos_q7;
   logic signed [IqW-1:0] nsin_q7;
+  logic signed [MeanW-1:0] mean_used_q1;
 
   // Select the channel's gain trim
   always_ff @(posedge clk) begin
@@ -113,18 +121,23 @@ module jbf_demod_lane
     gain_q1   <= regs_lane_gain_trim[ctrl_lane_channel_d0];
   end
 
+  // Start every cadence from a zero mean. What the loop holds from before the
+  // cadence is never read.
+  assign mean_used_q1 = ctrl_lane_first_q1 ? '0 : mean_q1;
+
   // Remove the running mean
   always_ff @(posedge clk) begin
-    error_q2 <= {sample_q1[SampleW-1], sample_q1, MeanFracW'(0)} - ErrorW'(mean_q1);
-    mean_round_q2 <= SampleW'((mean_q1 + MeanW'(1 << (MeanFracW - 1))) >>> MeanFracW);
+    error_q2 <= {sample_q1[SampleW-1], sample_q1, MeanFracW'(0)} - ErrorW'(mean_used_q1);
+    mean_round_q2 <= SampleW'((mean_used_q1 + MeanW'(1 << (MeanFracW - 1))) >>> MeanFracW);
     sample_q2 <= sample_q1;
     gain_q2 <= gain_q1;
+    mean_q2 <= mean_used_q1;
   end
 
   assign mean_next_d2 = MeanW'(ErrorW'(mean_q2) + (error_q2 >>> regs_lane_dc_shift));
 
   always_ff @(posedge clk) begin
-    if (!ctrl_lane_run_q2 || regs_lane_dc_shift == '0) begin
+    if (regs_lane_dc_shift == '0) begin
       mean_q3 <= '0;
     end else begin
       mean_q3 <= mean_next_d2;
@@ -139,28 +152,14 @@ module jbf_demod_lane
     logic signed [MeanW-1:0] mean_loop_q[Channels-2];
 
     always_ff @(posedge clk) begin
-      if (!ctrl_lane_run_q1) begin
-        mean_loop_q <= '{default: '0};
-        mean_q2 <= '0;
-      end else begin
-        mean_loop_q[0] <= mean_q3;
-        for (int k = 1; k < Channels - 2; k++) begin
-          mean_loop_q[k] <= mean_loop_q[k-1];
-        end
-        mean_q2 <= mean_q1;
+      mean_loop_q[0] <= mean_q3;
+      for (int k = 1; k < Channels - 2; k++) begin
+        mean_loop_q[k] <= mean_loop_q[k-1];
       end
     end
 
     assign mean_q1 = mean_loop_q[Channels-3];
   end else begin : g_mean_short
-    always_ff @(posedge clk) begin
-      if (!ctrl_lane_run_q1) begin
-        mean_q2 <= '0;
-      end else begin
-        mean_q2 <= mean_q1;
-      end
-    end
-
     assign mean_q1 = mean_q3;
   end
 
@@ -184,7 +183,8 @@ module jbf_demod_lane
     logic signed [IqW-1:0] lo_q7;
     logic signed [MixW-1:0] mix_q8;
     logic signed [HbW-1:0] base_q9;
-    logic signed [HbW-1:0] hb1_line_q[Hb1Len];
+    logic signed [HbW-1:0] hb1_same_q[SameTaps][Channels];
+    logic signed [HbW-1:0] hb1_other_q[OtherTaps][Channels];
     logic signed [HbW-1:0] hb1_tap_d9[Hb1Taps];
     logic signed [PreW-1:0] hb1_pre_q10[Hb1Pairs];
     logic signed [PreW-1:0] hb1_centre_q10;
@@ -197,7 +197,10 @@ module jbf_demod_lane
     logic signed [HbW-1:0] retime_q[RetimeDepth];
     logic signed [HbW-1:0] push_value_d;
     logic signed [HbW-1:0] hb2_a_line_q[Hb2ALen];
-    logic signed [HbW-1:0] hb2_b_line_q[Hb2BLen];
+    logic signed [HbW-1:0] hb2_b_q[Hb2BTaps][Channels];
+    logic signed [HbW-1:0] centre_d14;
+    logic signed [HbW-1:0] centre_retime_q[RetimeDepth];
+    logic signed [HbW-1:0] push_centre_d;
     logic signed [HbW-1:0] hb2_centre_q;
     logic signed [HbW-1:0] hb2_tap_a_d[PairsPerStep];
     logic signed [HbW-1:0] hb2_tap_b_d[PairsPerStep];
@@ -217,22 +220,48 @@ module jbf_demod_lane
       base_q9 <= clip_hb(AccW'((mix_q8 + MixW'(1 << (MixFracW - 1))) >>> MixFracW));
     end
 
-    // Hold the last ten frames of every channel
+    // Rotate the HB1 history, one entry per channel in each register, so that
+    // a channel's entries are at the last position whenever its sample is in
+    // stage 9. A frame of the output's parity shifts the same-parity registers
+    // and any other frame the other-parity ones.
     always_ff @(posedge clk) begin
-      if (!ctrl_lane_run_q9) begin
-        hb1_line_q <= '{default: '0};
-      end else begin
-        hb1_line_q[0] <= base_q9;
-        for (int k = 1; k < Hb1Len; k++) begin
-          hb1_line_q[k] <= hb1_line_q[k-1];
+      for (int t = 0; t < SameTaps; t++) begin
+        if (!ctrl_lane_same_q9) begin
+          hb1_same_q[t][0] <= hb1_same_q[t][Channels-1];
+        end else if (t == 0) begin
+          hb1_same_q[t][0] <= base_q9;
+        end else begin
+          hb1_same_q[t][0] <= hb1_same_q[t-1][Channels-1];
+        end
+        for (int k = 1; k < Channels; k++) begin
+          hb1_same_q[t][k] <= hb1_same_q[t][k-1];
+        end
+      end
+      for (int t = 0; t < OtherTaps; t++) begin
+        if (!ctrl_lane_other_q9) begin
+          hb1_other_q[t][0] <= hb1_other_q[t][Channels-1];
+        end else if (t == 0) begin
+          hb1_other_q[t][0] <= base_q9;
+        end else begin
+          hb1_other_q[t][0] <= hb1_other_q[t-1][Channels-1];
+        end
+        for (int k = 1; k < Channels; k++) begin
+          hb1_other_q[t][k] <= hb1_other_q[t][k-1];
         end
       end
     end
 
+    // Read the taps, zero for frames before the cadence
     always_comb begin
+      hb1_tap_d9 = '{default: '0};
       hb1_tap_d9[0] = base_q9;
-      for (int j = 1; j < Hb1Taps; j++) begin
-        hb1_tap_d9[j] = hb1_line_q[j*Channels-1];
+      for (int t = 0; t < SameTaps; t++) begin
+        if (ctrl_lane_same_valid_q9[t]) begin
+          hb1_tap_d9[2*t+2] = hb1_same_q[t][Channels-1];
+        end
+      end
+      if (ctrl_lane_centre_valid_q9) begin
+        hb1_tap_d9[Hb1Centre] = hb1_other_q[OtherTaps-1][Channels-1];
       end
     end
 
@@ -262,42 +291,58 @@ module jbf_demod_lane
       half_q14      <= clip_hb(hb1_acc_q13 >>> HbFracW);
     end
 
-    // Retime the HB2 input to one push every four cycles
+    // Rotate the centre-phase history like the HB1 history. The oldest entry
+    // is the centre tap of the channel whose even-phase sample is in stage 14.
+    always_ff @(posedge clk) begin
+      for (int t = 0; t < Hb2BTaps; t++) begin
+        if (!ctrl_lane_b_push_q14) begin
+          hb2_b_q[t][0] <= hb2_b_q[t][Channels-1];
+        end else if (t == 0) begin
+          hb2_b_q[t][0] <= half_q14;
+        end else begin
+          hb2_b_q[t][0] <= hb2_b_q[t-1][Channels-1];
+        end
+        for (int k = 1; k < Channels; k++) begin
+          hb2_b_q[t][k] <= hb2_b_q[t][k-1];
+        end
+      end
+    end
+
+    assign centre_d14 = hb2_b_q[Hb2BTaps-1][Channels-1];
+
+    // Retime the HB2 input and its centre tap to one push every four cycles
     always_ff @(posedge clk) begin
       retime_q[0] <= half_q14;
+      centre_retime_q[0] <= centre_d14;
       for (int k = 1; k < RetimeDepth; k++) begin
         retime_q[k] <= retime_q[k-1];
+        centre_retime_q[k] <= centre_retime_q[k-1];
       end
     end
 
     always_comb begin
-      push_value_d = half_q14;
+      push_value_d  = half_q14;
+      push_centre_d = centre_d14;
       for (int k = 0; k < RetimeDepth; k++) begin
         if (ctrl_lane_a_select_q == RetimeSelW'(k + 1)) begin
-          push_value_d = retime_q[k];
+          push_value_d  = retime_q[k];
+          push_centre_d = centre_retime_q[k];
         end
       end
     end
 
-    // HB2 even-phase and centre-phase histories
+    // HB2 even-phase history, and the centre tap of the push
     always_ff @(posedge clk) begin
-      if (ctrl_lane_hb2_clear_q) begin
-        hb2_a_line_q <= '{default: '0};
-      end else if (ctrl_lane_a_push_q) begin
+      if (ctrl_lane_a_push_q) begin
+        hb2_centre_q <= ctrl_lane_hb2_centre_valid_q ? push_centre_d : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ctrl_lane_a_push_q) begin
         hb2_a_line_q[0] <= push_value_d;
         for (int k = 1; k < Hb2ALen; k++) begin
           hb2_a_line_q[k] <= hb2_a_line_q[k-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (ctrl_lane_hb2_clear_q) begin
-        hb2_b_line_q <= '{default: '0};
-      end else if (ctrl_lane_b_push_q14) begin
-        hb2_b_line_q[0] <= half_q14;
-        for (int k = 1; k < Hb2BLen; k++) begin
-          hb2_b_line_q[k] <= hb2_b_line_q[k-1];
         end
       end
     end
@@ -308,22 +353,21 @@ module jbf_demod_lane
         hb2_tap_a_d[s] = '0;
         hb2_tap_b_d[s] = '0;
         for (int k = 0; k < Hb2Pairs / PairsPerStep; k++) begin
-          if (ctrl_lane_step_q == StepW'(k)) begin
+          if (ctrl_lane_step_q == StepW'(k) && ctrl_lane_hb2_a_valid_q[s]) begin
             hb2_tap_a_d[s] = hb2_a_line_q[(PairsPerStep*k+s)*Channels];
+          end
+          if (ctrl_lane_step_q == StepW'(k) && ctrl_lane_hb2_b_valid_q[s]) begin
             hb2_tap_b_d[s] = hb2_a_line_q[(Hb2ATaps-1-PairsPerStep*k-s)*Channels];
           end
         end
       end
     end
 
-    // HB2 pre-add, coefficient and centre capture
+    // HB2 pre-add and coefficient
     always_ff @(posedge clk) begin
       for (int s = 0; s < PairsPerStep; s++) begin
         hb2_pre_h2[s]   <= PreW'(hb2_tap_a_d[s]) + PreW'(hb2_tap_b_d[s]);
         hb2_coeff_h2[s] <= HbCoeffW'(Hb2Coeff[2*(PairsPerStep*ctrl_lane_step_q+s)]);
-      end
-      if (ctrl_lane_step_valid_q && ctrl_lane_step_q == '0) begin
-        hb2_centre_q <= hb2_b_line_q[Hb2BLen-1];
       end
     end
 

@@ -6,10 +6,12 @@
 module jbf_demod_lane
   import jbf_pkg::*;
 #(
-    parameter  int unsigned Channels    = LaneChannels,
-    localparam int unsigned ChannelIdxW = $clog2(Channels),
-    localparam int unsigned RetimeSelW  = 2,
-    localparam int unsigned StepW       = 2
+    parameter  int unsigned Channels     = LaneChannels,
+    localparam int unsigned ChannelIdxW  = $clog2(Channels),
+    localparam int unsigned RetimeSelW   = 2,
+    localparam int unsigned StepW        = 2,
+    localparam int unsigned SameTaps     = (jbf_filter_pkg::Hb1Taps - 1) / 2,
+    localparam int unsigned PairsPerStep = 2
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -18,10 +20,11 @@ module jbf_demod_lane
     input  logic        [LaneChannels-1:0][GainW-1:0] regs_lane_gain_trim,
     input  logic        [             3:0]            regs_lane_dc_shift,
     input  logic        [ ChannelIdxW-1:0]            ctrl_lane_channel_d0,
-    input  logic                                      ctrl_lane_run_q1,
-    input  logic                                      ctrl_lane_run_q2,
-    input  logic                                      ctrl_lane_run_q9,
-    input  logic                                      ctrl_lane_hb2_clear_q,
+    input  logic                                      ctrl_lane_first_q1,
+    input  logic                                      ctrl_lane_same_q9,
+    input  logic                                      ctrl_lane_other_q9,
+    input  logic        [    SameTaps-1:0]            ctrl_lane_same_valid_q9,
+    input  logic                                      ctrl_lane_centre_valid_q9,
     input  logic signed [         IqW-1:0]            nco_lane_cos_q6,
     input  logic signed [         IqW-1:0]            nco_lane_nsin_q6,
     input  logic                                      ctrl_lane_b_push_q14,
@@ -29,6 +32,9 @@ module jbf_demod_lane
     input  logic        [  RetimeSelW-1:0]            ctrl_lane_a_select_q,
     input  logic                                      ctrl_lane_step_valid_q,
     input  logic        [       StepW-1:0]            ctrl_lane_step_q,
+    input  logic        [PairsPerStep-1:0]            ctrl_lane_hb2_a_valid_q,
+    input  logic        [PairsPerStep-1:0]            ctrl_lane_hb2_b_valid_q,
+    input  logic                                      ctrl_lane_hb2_centre_valid_q,
     output logic signed [         IqW-1:0]            lane_echo_i_q,
     output logic signed [         IqW-1:0]            lane_echo_q_q
 );

@@ -466,6 +466,8 @@ void test_bit_exact(Harness& h, bool tones) {
   if (h.full_.checked < 3 * 100 * kLanes * kChannels) fail("too few writes checked");
 }
 
+int g_gap = 40;
+
 void test_restart(Harness& h) {
   h.randomize_config(true);
   h.dc_shift_ = 3;
@@ -473,9 +475,16 @@ void test_restart(Harness& h) {
   h.run_rounds(50);
   std::printf("dropping run in mid-cadence\n");
   for (int k = 0; k < 37; ++k) h.cycle();
-  h.stop(40);
-  h.start(0);
-  h.run_rounds(60);
+  // Restart twice, with run low for the given number of cycles
+  for (int restart = 0; restart < 2; ++restart) {
+    std::printf("run low for %d cycles\n", g_gap);
+    h.stop(g_gap);
+    h.start(restart == 0 ? 0 : 65530);
+    h.run_rounds(30);
+    // Stop once inside slot 1 and once inside slot 2
+    for (int k = 0; k < (restart == 0 ? 23 : 37); ++k) h.cycle();
+  }
+  h.run_rounds(30);
   h.drain();
   std::printf("restart: %llu writes match\n", (unsigned long long)h.full_.checked);
 }
@@ -620,6 +629,7 @@ int main(int argc, char** argv) {
   if ((arg = Verilated::commandArgsPlusMatch("test=")) && *arg) g_test = std::string(arg + 6);
   if ((arg = Verilated::commandArgsPlusMatch("seed=")) && *arg) g_seed = std::stoull(arg + 6);
   if ((arg = Verilated::commandArgsPlusMatch("name=")) && *arg) g_name = std::string(arg + 6);
+  if ((arg = Verilated::commandArgsPlusMatch("gap=")) && *arg) g_gap = std::stoi(arg + 5);
   else g_name = "demod_" + g_test;
   std::printf("demod test %s seed %llu\n", g_test.c_str(), (unsigned long long)g_seed);
   Harness h;
