@@ -72,6 +72,15 @@ module jbf_demod
   logic [PairsPerStep-1:0] hb2_a_valid_q;
   logic [PairsPerStep-1:0] hb2_b_valid_q;
   logic hb2_centre_valid_q;
+  logic [PairsPerStep-1:0][HbCoeffW-1:0] hb2_coeff_h2;
+  logic [StepW-1:0] step_h2_q;
+  logic [StepW-1:0] step_h3_q;
+  logic [StepW-1:0] step_h4_q;
+  logic step_valid_h2_q;
+  logic step_valid_h3_q;
+  logic step_valid_h4_q;
+  logic acc_first_h4;
+  logic last_h5_q;
   logic [ChannelIdxW-1:0] channel_d13;
   logic [SlotW-1:0] slot_d13;
   logic [SlotW-1:0] phase_d13;
@@ -266,6 +275,36 @@ module jbf_demod
     end
   end
 
+  // Follow the HB2 step through the MAC stages, with the coefficients that
+  // every lane multiplies by
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_h2_q <= '0;
+      step_h3_q <= '0;
+      step_h4_q <= '0;
+      step_valid_h2_q <= 1'b0;
+      step_valid_h3_q <= 1'b0;
+      step_valid_h4_q <= 1'b0;
+      last_h5_q <= 1'b0;
+    end else begin
+      step_h2_q <= step_q;
+      step_h3_q <= step_h2_q;
+      step_h4_q <= step_h3_q;
+      step_valid_h2_q <= step_valid_q;
+      step_valid_h3_q <= step_valid_h2_q;
+      step_valid_h4_q <= step_valid_h3_q;
+      last_h5_q <= step_valid_h4_q && step_h4_q == StepW'(Steps - 1);
+    end
+  end
+
+  assign acc_first_h4 = step_h4_q == '0;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PairsPerStep; p++) begin
+      hb2_coeff_h2[p] <= HbCoeffW'(Hb2Coeff[2*(PairsPerStep*step_q+p)]);
+    end
+  end
+
   // Follow the pushed sample to the output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,12 +334,11 @@ module jbf_demod
         .Channels(Channels)
     ) u_lane (
         .clk                         (clk),
-        .rst_n                       (rst_n),
         .afe_lane_valid              (afe_demod_sample_q[lane].valid),
         .afe_lane_sample             (afe_demod_sample_q[lane].sample),
         .regs_lane_gain_trim         (regs_all_cfg_q.gain_trim[lane*LaneChannels+:LaneChannels]),
         .regs_lane_dc_shift          (regs_all_cfg_q.dc_shift),
-        .ctrl_lane_channel_d0        (afe_all_sched_q.cycle[ChannelIdxW-1:0]),
+        .ctrl_lane_channel_q2        (sched_q[2].cycle[ChannelIdxW-1:0]),
         .ctrl_lane_first_q1          (first_q1),
         .ctrl_lane_same_q9           (same_q9),
         .ctrl_lane_other_q9          (other_q9),
@@ -311,11 +349,14 @@ module jbf_demod
         .ctrl_lane_b_push_q14        (b_push_q14),
         .ctrl_lane_a_push_q          (a_push_q),
         .ctrl_lane_a_select_q        (a_select_q),
-        .ctrl_lane_step_valid_q      (step_valid_q),
         .ctrl_lane_step_q            (step_q),
         .ctrl_lane_hb2_a_valid_q     (hb2_a_valid_q),
         .ctrl_lane_hb2_b_valid_q     (hb2_b_valid_q),
         .ctrl_lane_hb2_centre_valid_q(hb2_centre_valid_q),
+        .ctrl_lane_hb2_coeff_h2      (hb2_coeff_h2),
+        .ctrl_lane_acc_valid_h4      (step_valid_h4_q),
+        .ctrl_lane_acc_first_h4      (acc_first_h4),
+        .ctrl_lane_last_h5           (last_h5_q),
         .lane_echo_i_q               (lane_echo_i_q[lane]),
         .lane_echo_q_q               (lane_echo_q_q[lane])
     );

@@ -12,30 +12,32 @@ module jbf_demod_lane
     localparam int unsigned SameTaps = (Hb1Taps - 1) / 2,
     localparam int unsigned PairsPerStep = 2
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      afe_lane_valid,
-    input  logic signed [     SampleW-1:0]            afe_lane_sample,
-    input  logic        [LaneChannels-1:0][GainW-1:0] regs_lane_gain_trim,
-    input  logic        [             3:0]            regs_lane_dc_shift,
-    input  logic        [ ChannelIdxW-1:0]            ctrl_lane_channel_d0,
-    input  logic                                      ctrl_lane_first_q1,
-    input  logic                                      ctrl_lane_same_q9,
-    input  logic                                      ctrl_lane_other_q9,
-    input  logic        [    SameTaps-1:0]            ctrl_lane_same_valid_q9,
-    input  logic                                      ctrl_lane_centre_valid_q9,
-    input  logic signed [         IqW-1:0]            nco_lane_cos_q6,
-    input  logic signed [         IqW-1:0]            nco_lane_nsin_q6,
-    input  logic                                      ctrl_lane_b_push_q14,
-    input  logic                                      ctrl_lane_a_push_q,
-    input  logic        [  RetimeSelW-1:0]            ctrl_lane_a_select_q,
-    input  logic                                      ctrl_lane_step_valid_q,
-    input  logic        [       StepW-1:0]            ctrl_lane_step_q,
-    input  logic        [PairsPerStep-1:0]            ctrl_lane_hb2_a_valid_q,
-    input  logic        [PairsPerStep-1:0]            ctrl_lane_hb2_b_valid_q,
-    input  logic                                      ctrl_lane_hb2_centre_valid_q,
-    output logic signed [         IqW-1:0]            lane_echo_i_q,
-    output logic signed [         IqW-1:0]            lane_echo_q_q
+    input  logic                                         clk,
+    input  logic                                         afe_lane_valid,
+    input  logic signed [     SampleW-1:0]               afe_lane_sample,
+    input  logic        [LaneChannels-1:0][   GainW-1:0] regs_lane_gain_trim,
+    input  logic        [             3:0]               regs_lane_dc_shift,
+    input  logic        [ ChannelIdxW-1:0]               ctrl_lane_channel_q2,
+    input  logic                                         ctrl_lane_first_q1,
+    input  logic                                         ctrl_lane_same_q9,
+    input  logic                                         ctrl_lane_other_q9,
+    input  logic        [    SameTaps-1:0]               ctrl_lane_same_valid_q9,
+    input  logic                                         ctrl_lane_centre_valid_q9,
+    input  logic signed [         IqW-1:0]               nco_lane_cos_q6,
+    input  logic signed [         IqW-1:0]               nco_lane_nsin_q6,
+    input  logic                                         ctrl_lane_b_push_q14,
+    input  logic                                         ctrl_lane_a_push_q,
+    input  logic        [  RetimeSelW-1:0]               ctrl_lane_a_select_q,
+    input  logic        [       StepW-1:0]               ctrl_lane_step_q,
+    input  logic        [PairsPerStep-1:0][HbCoeffW-1:0] ctrl_lane_hb2_coeff_h2,
+    input  logic                                         ctrl_lane_acc_valid_h4,
+    input  logic                                         ctrl_lane_acc_first_h4,
+    input  logic                                         ctrl_lane_last_h5,
+    input  logic        [PairsPerStep-1:0]               ctrl_lane_hb2_a_valid_q,
+    input  logic        [PairsPerStep-1:0]               ctrl_lane_hb2_b_valid_q,
+    input  logic                                         ctrl_lane_hb2_centre_valid_q,
+    output logic signed [         IqW-1:0]               lane_echo_i_q,
+    output logic signed [         IqW-1:0]               lane_echo_q_q
 );
 
   // Widths
@@ -45,9 +47,12 @@ module jbf_demod_lane
   localparam int unsigned DcW = SampleW + 1;
   localparam int unsigned ProductW = DcW + GainW + 1;
   localparam int unsigned GainFracW = 10;
+  // Products keep only the bits from the rounding position up
+  localparam int unsigned TrimHighW = ProductW - GainFracW + 1;
   localparam int unsigned TrimW = IqW;
   localparam int unsigned MixW = 2 * IqW;
   localparam int unsigned MixFracW = 15;
+  localparam int unsigned MixHighW = MixW - MixFracW + 1;
   localparam int unsigned HbW = 15;
   localparam int unsigned PreW = HbW + 1;
   localparam int unsigned HbProdW = PreW + HbCoeffW;
@@ -87,27 +92,22 @@ module jbf_demod_lane
     return IqW'(value);
   endfunction
 
-  logic [StepW-1:0] step_h2_q;
-  logic [StepW-1:0] step_h3_q;
-  logic [StepW-1:0] step_h4_q;
-  logic step_valid_h2_q;
-  logic step_valid_h3_q;
-  logic step_valid_h4_q;
-  logic last_h5_q;
   logic signed [SampleW-1:0] sample_q1;
-  logic [GainW-1:0] gain_q1;
   logic signed [MeanW-1:0] mean_q1;
   logic signed [ErrorW-1:0] error_q2;
   logic signed [SampleW-1:0] mean_round_q2;
   logic signed [SampleW-1:0] sample_q2;
   logic signed [MeanW-1:0] mean_q2;
-  logic [GainW-1:0] gain_q2;
   logic signed [MeanW-1:0] mean_next_d2;
   logic signed [MeanW-1:0] mean_q3;
   logic signed [DcW-1:0] dc_out_q3;
   logic [GainW-1:0] gain_q3;
-  logic signed [ProductW-1:0] trim_product_q4;
-  logic signed [ProductW-1:0] trim_round_d4;
+  // Bits below the rounding position cannot change the rounded result
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ProductW-1:0] trim_product_d3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [TrimHighW-1:0] trim_product_q4;
+  logic signed [AccW-1:0] trim_round_d4;
   logic signed [TrimW-1:0] trim_q5;
   logic signed [TrimW-1:0] trim_q6;
   logic signed [TrimW-1:0] trim_q7;
@@ -115,10 +115,8 @@ module jbf_demod_lane
   logic signed [IqW-1:0] nsin_q7;
   logic signed [MeanW-1:0] mean_used_q1;
 
-  // Select the channel's gain trim
   always_ff @(posedge clk) begin
     sample_q1 <= afe_lane_valid ? afe_lane_sample : '0;
-    gain_q1   <= regs_lane_gain_trim[ctrl_lane_channel_d0];
   end
 
   // Start every cadence from a zero mean. What the loop holds from before the
@@ -130,7 +128,6 @@ module jbf_demod_lane
     error_q2 <= {sample_q1[SampleW-1], sample_q1, MeanFracW'(0)} - ErrorW'(mean_used_q1);
     mean_round_q2 <= SampleW'((mean_used_q1 + MeanW'(1 << (MeanFracW - 1))) >>> MeanFracW);
     sample_q2 <= sample_q1;
-    gain_q2 <= gain_q1;
     mean_q2 <= mean_used_q1;
   end
 
@@ -143,7 +140,7 @@ module jbf_demod_lane
       mean_q3 <= mean_next_d2;
     end
     dc_out_q3 <= DcW'(sample_q2) - DcW'(mean_round_q2);
-    gain_q3   <= gain_q2;
+    gain_q3   <= regs_lane_gain_trim[ctrl_lane_channel_q2];
   end
 
   // Circulate each channel's mean back to its next sample. The loop is exactly one
@@ -164,11 +161,12 @@ module jbf_demod_lane
   end
 
   // Apply the gain trim
-  assign trim_round_d4 = (trim_product_q4 + ProductW'(1 << (GainFracW - 1))) >>> GainFracW;
+  assign trim_product_d3 = dc_out_q3 * signed'({1'b0, gain_q3});
+  assign trim_round_d4   = (AccW'(trim_product_q4) + AccW'(1)) >>> 1;
 
   always_ff @(posedge clk) begin
-    trim_product_q4 <= dc_out_q3 * signed'({1'b0, gain_q3});
-    trim_q5 <= clip_iq(AccW'(trim_round_d4));
+    trim_product_q4 <= trim_product_d3[ProductW-1:GainFracW-1];
+    trim_q5 <= clip_iq(trim_round_d4);
     trim_q6 <= trim_q5;
     trim_q7 <= trim_q6;
   end
@@ -181,7 +179,10 @@ module jbf_demod_lane
 
   for (genvar comp = 0; comp < Components; comp++) begin : g_comp
     logic signed [IqW-1:0] lo_q7;
-    logic signed [MixW-1:0] mix_q8;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [MixW-1:0] mix_d7;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [MixHighW-1:0] mix_q8;
     logic signed [HbW-1:0] base_q9;
     logic signed [HbW-1:0] hb1_same_q[SameTaps][Channels];
     logic signed [HbW-1:0] hb1_other_q[OtherTaps][Channels];
@@ -189,7 +190,7 @@ module jbf_demod_lane
     logic signed [PreW-1:0] hb1_pre_q10[Hb1Pairs];
     logic signed [PreW-1:0] hb1_centre_q10;
     logic signed [HbProdW-1:0] hb1_prod_q11[Hb1Pairs];
-    logic signed [AccW-1:0] hb1_centre_q11;
+    logic signed [PreW-1:0] hb1_centre_q11;
     logic signed [AccW-1:0] hb1_sum_a_q12;
     logic signed [AccW-1:0] hb1_sum_b_q12;
     logic signed [AccW-1:0] hb1_acc_q13;
@@ -205,19 +206,20 @@ module jbf_demod_lane
     logic signed [HbW-1:0] hb2_tap_a_d[PairsPerStep];
     logic signed [HbW-1:0] hb2_tap_b_d[PairsPerStep];
     logic signed [PreW-1:0] hb2_pre_h2[PairsPerStep];
-    logic signed [HbCoeffW-1:0] hb2_coeff_h2[PairsPerStep];
     logic signed [HbProdW-1:0] hb2_prod_h3[PairsPerStep];
     logic signed [AccW-1:0] hb2_sum_h4;
     logic signed [AccW-1:0] hb2_acc_q;
     logic signed [AccW-1:0] hb2_centre_term_d;
     logic signed [IqW-1:0] baseband_q;
 
-    assign lo_q7 = (comp == 0) ? cos_q7 : nsin_q7;
+    assign lo_q7  = (comp == 0) ? cos_q7 : nsin_q7;
 
     // Mix down with the shared NCO
+    assign mix_d7 = trim_q7 * lo_q7;
+
     always_ff @(posedge clk) begin
-      mix_q8  <= trim_q7 * lo_q7;
-      base_q9 <= clip_hb(AccW'((mix_q8 + MixW'(1 << (MixFracW - 1))) >>> MixFracW));
+      mix_q8  <= mix_d7[MixW-1:MixFracW-1];
+      base_q9 <= clip_hb((AccW'(mix_q8) + AccW'(1)) >>> 1);
     end
 
     // Rotate the HB1 history, one entry per channel in each register, so that
@@ -280,15 +282,15 @@ module jbf_demod_lane
       for (int p = 0; p < Hb1Pairs; p++) begin
         hb1_prod_q11[p] <= hb1_pre_q10[p] * signed'(HbCoeffW'(Hb1Coeff[2*p]));
       end
-      hb1_centre_q11 <= AccW'(signed'({hb1_centre_q10, (HbFracW - 1)'(0)}));
+      hb1_centre_q11 <= hb1_centre_q10;
     end
 
     // HB1 sum
     always_ff @(posedge clk) begin
       hb1_sum_a_q12 <= AccW'(hb1_prod_q11[0]) + AccW'(hb1_prod_q11[1]);
-      hb1_sum_b_q12 <= AccW'(hb1_prod_q11[2]) + hb1_centre_q11;
-      hb1_acc_q13   <= hb1_sum_a_q12 + hb1_sum_b_q12;
-      half_q14      <= clip_hb(hb1_acc_q13 >>> HbFracW);
+      hb1_sum_b_q12 <= AccW'(hb1_prod_q11[2]) + AccW'(signed'({hb1_centre_q11, (HbFracW - 1)'(0)}));
+      hb1_acc_q13 <= hb1_sum_a_q12 + hb1_sum_b_q12;
+      half_q14 <= clip_hb(hb1_acc_q13 >>> HbFracW);
     end
 
     // Rotate the centre-phase history like the HB1 history. The oldest entry
@@ -366,15 +368,14 @@ module jbf_demod_lane
     // HB2 pre-add and coefficient
     always_ff @(posedge clk) begin
       for (int s = 0; s < PairsPerStep; s++) begin
-        hb2_pre_h2[s]   <= PreW'(hb2_tap_a_d[s]) + PreW'(hb2_tap_b_d[s]);
-        hb2_coeff_h2[s] <= HbCoeffW'(Hb2Coeff[2*(PairsPerStep*ctrl_lane_step_q+s)]);
+        hb2_pre_h2[s] <= PreW'(hb2_tap_a_d[s]) + PreW'(hb2_tap_b_d[s]);
       end
     end
 
     // HB2 products and pair sum
     always_ff @(posedge clk) begin
       for (int s = 0; s < PairsPerStep; s++) begin
-        hb2_prod_h3[s] <= hb2_pre_h2[s] * hb2_coeff_h2[s];
+        hb2_prod_h3[s] <= hb2_pre_h2[s] * signed'(ctrl_lane_hb2_coeff_h2[s]);
       end
       hb2_sum_h4 <= AccW'(hb2_prod_h3[0]) + AccW'(hb2_prod_h3[1]);
     end
@@ -383,14 +384,14 @@ module jbf_demod_lane
 
     // HB2 accumulate, rounding folded into the centre tap
     always_ff @(posedge clk) begin
-      if (step_valid_h4_q) begin
-        hb2_acc_q <= ((step_h4_q == '0) ? hb2_centre_term_d : hb2_acc_q) + hb2_sum_h4;
+      if (ctrl_lane_acc_valid_h4) begin
+        hb2_acc_q <= (ctrl_lane_acc_first_h4 ? hb2_centre_term_d : hb2_acc_q) + hb2_sum_h4;
       end
     end
 
     // Round and clip the baseband sample
     always_ff @(posedge clk) begin
-      if (last_h5_q) begin
+      if (ctrl_lane_last_h5) begin
         baseband_q <= clip_iq(hb2_acc_q >>> OutShift);
       end
     end
@@ -398,26 +399,5 @@ module jbf_demod_lane
 
   assign lane_echo_i_q = g_comp[0].baseband_q;
   assign lane_echo_q_q = g_comp[1].baseband_q;
-
-  // Follow the HB2 step through the MAC stages
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_h2_q <= '0;
-      step_h3_q <= '0;
-      step_h4_q <= '0;
-      step_valid_h2_q <= 1'b0;
-      step_valid_h3_q <= 1'b0;
-      step_valid_h4_q <= 1'b0;
-      last_h5_q <= 1'b0;
-    end else begin
-      step_h2_q <= ctrl_lane_step_q;
-      step_h3_q <= step_h2_q;
-      step_h4_q <= step_h3_q;
-      step_valid_h2_q <= ctrl_lane_step_valid_q;
-      step_valid_h3_q <= step_valid_h2_q;
-      step_valid_h4_q <= step_valid_h3_q;
-      last_h5_q <= step_valid_h4_q && step_h4_q == StepW'(Hb2Pairs / PairsPerStep - 1);
-    end
-  end
 
 endmodule

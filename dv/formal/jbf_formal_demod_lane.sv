@@ -14,7 +14,6 @@ module jbf_demod_lane
     localparam int unsigned PairsPerStep = 2
 ) (
     input  logic                                      clk,
-    input  logic                                      rst_n,
     input  logic                                      afe_lane_valid,
     input  logic signed [     SampleW-1:0]            afe_lane_sample,
     input  logic        [LaneChannels-1:0][GainW-1:0] regs_lane_gain_trim,
