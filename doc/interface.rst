@@ -343,7 +343,8 @@ Timing of the receive front
   The following numbers let you reproduce every output cycle by cycle. Cycle
   n is the core clock period that starts at core clock edge n, and an input
   "in cycle n" is the value sampled at edge n+1. C is the slot length (16, or
-  2 in the formal build).
+  2 in the formal build). The core reset counts as high from the cycle in
+  which it is released, two core clock edges after ``rst_n`` rises.
 
   .. list-table::
      :header-rows: 1
@@ -357,7 +358,7 @@ Timing of the receive front
      * - FIFO core side leaves reset
        - at the second core clock edge after both are high
      * - Write side accepts frames
-       - from the third frame clock edge after the core side has left reset
+       - from the third frame clock edge after both sides have left reset
      * - Core side reports the FIFO up
        - from the second core clock edge after the write side has left reset
      * - Either reset asserted
@@ -374,7 +375,11 @@ Timing of the receive front
        - starts in cycle 0, the first cycle after the reset is released. The
          wait begins in cycle 1
      * - ``REACQUIRE`` in cycle n
-       - the wait begins in cycle n+2, with ``LANE_EN`` as in cycle n+1
+       - every lane is down from cycle n+1, so a release decided in cycle n+1
+         delivers zero frames and raises no event, while a slot already
+         being presented keeps its frame. The wait begins in cycle n+2, with
+         ``LANE_EN`` as in cycle n+1, ``lane_up`` falls in cycle n+4 and
+         ``run`` in cycle n+5
      * - Timeout
        - in the 64C-th cycle of the wait and search, counted from the first
          wait cycle, and again every 64C cycles until the match.
@@ -386,7 +391,8 @@ Timing of the receive front
      * - Release decision for slot s
        - cycle D. The first decision is 2C cycles after the match cycle
      * - Samples of the slot
-       - channel c in cycle D+3+c, events and ``lane_up`` in cycle D+3
+       - channel c in cycle D+3+c, events and ``lane_up`` in cycle D+3. At
+         an acquisition ``lane_up`` rises with the first sample of round 0
      * - Channel map, dead mask
        - sampled at edges D+2+c and D+3+c
      * - All lanes lost at decision D
@@ -410,7 +416,8 @@ Timing of the receive front
      change in the previous cycle, and every lane's registered head equals T.
      The expected index becomes T.
   #. Timeout. A lane that has not presented by a timeout cycle is left out.
-     If no lane has presented, a new acquisition starts at once.
+     It no longer holds the wait, so the wait can end in the timeout cycle
+     itself. If no lane has presented, a new acquisition starts at once.
   #. Search timeout. In a search timeout cycle that is not a match cycle, if
      at least one lane's registered head equals T and these lanes are at
      least half of the lanes still taking part, every other lane is left out.

@@ -70,6 +70,7 @@ module jbf_afe
   logic                                          timeout;
   logic                                          search_timeout;
   logic                                          half_at_target;
+  logic                                          starting;
   logic       [ LaneCountW-1:0]                  acq_count;
   logic       [ LaneCountW-1:0]                  target_count;
   logic                                          all_presented;
@@ -126,7 +127,7 @@ module jbf_afe
 
   // Summarize the lanes taking part in the acquisition
   assign any_acq = |lane_ctl_acq;
-  assign all_presented = &(~lane_ctl_acq | lane_ctl_presented);
+  assign all_presented = &(~lane_ctl_acq | lane_ctl_presented |{Lanes{timeout}});
   assign any_presented = |(lane_ctl_acq & lane_ctl_presented);
   assign all_settled = &(~lane_ctl_acq | lane_ctl_settled);
   assign all_at_target = &(~lane_ctl_acq | lane_ctl_at_target_q);
@@ -239,6 +240,10 @@ module jbf_afe
     end
   end
 
+  // The lanes are up from the match, but are reported up from the first release,
+  // with its samples
+  assign starting = (phase_q == PhaseStart) || first_decide_q;
+
   // Run the slot cadence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,7 +352,7 @@ module jbf_afe
     event_next.silent[Lanes-1:0]   = lane_ctl_silent_q;
     event_next.acquired            = acquired_q;
     lane_up_next                   = '0;
-    lane_up_next[Lanes-1:0]        = lane_ctl_up;
+    lane_up_next[Lanes-1:0]        = starting ? '0 : lane_ctl_up;
   end
 
   // Align events, status and schedule with the first sample of the slot

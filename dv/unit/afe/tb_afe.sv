@@ -41,6 +41,7 @@ module tb_afe
   sched_t                  afe_all_sched_q;
   afe_sample_t [Lanes-1:0] afe_demod_sample_q;
   afe_event_t              afe_all_event_q;
+  logic                    core_rst_n;
 
   // Drive only the fields the receive front reads
   // The zero fill of the whole configuration is wider than Verilator's
@@ -56,12 +57,28 @@ module tb_afe
   end
   /* verilator lint_on WIDTHCONCAT */
 
+  // Release the core reset two edges after the pin, as the synchronizer in
+  // jbf_top does, so that the timing follows its pins. The stages start
+  // released, like the pin, so that its first falling edge reaches every
+  // asynchronous reset behind them.
+  logic [1:0] core_rst_q = '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_rst_q <= '0;
+    end else begin
+      core_rst_q <= {core_rst_q[0], 1'b1};
+    end
+  end
+
+  assign core_rst_n = core_rst_q[1];
+
   jbf_afe #(
       .Lanes   (Lanes),
       .Channels(Channels)
   ) u_afe (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (core_rst_n),
       .afe_frame_clk     (afe_frame_clk),
       .afe_rst_n         (afe_rst_n),
       .afe_frame_valid   (afe_frame_valid),
