@@ -137,7 +137,8 @@ Limits
 
 The ring holds 256 baseband samples per channel, 27.3 µs at 9.375 MS/s or
 about 41 mm of path. In the full build, for a pair generated in round R (by
-``afe_all_sched_q.round``), every channel has stored index R - 2 and has not yet stored index R + 1. A window is
+``afe_all_sched_q.round``), every channel has stored index R - 2 and has not
+yet stored index R + 1. A window is
 therefore held in full whenever
 
   R - 255 <= ``window_index`` and ``window_index`` + 3 <= R - 2
