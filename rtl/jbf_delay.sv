@@ -33,6 +33,8 @@ module jbf_delay
 );
 
   localparam int unsigned PairLatency = 21;
+  localparam int unsigned WindowStage = 15;
+  localparam int unsigned PhaseStage = 18;
   localparam int unsigned SampleIndexW = 16;
   localparam int unsigned SinceW = 8;
   localparam int unsigned PairTagW = BeamW + LaneW + ChannelW;
@@ -156,12 +158,17 @@ module jbf_delay
   logic [SqrtInW-1:0] beam_sqrt_operand;
   logic lane_beam_valid;
   logic [BeamW-1:0] lane_beam_index;
-  logic signed [DeltaW-1:0] lane_delta_x;
-  logic signed [DeltaW-1:0] lane_delta_z;
-  logic signed [SumW-1:0] lane_sum_x;
-  logic signed [SumW-1:0] lane_sum_z;
-  logic signed [HalfDelayW-1:0] lane_delay;
-  logic signed [HalfDelayW-1:0] lane_residual;
+  logic phase_beam_valid;
+  logic [BeamW-1:0] phase_beam_index;
+
+  // Slot values shared by the lanes
+  logic slot_enter;
+  logic signed [SumW-1:0] slot_sum_x;
+  logic signed [SumW-1:0] slot_sum_z;
+  logic signed [DeltaW-1:0] slot_delta_x;
+  logic signed [DeltaW-1:0] slot_delta_z;
+  logic signed [QuarterDelayW-1:0] slot_window;
+  logic [PhaseHalfW-1:0] slot_phase;
 
   // Line-start loads
   logic load_start_q;
@@ -183,6 +190,7 @@ module jbf_delay
   logic root_valid_q;
   logic [BeamW-1:0] root_beam_q;
   logic [SqrtOutW-1:0] root_q;
+  logic root_up_q;
   logic range_valid_q;
   logic [PairTagW-1:0] range_tag_q;
   logic [RangeW-1:0] range_root_q;
@@ -345,7 +353,7 @@ module jbf_delay
         kind_q[k] <= PairIdle;
       end
     end else begin
-      rotate_q <= active_q && counting_q && sample_live && !abort;
+      rotate_q <= slot_enter;
       live_q <= entry_kind == PairData;
       beam_go_q <= beam_go;
       if (abort_mark_q) begin
@@ -460,7 +468,12 @@ module jbf_delay
       .busy           (load_busy)
   );
 
-  jbf_delay_beam u_beam (
+  // Enter a slot in the next cycle
+  assign slot_enter = active_q && counting_q && sample_live && !abort;
+
+  jbf_delay_beam #(
+      .DemodDelayFine(DemodDelayFine)
+  ) u_beam (
       .clk          (clk),
       .rst_n        (rst_n),
       .go           (beam_go_q),
@@ -500,14 +513,27 @@ module jbf_delay
       .root_valid   (root_valid_q),
       .root_beam    (root_beam_q),
       .root         (root_q),
+      .root_up      (root_up_q),
+      .nco_phase    (nco_phase_q),
+      .nco_step     (nco_step_q),
+      .slot_enter   (slot_enter),
+      .slot_enter_beam(afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]),
+      .slot_rotate  (rotate_q),
+      .slot_window_valid(kind_q[WindowStage] != PairIdle),
+      .slot_window_beam(meta_q[WindowStage].beam),
+      .slot_window_residue(meta_q[WindowStage].channel[1:0]),
+      .slot_phase_valid(kind_q[PhaseStage] != PairIdle),
+      .slot_phase_beam(meta_q[PhaseStage].beam),
       .lane_valid   (lane_beam_valid),
       .lane_beam    (lane_beam_index),
-      .lane_delta_x (lane_delta_x),
-      .lane_delta_z (lane_delta_z),
-      .lane_sum_x   (lane_sum_x),
-      .lane_sum_z   (lane_sum_z),
-      .lane_delay   (lane_delay),
-      .lane_residual(lane_residual),
+      .phase_valid  (phase_beam_valid),
+      .phase_beam   (phase_beam_index),
+      .slot_sum_x   (slot_sum_x),
+      .slot_sum_z   (slot_sum_z),
+      .slot_delta_x (slot_delta_x),
+      .slot_delta_z (slot_delta_z),
+      .slot_window  (slot_window),
+      .slot_phase   (slot_phase),
       .geom         (delay_apod_beam_q)
   );
 
@@ -605,6 +631,7 @@ module jbf_delay
     if (sqrt_rsp.valid) begin
       root_beam_q <= sqrt_rsp.tag[BeamW-1:0];
       root_q <= sqrt_rsp.root;
+      root_up_q <= sqrt_remainder > {1'b0, sqrt_rsp.root};
       range_tag_q <= sqrt_rsp.tag[PairTagW-1:0];
       range_root_q <= sqrt_rsp.root[RangeW-1:0];
       range_remainder_q <= sqrt_remainder[RemainderW-1:0];
@@ -619,14 +646,13 @@ module jbf_delay
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     jbf_delay_lane #(
-        .LaneIndex     (l),
-        .DemodDelayFine(DemodDelayFine)
+        .LaneIndex(l)
     ) u_lane (
         .clk                 (clk),
         .rst_n               (rst_n),
         .rotate              (rotate_q),
         .live                (live_q),
-        .cycle               (cycle_q),
+        .channel             (cycle_q[ChannelW-1:0]),
         .load_valid          (range_valid_q),
         .load_tag            (range_tag_q),
         .load_root           (range_root_q),
@@ -636,16 +662,13 @@ module jbf_delay
         .element_channel     (element_channel),
         .element_pos_x       (element_pos_x),
         .element_pos_z       (element_pos_z),
-        .beam_valid          (lane_beam_valid),
-        .beam_index          (lane_beam_index),
-        .beam_delta_x        (lane_delta_x),
-        .beam_delta_z        (lane_delta_z),
-        .beam_sum_x          (lane_sum_x),
-        .beam_sum_z          (lane_sum_z),
-        .beam_delay          (lane_delay),
-        .beam_residual       (lane_residual),
+        .slot_sum_x          (slot_sum_x),
+        .slot_sum_z          (slot_sum_z),
+        .slot_delta_x        (slot_delta_x),
+        .slot_delta_z        (slot_delta_z),
+        .slot_window         (slot_window),
+        .slot_phase          (slot_phase),
         .window_base         (window_base_q),
-        .nco_phase           (nco_phase_q),
         .nco_step            (nco_step_q),
         .out_window_index    (lane_window_index[l]),
         .out_tap_before_start(lane_tap_before_start[l]),

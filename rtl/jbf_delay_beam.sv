@@ -3,7 +3,9 @@
 module jbf_delay_beam
   import jbf_pkg::*;
   import jbf_delay_pkg::*;
-(
+#(
+    parameter int DemodDelayFine = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,16 +53,35 @@ module jbf_delay_beam
     input  logic                root_valid,
     input  logic [   BeamW-1:0] root_beam,
     input  logic [SqrtOutW-1:0] root,
+    input  logic                root_up,
 
-    // Per-beam broadcast to the lanes
-    output logic                         lane_valid,
-    output logic        [     BeamW-1:0] lane_beam,
-    output logic signed [    DeltaW-1:0] lane_delta_x,
-    output logic signed [    DeltaW-1:0] lane_delta_z,
-    output logic signed [      SumW-1:0] lane_sum_x,
-    output logic signed [      SumW-1:0] lane_sum_z,
-    output logic signed [HalfDelayW-1:0] lane_delay,
-    output logic signed [HalfDelayW-1:0] lane_residual,
+    // Line constants of the phase
+    input logic [PhaseW-1:0] nco_phase,
+    input logic [PhaseW-1:0] nco_step,
+
+    // Slots as they enter the lanes, and as they reach the window and phase stages
+    input logic                slot_enter,
+    input logic [   BeamW-1:0] slot_enter_beam,
+    input logic                slot_rotate,
+    input logic                slot_window_valid,
+    input logic [   BeamW-1:0] slot_window_beam,
+    input logic [         1:0] slot_window_residue,
+    input logic                slot_phase_valid,
+    input logic [   BeamW-1:0] slot_phase_beam,
+
+    // Beam values taken over for the lanes, and the phase of each beam
+    output logic             lane_valid,
+    output logic [BeamW-1:0] lane_beam,
+    output logic             phase_valid,
+    output logic [BeamW-1:0] phase_beam,
+
+    // Slot values shared by every lane
+    output logic signed [         SumW-1:0] slot_sum_x,
+    output logic signed [         SumW-1:0] slot_sum_z,
+    output logic signed [       DeltaW-1:0] slot_delta_x,
+    output logic signed [       DeltaW-1:0] slot_delta_z,
+    output logic signed [QuarterDelayW-1:0] slot_window,
+    output logic        [   PhaseHalfW-1:0] slot_phase,
 
     // Aperture geometry for the apodization unit
     output beam_geom_t geom
@@ -71,6 +92,9 @@ module jbf_delay_beam
   localparam int unsigned SquareSplit = SqrtInW / 2;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
+  localparam int unsigned TurnW = PhaseW + PhaseFracW;
+  localparam int unsigned TurnHighW = TurnW - PhaseW;
+  localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
 
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
@@ -192,6 +216,34 @@ module jbf_delay_beam
   logic [BeamW-1:0] delay_beam_q;
   logic signed [HalfDelayW-1:0] delay_q;
 
+  // Beam values the lanes read in this round
+  logic signed [DeltaW-1:0] lane_delta_x_q[NumBeams];
+  logic signed [DeltaW-1:0] lane_delta_z_q[NumBeams];
+  logic signed [SumW-1:0] lane_sum_x_q[NumBeams];
+  logic signed [SumW-1:0] lane_sum_z_q[NumBeams];
+  logic signed [HalfDelayW-1:0] lane_delay_q[NumBeams];
+  logic [PhaseHalfW-1:0] lane_phase_q[NumBeams];
+  logic [BeamW-1:0] slot_beam_q;
+
+  // Phase of each beam
+  logic [TurnW-1:0] turn_arg_q;
+  logic [2:0] turn_valid_q;
+  logic [BeamW-1:0] turn_beam_q[3];
+  logic [TurnW-1:0] turn_low_q;
+  logic [TurnHighW-1:0] turn_high_q;
+  logic [TurnW-1:0] turn_sum_q;
+  // The low product bits above the kept turn are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*PhaseW-1:0] turn_low;
+  logic [TurnW-1:0] turn_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Window offset per residue in quarter units, 4 DemodDelayFine + 3 - 512 (c mod 4)
+  function automatic logic signed [QuarterDelayW-1:0] residue_offset(input logic [1:0] residue);
+    residue_offset = QuarterDelayW'(4 * DemodDelayFine + 3)
+        - (QuarterDelayW'(residue) << (FineFracW + 2));
+  endfunction
+
   // Round a fraction to half units from its top two bits
   function automatic logic [1:0] round_half(input logic [1:0] fraction);
     unique case (fraction)
@@ -277,7 +329,7 @@ module jbf_delay_beam
       step_int_x_q1 <= step_int_x_q0;
       step_int_z_q1 <= step_int_z_q0;
       gain_int_q1 <= gain_int_q0;
-      sample_term_q[beam_q0] <= HalfDelayW'(1) - (HalfDelayW'(sample_q0) << 10);
+      sample_term_q[beam_q0] <= -(HalfDelayW'(sample_q0) << 10);
     end
   end
 
@@ -484,10 +536,14 @@ module jbf_delay_beam
       time_valid_q <= 1'b0;
       delay_valid_q <= 1'b0;
       lane_valid <= 1'b0;
+      turn_valid_q <= '0;
+      phase_valid <= 1'b0;
     end else begin
       time_valid_q <= root_valid;
       delay_valid_q <= time_valid_q;
       lane_valid <= delay_valid_q;
+      turn_valid_q <= {turn_valid_q[1:0], delay_valid_q};
+      phase_valid <= turn_valid_q[2];
     end
   end
 
@@ -497,12 +553,13 @@ module jbf_delay_beam
       unique case (mode)
         TxFocused: begin
           if (before_focus_q[root_beam]) begin
-            time_q <= (HalfDelayW'(focus_fine) << 1) - HalfDelayW'(root);
+            time_q <= (HalfDelayW'(focus_fine) << 1) - HalfDelayW'(root) - HalfDelayW'(root_up);
           end else begin
-            time_q <= (HalfDelayW'(focus_fine) << 1) + HalfDelayW'(root);
+            time_q <= (HalfDelayW'(focus_fine) << 1) + HalfDelayW'(root) + HalfDelayW'(root_up);
           end
         end
-        TxDiverging: time_q <= HalfDelayW'(root) - (HalfDelayW'(focus_fine) << 1);
+        TxDiverging:
+        time_q <= HalfDelayW'(root) + HalfDelayW'(root_up) - (HalfDelayW'(focus_fine) << 1);
         default: time_q <= plane_time_q[root_beam];
       endcase
     end
@@ -512,12 +569,55 @@ module jbf_delay_beam
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;
-      lane_delay <= delay_q;
-      lane_residual <= delay_q + sample_term_q[delay_beam_q];
-      lane_delta_x <= delta_x_q[delay_beam_q];
-      lane_delta_z <= delta_z_q[delay_beam_q];
-      lane_sum_x <= sum_x_q[delay_beam_q];
-      lane_sum_z <= sum_z_q[delay_beam_q];
+      lane_delay_q[delay_beam_q] <= delay_q;
+      lane_delta_x_q[delay_beam_q] <= delta_x_q[delay_beam_q];
+      lane_delta_z_q[delay_beam_q] <= delta_z_q[delay_beam_q];
+      lane_sum_x_q[delay_beam_q] <= sum_x_q[delay_beam_q];
+      lane_sum_z_q[delay_beam_q] <= sum_z_q[delay_beam_q];
+    end
+  end
+
+  // Form the phase of the beam, nco_phase + nco_step (2 (Cb - 1024 n) + 1) / 2^10, halved
+  always_ff @(posedge clk) begin
+    if (delay_valid_q) begin
+      turn_beam_q[0] <= delay_beam_q;
+      turn_arg_q <= {(TurnW - 1)'(delay_q + sample_term_q[delay_beam_q]), 1'b1};
+    end
+    if (turn_valid_q[0]) begin
+      turn_beam_q[1] <= turn_beam_q[0];
+      turn_low_q <= turn_low[TurnW-1:0];
+      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * turn_arg_q[TurnW-1:PhaseW]);
+    end
+    if (turn_valid_q[1]) begin
+      turn_beam_q[2] <= turn_beam_q[1];
+      turn_sum_q <= turn_low_q + {turn_high_q, PhaseW'(0)};
+    end
+    if (turn_valid_q[2]) begin
+      phase_beam <= turn_beam_q[2];
+      lane_phase_q[turn_beam_q[2]] <= turn_total[TurnW-1:1];
+    end
+  end
+
+  assign turn_low = nco_step * turn_arg_q[PhaseW-1:0];
+  assign turn_total = turn_sum_q + {nco_phase, TurnHalf};
+
+  // Hand each slot its beam values, one stage ahead of the lane that takes them
+  always_ff @(posedge clk) begin
+    if (slot_enter) begin
+      slot_beam_q <= slot_enter_beam;
+      slot_sum_x  <= lane_sum_x_q[slot_enter_beam];
+      slot_sum_z  <= lane_sum_z_q[slot_enter_beam];
+    end
+    if (slot_rotate) begin
+      slot_delta_x <= lane_delta_x_q[slot_beam_q];
+      slot_delta_z <= lane_delta_z_q[slot_beam_q];
+    end
+    if (slot_window_valid) begin
+      slot_window <= (QuarterDelayW'(lane_delay_q[slot_window_beam]) <<< 1)
+          + residue_offset(slot_window_residue);
+    end
+    if (slot_phase_valid) begin
+      slot_phase <= lane_phase_q[slot_phase_beam];
     end
   end
 

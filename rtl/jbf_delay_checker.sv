@@ -37,11 +37,14 @@ module jbf_delay_checker
     input logic                         load_busy,
     input logic                         range_valid_q,
     input logic                         lane_beam_valid,
-    input logic       [      BeamW-1:0] lane_beam_index
+    input logic       [      BeamW-1:0] lane_beam_index,
+    input logic                         phase_beam_valid,
+    input logic       [      BeamW-1:0] phase_beam_index
 );
 
   localparam int unsigned TxLatency = 24;
   localparam int unsigned BeamUseCycles = 16;
+  localparam int unsigned PhaseUseCycles = 19;
   localparam int unsigned GeometryLeadMin = 32;
   localparam int unsigned GeometryLeadMax = 64;
 
@@ -169,6 +172,11 @@ module jbf_delay_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_beam_valid |-> since_entry_q[lane_beam_index] >= 5'(BeamUseCycles));
 
+  // A beam's phase is replaced only after the phase stage of its last slot
+  a_phase_update_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_beam_valid |-> since_entry_q[phase_beam_index] >= 5'(PhaseUseCycles));
+
   // The aperture geometry of a beam leads its slot by 32 to 64 cycles
   a_geometry_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,7 +217,9 @@ bind jbf_delay jbf_delay_checker #(
     .load_busy            (load_busy),
     .range_valid_q        (range_valid_q),
     .lane_beam_valid      (lane_beam_valid),
-    .lane_beam_index      (lane_beam_index)
+    .lane_beam_index      (lane_beam_index),
+    .phase_beam_valid     (phase_beam_valid),
+    .phase_beam_index     (phase_beam_index)
 );
 
 `endif

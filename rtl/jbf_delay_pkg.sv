@@ -16,12 +16,17 @@ package jbf_delay_pkg;
   localparam int unsigned DeltaW = 10;
   localparam int unsigned SumW = 23;
 
-  // Delays in half fine units
+  // Delays in half fine units, pair delays in quarter fine units
   localparam int unsigned HalfDelayW = 28;
+  localparam int unsigned QuarterDelayW = HalfDelayW + 1;
+
+  // Rotation phase with ten fraction bits, held halved
+  localparam int unsigned PhaseFracW = 10;
+  localparam int unsigned PhaseHalfW = jbf_pkg::PhaseW + PhaseFracW - 1;
 
   // Pair recurrence
   localparam int unsigned ResidualW = 32;
-  localparam int unsigned RemainderW = 23;
+  localparam int unsigned RemainderW = 22;
   localparam int unsigned WindowBits = 10;
   localparam int unsigned RangeStep = 258;
 

@@ -84,20 +84,37 @@ module jbf_delay_setup
   localparam logic [StepW-1:0] StepWaveInt = 7'd66;
   localparam logic [StepW-1:0] StepProject = 7'd67;
   localparam logic [StepW-1:0] StepSpan = 7'd66;
+  localparam logic [StepW-1:0] StepCross = 7'd75;
   localparam logic [StepW-1:0] StepProjectLow = 7'd78;
   localparam logic [StepW-1:0] StepProjectHigh = 7'd79;
-  localparam logic [StepW-1:0] StepLagOffset = 7'd80;
-  localparam logic [StepW-1:0] StepLagArray = 7'd81;
-  localparam logic [StepW-1:0] StepLagBeams = 7'd82;
-  localparam logic [StepW-1:0] StepLagConstant = 7'd83;
-  localparam logic [StepW-1:0] StepLagRounds = 7'd84;
-  localparam logic [StepW-1:0] StepLagClip = 7'd85;
-  localparam logic [StepW-1:0] StepDone = 7'd86;
+  localparam logic [StepW-1:0] StepCrossLow = 7'd85;
+  localparam logic [StepW-1:0] StepCrossHigh = 7'd86;
+  localparam logic [StepW-1:0] StepCrossAbs = 7'd87;
+  localparam logic [StepW-1:0] StepReach = 7'd88;
+  localparam logic [StepW-1:0] StepSlant = 7'd88;
+  localparam logic [StepW-1:0] StepReachSlant = 7'd95;
+  localparam logic [StepW-1:0] StepReachMargin = 7'd96;
+  localparam logic [StepW-1:0] StepReachMax = 7'd97;
+  localparam logic [StepW-1:0] StepLagOffset = 7'd101;
+  localparam logic [StepW-1:0] StepLagArray = 7'd102;
+  localparam logic [StepW-1:0] StepLagBeams = 7'd103;
+  localparam logic [StepW-1:0] StepLagFar = 7'd104;
+  localparam logic [StepW-1:0] StepLagConstant = 7'd105;
+  localparam logic [StepW-1:0] StepLagRounds = 7'd106;
+  localparam logic [StepW-1:0] StepLagClip = 7'd107;
+  localparam logic [StepW-1:0] StepDone = 7'd108;
 
   localparam logic [StepW-1:0] StepTrigEnd = StepTrig + StepW'(TrigRequests);
   localparam logic [StepW-1:0] StepProductEnd = StepProduct + StepW'(SetupProducts);
   localparam logic [StepW-1:0] StepProjectEnd = StepProject + StepW'(NumBeams);
   localparam logic [StepW-1:0] StepSpanEnd = StepSpan + StepW'(SpanItems);
+  localparam logic [StepW-1:0] StepCrossEnd = StepCross + StepW'(NumBeams);
+  localparam logic [StepW-1:0] StepSlantEnd = StepSlant + StepW'(NumBeams / 2);
+  localparam logic [StepW-1:0] StepReachMaxEnd = StepReachMax + StepW'(NumBeams);
+  localparam int unsigned CrossProducts = SetupProducts + NumBeams;
+  localparam int unsigned SlantProducts = CrossProducts + NumBeams;
+  localparam int unsigned ReachW = FixIntW + 2;
+  localparam int unsigned SlantMarginShift = 6;
 
   localparam int LagConstant = DemodDelayFine + 511 + LagTapMargin * 512;
 
@@ -131,6 +148,7 @@ module jbf_delay_setup
   logic [CountW-1:0] trig_count_q;
 
   logic signed [TrigW-1:0] phi_sin_q[NumBeams];
+  logic [TrigFracW:0] slant_sin_q[NumBeams];
   logic signed [TrigW-1:0] phi_cos_q[NumBeams];
   logic signed [TrigW-1:0] beta_sin_q;
   logic signed [TrigW-1:0] beta_cos_q;
@@ -183,6 +201,14 @@ module jbf_delay_setup
   logic [SpanW-1:0] span_bound_q3;
   logic [SpanW-1:0] array_span_q;
   logic [SpanW-1:0] beam_span_q;
+
+  logic [1:0] cross_index;
+  logic signed [FixIntW-1:0] cross_q[NumBeams];
+  logic signed [FixIntW:0] gap[NumBeams];
+  logic signed [ReachW-1:0] reach_q[NumBeams];
+  logic signed [ReachW-1:0] reach_max_q;
+  logic [CountW-1:0] reach_index;
+  logic [SpanW-1:0] far_span_q;
 
   logic [LagSumW-1:0] lag_sum_q;
   logic [LagSumW-1:0] lag_rounds_q;
@@ -336,6 +362,8 @@ module jbf_delay_setup
         origin_cos_q <= trig_cos;
       end else begin
         gain[trig_count_q[1:0]-2'd2] <= trig_cos;
+        slant_sin_q[trig_count_q[1:0]-2'd2] <= trig_sin[TrigW-1] ? (TrigFracW + 1)'(-trig_sin)
+            : (TrigFracW + 1)'(trig_sin);
       end
     end
   end
@@ -366,6 +394,30 @@ module jbf_delay_setup
       mult_z_a   = MultW'(offset_z_q[step_q[1:0]-2'd3]);
       mult_x_b   = MultW'(beta_sin_q);
       mult_z_b   = MultW'(beta_cos_q);
+    end else if (running_q && step_q >= StepCross && step_q < StepCrossEnd) begin
+      mult_valid = 1'b1;
+      mult_x_a   = MultW'(offset_x_q[cross_index]);
+      mult_z_a   = MultW'(offset_z_q[cross_index]);
+      mult_x_b   = MultW'(beta_cos_q);
+      mult_z_b   = MultW'(beta_sin_q);
+    end else if (running_q && step_q >= StepSlant && step_q < StepSlantEnd) begin
+      mult_valid = 1'b1;
+      mult_x_a   = MultW'(gap[{1'b0, step_q[0]}]);
+      mult_z_a   = MultW'(gap[{1'b1, step_q[0]}]);
+      mult_x_b   = MultW'(signed'({1'b0, slant_sin_q[{1'b0, step_q[0]}]}));
+      mult_z_b   = MultW'(signed'({1'b0, slant_sin_q[{1'b1, step_q[0]}]}));
+    end
+  end
+
+  assign cross_index = 2'(step_q - StepCross);
+
+  // Distance from each beam origin to the focal plane, never negative
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) begin
+      gap[b] = (FixIntW + 1)'(focus_fine) - (FixIntW + 1)'(project_int[b]);
+      if (gap[b][FixIntW]) begin
+        gap[b] = '0;
+      end
     end
   end
 
@@ -381,12 +433,16 @@ module jbf_delay_setup
 
   always_ff @(posedge clk) begin
     if (running_q && product_valid) begin
+      // The cross products reuse the projection registers, the lean products the arc registers
       if (product_count_q < CountW'(SetupProducts)) begin
         arc_x_q[product_count_q[2:0]] <= product_x;
         arc_z_q[product_count_q[2:0]] <= product_z;
-      end else begin
+      end else if (product_count_q < CountW'(SlantProducts)) begin
         project_x_q[product_count_q[1:0]-2'd2] <= product_x;
         project_z_q[product_count_q[1:0]-2'd2] <= product_z;
+      end else begin
+        arc_x_q[{2'b00, product_count_q[0]}] <= product_x;
+        arc_z_q[{2'b00, product_count_q[0]}] <= product_z;
       end
     end
   end
@@ -490,6 +546,61 @@ module jbf_delay_setup
         project_frac[b] <= project_low_q[b][TrigFracW-1-:FixFracW];
       end
     end
+    if (running_q && step_q == StepCrossLow) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        project_low_q[b] <= {1'b0, project_x_q[b][TrigFracW-1:0]}
+            - {1'b0, project_z_q[b][TrigFracW-1:0]};
+      end
+    end
+  end
+
+  // Product of a beam's focal gap and slant
+  function automatic logic signed [ProductW-1:0] slant_product(input int unsigned beam);
+    slant_product = (beam < NumBeams / 2) ? arc_x_q[beam] : arc_z_q[beam-NumBeams/2];
+  endfunction
+
+  // Reach of each focused beam past the focal plane: D_0 + |cross| + slant (1 + 2^-6)
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepCrossHigh) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        cross_q[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
+            - FixIntW'(project_z_q[b] >>> TrigFracW) - FixIntW'(project_low_q[b][TrigFracW]);
+      end
+    end
+    if (running_q && step_q == StepCrossAbs) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        if (cross_q[b][FixIntW-1]) cross_q[b] <= -cross_q[b];
+      end
+    end
+    if (running_q && step_q == StepReach) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        reach_q[b] <= ReachW'(project_int[b]) + ReachW'(cross_q[b]);
+      end
+    end
+    if (running_q && step_q == StepReachSlant) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> TrigFracW);
+      end
+    end
+    if (running_q && step_q == StepReachMargin) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> (TrigFracW + SlantMarginShift));
+      end
+    end
+  end
+
+  // Take the largest reach of the line's beams, for focused firings only
+  assign reach_index = CountW'(step_q - StepReachMax);
+
+  always_ff @(posedge clk) begin
+    if (running_q && step_q == StepBase) begin
+      reach_max_q <= '0;
+    end else if (running_q && step_q >= StepReachMax && step_q < StepReachMaxEnd) begin
+      if (mode == TxFocused && reach_index < CountW'(beam_count)
+          && reach_q[reach_index[1:0]] > reach_max_q) begin
+        reach_max_q <= reach_q[reach_index[1:0]];
+      end
+    end
   end
 
   // Bound the distances that set the read lag
@@ -558,7 +669,12 @@ module jbf_delay_setup
           lag_sum_q <= lag_sum_q + LagSumW'(array_span_q);
           twice_offset <= HalfDelayW'(lag_sum_q) << 1;
         end
-        StepLagBeams: lag_sum_q <= lag_sum_q + (LagSumW'(beam_span_q) << 1);
+        StepLagBeams: begin
+          lag_sum_q <= lag_sum_q + LagSumW'(beam_span_q);
+          far_span_q <= (reach_max_q > signed'(ReachW'(beam_span_q))) ? SpanW'(reach_max_q)
+              : beam_span_q;
+        end
+        StepLagFar: lag_sum_q <= lag_sum_q + LagSumW'(far_span_q);
         StepLagConstant: lag_sum_q <= lag_sum_q + LagSumW'(LagConstant);
         StepLagRounds: lag_rounds_q <= (lag_sum_q >> 9) + LagSumW'(read_lag);
         StepLagClip: begin

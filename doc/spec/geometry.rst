@@ -9,7 +9,7 @@ ring and the rotation phase, and sends one pair token per channel and beam to
 ``jbf_apod``. The unit also holds the shared square-root unit, which serves the
 transmit unit as well, and the sine and cosine pipeline that both units use.
 
-All distances are in fine units (1/128 of the one-way travel of one RF sample)
+All distances are in fine units (1/128 of the one-way travel of one RF sample, 0.32 um)
 and all delays are the matching times, so a delay of 128 fine units is one RF
 sample period. Angles are in units of 1/128 degree. In this section ``>>`` is
 an arithmetic right shift, which rounds towards minus infinity, ``isqrt(q)``
@@ -256,7 +256,10 @@ unit keeps
 
 where D_0 = ((Oi_b,x - Oi_x) x S(beta) + (Oi_b,z - Oi_z) x C(beta)) >> 8. D is
 the projection of P - O on the firing direction. With W2 = (W + 2^12) >> 13
-for each coordinate and r = isqrt(min(W2_x^2 + W2_z^2, 2^44 - 1)):
+for each coordinate, q = min(W2_x^2 + W2_z^2, 2^44 - 1) and r0 = isqrt(q),
+the transmit distance in half fine units is r = r0 + 1 if q - r0^2 > r0, and
+r = r0 otherwise. This is sqrt(q) rounded to the nearest integer, so the
+transmit time carries no bias from the root.
 
 .. list-table::
    :header-rows: 1
@@ -314,9 +317,17 @@ deepest sample, and no prediction can lose lock.
 Window position and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The delay used for a pair is tau = Cb/2 + R + 1/2 fine units. The half unit
-centres the truncation of the floor root. In half fine units tau2 = Cb + 2R +
-1, and for channel c, with DemodDelayFine from ``jbf_filter_pkg``:
+The floor root R is short of the true range by up to one fine unit, half a
+unit on average. The remainder gives the next bit of the root, h = 1 if E > R
+and h = 0 otherwise, so that 2R + h = floor(2 sqrt(Q)). The delay of the pair
+is formed in quarter fine units as
+
+  tau4 = 2 Cb + 4R + 2h + 1
+
+which is four times Cb/2 + sqrt(Q) within one quarter unit either way,
+centred on it. tau4 is always odd, so the rounding of the window position to
+whole fine units never meets a tie and adds no bias. For channel c, with
+DemodDelayFine from ``jbf_filter_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -325,32 +336,42 @@ centres the truncation of the floor root. In half fine units tau2 = Cb + 2R +
    * - Value
      - Definition
    * - Z
-     - tau2 + 2 DemodDelayFine + 2 - 256 (c mod 4), 28 bits
+     - tau4 + 4 DemodDelayFine + 2 - 512 (c mod 4), 29-bit two's complement
    * - K
-     - Z >> 2, the window position in 1/256 baseband sample, rounded half up
+     - Z >> 2, the window position in fine units (1/512 baseband sample),
+       rounded to nearest
    * - k_f
-     - Z >> 10, the whole baseband sample
+     - Z >> 11, the whole baseband sample
    * - ``window_index``
      - (``fire_round`` + k_f - 1) mod 2^16
    * - ``fraction``
-     - K mod 256
+     - K mod 512
    * - ``tap_before_start[t]``
      - k_f - 1 + t < 0, for t = 0 to 3
    * - ``phase``
-     - (nco_phase + ((``nco_step`` x (tau2 - 1024 n) + 128) >> 8)) mod 2^16
+     - ((nco_phase x 2^10 + ``nco_step`` x (tau4 - 2048 n) + 512) >> 10) mod
+       2^16
    * - ``range``
      - R
 
-K is the value (tau - 128 (c mod 4) + DemodDelayFine) / 512 baseband samples
-with 8 fraction bits. The phase is the NCO phase of the geometric residual tau
-- 512 n, the delay less the time of the output sample.
+K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau4 / 4 the
+delay in fine units, and a baseband sample is 512 fine units, so ``fraction``
+carries 9 fraction bits of the window position. The phase is the NCO phase of
+the geometric residual tau - 512 n, the delay less the time of the output
+sample, rounded to nearest. Only tau4 - 2048 n modulo 2^26 affects it.
 
 Read lag and line timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read lag L_f of a line is set so that the latest tap of every pair has
-been written when the pair is read. It covers t0, the system offset, the
-demodulator delay and a bound on the receive path at the start of the line.
+The read lag L_f of a line is set so that the latest tap of every pair of
+every sample has been written when the pair is read. For sample n of beam b
+at distance s = 256 n along the beam, the delay exceeds the sample time 512 n
+by t0 + ``sys_offset`` + (T - s) + (R - s). The receive term R - s is at most
+the distance from Oi_b to the element. The transmit term T - s is at most the
+distance from Oi_b to Oi, except for focused beams beyond the focal plane,
+whose transmit time is largest just past that plane (by up to F tan(theta_b -
+beta) for MLA beams of a phased array).
+
 With bound(dx, dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|, \|dz\|) >> 1), which
 is never below the true distance:
 
@@ -358,13 +379,32 @@ is never below the true distance:
 
   M = max over b < B of bound(Oi_b - Oi)
 
-  L_f = clip(``read_lag`` + ((t0 + ``sys_offset`` + A + 2M + DemodDelayFine +
-  511) >> 9) + 4, 16, 4095)
-
 where e_0 and e_last are the positions of element 0 and element
-``element_last``. The minimum of 16 rounds gives the line-start loads time to
-finish. ``read_lag`` adds margin where the bound does not hold, as described
-under Limits.
+``element_last``. For focused firings the reach X of the line past the focal
+plane is the largest X_b over b < B, and X = 0 for plane and diverging
+firings. With Oi_b - Oi = (dx_b, dz_b):
+
+  a_b = D_0 >> 14 (the projection of Oi_b - Oi on the firing direction)
+
+  c_b = \|(dx_b x C(beta) - dz_b x S(beta)) >> 22\|
+
+  g_b = max(F - a_b, 0)
+
+  v_b = g_b x \|S(theta_b - beta)\|
+
+  X_b = a_b + c_b + (v_b >> 22) + (v_b >> 28)
+
+Then
+
+  L_f = clip(``read_lag`` + ((t0 + ``sys_offset`` + A + M + max(M, X) +
+  DemodDelayFine + 511) >> 9) + 4, 16, 4095)
+
+X_b bounds T - s past the focal plane, because there T - s falls with s and
+is at most a_b + c_b + g_b tan\|theta_b - beta\| at the plane. The angle
+theta_b - beta is at most 6 degrees for focused firings (three spacings of at
+most 255/128 degree), where tan is below 1 + 2^-6 times the sine. The minimum
+of 16 rounds gives the line-start loads time to finish. ``read_lag`` adds
+margin on top of the bound, and is zero in normal use.
 
 All times below count from the cycle in which ``afe_all_sched_q.round`` =
 ``fire_round`` + r and ``afe_all_sched_q.cycle`` = 0, called the start of line
@@ -437,16 +477,21 @@ below. The requirement is 1/16 RF sample (8 fine units).
 
    * - Source
      - Bound, fine units
-   * - Window position rounded to 1/256 baseband sample
-     - 1
-   * - Floor root of the range, centred
+   * - Window position rounded to whole fine units
      - 0.5
+   * - Range root centred by its half-unit bit
+     - 0.25
    * - Point rounded to whole units for the range
      - 0.71
-   * - Transmit distance rounded to half units, then floor root
-     - 0.85
+   * - Transmit distance rounded to half units, root rounded to nearest
+     - 0.6
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
+
+Every term except the sine and cosine error has a mean of zero, so the delay
+carries no bias that is common to the channels of a beam. The phase is formed
+from tau4 before the window rounding, so it carries the first four terms
+without the first.
 
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry and measures a worst error of 0.024 RF sample (3.1
@@ -454,14 +499,20 @@ fine units), including depths from range zero.
 
 The geometry must satisfy the following.
 
-* Points, origins and elements lie within +-2^20 fine units (43 cm).
+* Points, origins and elements lie within +-2^20 fine units (33.6 cm).
 * Every receive distance \|P - e\| and every transmit distance \|P - V\| is
   below 2^21 fine units. Larger transmit distances saturate.
-* The bound A + 2M covers the receive path and the transmit time at sample 0.
-  It also covers every later sample, except for focused MLA beams beyond the
-  focus, whose transmit time can exceed the central beam by up to F (1 -
-  cos(theta_b - beta)). Add that margin to ``read_lag`` if you use wide MLA
-  spacing with deep foci.
+* The read lag covers every sample of every beam by itself. Its bound can
+  exceed the delays at the start of the line, most for focused MLA beams
+  with wide spacing and a deep focus (X up to about F x 0.106 at a spacing of
+  255). The spread from the earliest in-aperture delay of a sample to the
+  read lag must fit the echo ring, as stated under Echo ring.
+* An MLA beam is formed on its own angle theta_b, also where theta_b lies
+  beyond +-45 degrees at the edge of a phased or curved sector. No angle is
+  clipped. Angles wrap only at +-256 degrees, which no field combination
+  reaches, so the accuracy above holds for every beam. Which elements
+  contribute to such a beam is decided by the directivity limit of
+  Apodization.
 * For focused MLA beams that pass beside the virtual source the transmit model
   changes branch at the focal plane, which moves the delay by twice the
   distance of the beam from V. This is a property of the model.

@@ -29,6 +29,8 @@ constexpr uint64_t kLoadStopDelay = 1;
 constexpr uint64_t kBeamRequestCycle = 12;
 constexpr double kRfMeters = 1540.0 / 37.5e6;
 constexpr uint64_t kWatchdogCycles = 30000000;
+constexpr double kBiasLimit = 0.1;
+constexpr uint64_t kBiasPairs = 100000;
 
 enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
 enum TxMode { kFocused = 0, kPlane = 1, kDiverging = 2 };
@@ -194,6 +196,8 @@ class BitModel {
     uint64_t q = static_cast<uint64_t>(half_x * half_x + half_z * half_z);
     if (q >= (uint64_t{1} << 44)) q = (uint64_t{1} << 44) - 1;
     int64_t root = static_cast<int64_t>(IntegerSqrt(q));
+    // Round the root to nearest from its remainder
+    if (static_cast<int64_t>(q) - root * root > root) ++root;
     int64_t focus_fine = static_cast<int64_t>(line_.focus) << 13;
     switch (line_.mode) {
       case kFocused:
@@ -211,22 +215,26 @@ class BitModel {
     int64_t pz = RoundFix(point_z_[b] + n * step_z_[b]);
     int64_t dx = px - array_.element_x[element];
     int64_t dz = pz - array_.element_z[element];
-    int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(dx * dx + dz * dz)));
+    int64_t squared = dx * dx + dz * dz;
+    int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
+    // Half-unit bit of the root, so that 4 range + 2 half + 1 centres the root in quarter units
+    int64_t half = (squared - range * range > range) ? 1 : 0;
     int64_t delay = Wrap(2 * (line_.t0 + array_.sys_offset) + TransmitHalf(n, b), 28);
+    int64_t quarter = 2 * delay + 4 * range + 2 * half + 1;
     int64_t window_sum =
-        Wrap(delay + 2 * g_demod_delay_fine + 3 - 256 * (channel % 4) + 2 * range, 28);
-    int64_t floor_k = FloorShift(window_sum, 10);
+        Wrap(quarter + 4 * g_demod_delay_fine + 2 - 512 * (channel % 4), 29);
+    int64_t floor_k = FloorShift(window_sum, 11);
     PairFields f{};
     f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
-    f.fraction = static_cast<int>((window_sum >> 2) & 0xff);
+    f.fraction = static_cast<int>((window_sum >> 2) & 0x1ff);
     f.before = 0;
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = Wrap(delay + 1 - 1024 * static_cast<int64_t>(n) + 2 * range, 28);
+    int64_t residual = quarter - 2048 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
-    int64_t rounded = FloorShift(product + 128, 8);
-    f.phase = static_cast<int>((line_.nco_phase + rounded) & 0xffff);
+    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 10) + product + 512, 10);
+    f.phase = static_cast<int>(rounded & 0xffff);
     f.range = static_cast<int>(range & 0x1fffff);
     return f;
   }
@@ -273,6 +281,7 @@ class BitModel {
     int64_t firing_point_z = RoundFix(firing_z);
 
     int64_t beam_span = 0;
+    int64_t reach = 0;
     for (int b = 0; b < 4; ++b) {
       int theta = theta_base + (linear ? 0 : offset[b]);
       int phi = 16 * line_.origin + offset[b];
@@ -297,13 +306,22 @@ class BitModel {
       int64_t offset_z = origin_z_[b] - firing_point_z;
       project_[b] = FloorShift(offset_x * beta_trig.sine + offset_z * beta_trig.cosine, 8);
       if (b < beams) beam_span = std::max(beam_span, Bound(offset_x, offset_z));
+
+      // Reach past the focal plane: D_0 + |cross| + gap |S(theta - beta)| (1 + 2^-6)
+      int64_t along = FloorShift(project_[b], 14);
+      int64_t cross =
+          std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 22));
+      int64_t gap = std::max<int64_t>((static_cast<int64_t>(line_.focus) << 13) - along, 0);
+      int64_t slant = gap * std::llabs(Cordic(Wrap(theta - beta, 16)).sine);
+      int64_t beam_reach = along + cross + FloorShift(slant, 22) + FloorShift(slant, 28);
+      if (b < beams && line_.mode == kFocused) reach = std::max(reach, beam_reach);
     }
     int64_t array_span = std::max(
         Bound(firing_point_x - array_.element_x[0], firing_point_z - array_.element_z[0]),
         Bound(firing_point_x - array_.element_x[array_.element_last],
               firing_point_z - array_.element_z[array_.element_last]));
-    int64_t total = line_.t0 + array_.sys_offset + array_span + 2 * beam_span + g_demod_delay_fine +
-                    511;
+    int64_t total = line_.t0 + array_.sys_offset + array_span + beam_span +
+                    std::max(beam_span, reach) + g_demod_delay_fine + 511;
     int64_t rounds = (total >> 9) + array_.read_lag + 4;
     lag_ = static_cast<int>(std::clamp<int64_t>(rounds, 16, 4095));
   }
@@ -469,6 +487,12 @@ struct Stats {
   uint64_t aborts = 0;
   uint64_t range_zero = 0;
   uint64_t before_start = 0;
+  uint64_t pairs_5mm = 0;
+  double window_sum = 0.0;
+  double phase_sum = 0.0;
+  double worst_phase = 0.0;
+  int late_slack = 1 << 30;
+  int early_slack = 1 << 30;
 };
 
 class Bench {
@@ -811,7 +835,7 @@ class Bench {
       PairFields got{};
       got.window = static_cast<int>(GetBits(top_->pair_window, 16 * lane, 16));
       got.before = static_cast<int>(GetNarrow(top_->pair_before, lane, 4));
-      got.fraction = static_cast<int>(GetNarrow(top_->pair_fraction, lane, 8));
+      got.fraction = static_cast<int>(GetBits(top_->pair_fraction, 9 * lane, 9));
       got.phase = static_cast<int>(GetBits(top_->pair_phase, 16 * lane, 16));
       got.range = static_cast<int>(GetBits(top_->pair_range, 21 * lane, 21));
       if (got.window != want.window || got.before != want.before ||
@@ -830,13 +854,39 @@ class Bench {
       // Recover the delay used and compare it with the exact geometry
       int element = record.array.channel_map[lane * 16 + c];
       int floor_k = static_cast<int>(Wrap(got.window - (record.fire_round - 1), 16));
-      double k = floor_k + got.fraction / 256.0;
+
+      // The last tap must be stored two rounds before the pair is read (Echo ring, Limits)
+      int late_slack = record.lag + n - (floor_k + 4);
+      int early_slack = floor_k - (record.lag + n - 254);
+      stats_.late_slack = std::min(stats_.late_slack, late_slack);
+      stats_.early_slack = std::min(stats_.early_slack, early_slack);
+      if (late_slack < 0) {
+        char text[200];
+        std::snprintf(text, sizeof(text),
+                      "read lag %d too short at sample %d beam %d lane %d channel %d by %d rounds",
+                      record.lag, n, b, lane, c, -late_slack);
+        Fail(text);
+      }
+      double k = floor_k + got.fraction / 512.0;
       double used = 512.0 * k + 128.0 * (c % 4) - g_demod_delay_fine;
       double first = 0;
       double second = 0;
       record.exact->Delay(n, b, element, &first, &second);
-      double error = std::min(std::fabs(used - first), std::fabs(used - second)) / 128.0;
+      double exact = (std::fabs(used - first) <= std::fabs(used - second)) ? first : second;
+      double error = std::fabs(used - exact) / 128.0;
       stats_.worst_all = std::max(stats_.worst_all, error);
+
+      // Signed window and phase errors against the exact delay, in fine units
+      double turns = record.line.nco_phase +
+                     record.array.nco_step * (exact - 512.0 * n) / 256.0;
+      double phase_error = std::remainder(got.phase - turns, 65536.0);
+      double phase_fine = phase_error * 256.0 / record.array.nco_step;
+      if (256.0 * n >= fine_per_5mm) {
+        stats_.window_sum += used - exact;
+        stats_.phase_sum += phase_fine;
+        ++stats_.pairs_5mm;
+      }
+      stats_.worst_phase = std::max(stats_.worst_phase, std::fabs(phase_fine) / 128.0);
       if (256.0 * n >= fine_per_5mm) stats_.worst_5mm = std::max(stats_.worst_5mm, error);
       if (error > 1.0 / 16.0) {
         char text[300];
@@ -990,6 +1040,33 @@ int main(int argc, char **argv) {
     bench.RunLine(linear, MakeLine(linear, kFocused, 3653, rng), -1, false);
     ArrayConfig curved = MakeArray(kCurved, rng);
     bench.RunLine(curved, MakeLine(curved, kPlane, 3653, rng), -1, false);
+  } else if (g_test == "delay_mla_reach") {
+    // Focused MLA beams at the widest spacing that pass the focal plane early in the line
+    for (int i = 0; i < 9; ++i) {
+      int type = (i % 3 == 0) ? kLinear : (i % 3 == 1) ? kPhased : kCurved;
+      ArrayConfig array = MakeArray(type, rng);
+      array.read_lag = 0;
+      LineConfig line = MakeLine(array, kFocused, 1, rng);
+      line.beams = 4;
+      line.spacing = (i < 6) ? 255 : static_cast<int>(64 + rng() % 192);
+      line.focus = static_cast<int>(2 + rng() % 10);
+      line.depth = 32 * line.focus + 160;
+      bench.RunLine(array, line, -1, false);
+    }
+  } else if (g_test == "delay_sector_edge") {
+    // Four beams at the widest spacing at both edges of a +-45 degree phased sector, to 30 cm
+    for (int mode = 0; mode < 3; ++mode) {
+      for (int side = -1; side <= 1; side += 2) {
+        if ((mode + (side > 0 ? 1 : 0)) % 2 != 0) continue;
+        ArrayConfig array = MakeArray(kPhased, rng);
+        LineConfig line = MakeLine(array, mode, 3653, rng);
+        line.angle = 180 * side;
+        line.tx_angle = line.angle;
+        line.beams = 4;
+        line.spacing = 255;
+        bench.RunLine(array, line, -1, false);
+      }
+    }
   } else if (g_test == "delay_abort") {
     // Abort in setup, in the loads, in the lead rounds, mid-line and in the last round
     const int64_t points[] = {1, 40, 130, 400, 900};
@@ -1057,6 +1134,16 @@ int main(int argc, char **argv) {
   std::printf("  worst delay error %.4f RF samples from range zero, %.4f from 5 mm "
               "(limit 0.0625)\n",
               stats.worst_all, stats.worst_5mm);
+  double window_bias = stats.window_sum / std::max<uint64_t>(stats.pairs_5mm, 1);
+  double phase_bias = stats.phase_sum / std::max<uint64_t>(stats.pairs_5mm, 1);
+  std::printf("  from 5 mm over %llu pairs: mean window error %+.4f fine units, mean phase error "
+              "%+.4f fine units (limit 0.1 from %llu pairs)\n",
+              static_cast<unsigned long long>(stats.pairs_5mm), window_bias, phase_bias,
+              static_cast<unsigned long long>(kBiasPairs));
+  std::printf("  worst phase error %.4f RF samples\n", stats.worst_phase);
+  std::printf("  read lag slack: last tap stored %d rounds early at least, first tap %d rounds "
+              "inside the ring at least\n",
+              stats.late_slack, stats.early_slack);
   std::printf("  %llu pairs with taps before the first sample\n",
               static_cast<unsigned long long>(stats.before_start));
   std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",
@@ -1064,6 +1151,10 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(stats.tx_dropped),
               static_cast<unsigned long long>(stats.aborts));
   if (stats.pairs == 0) Fail("no pair checked");
+  if (stats.pairs_5mm >= kBiasPairs &&
+      (std::fabs(window_bias) > kBiasLimit || std::fabs(phase_bias) > kBiasLimit)) {
+    Fail("delay or phase biased beyond 0.1 fine units");
+  }
   std::printf("PASS %s\n", g_test.c_str());
   return 0;
 }
