@@ -34,6 +34,7 @@ module jbf_delay
 
   localparam int unsigned PairLatency = 21;
   localparam int unsigned WindowStage = 15;
+  localparam logic [3:0][DepthW:0] PostTail = {13'd105, 13'd45, 13'd15, 13'd0};
   localparam int unsigned PhaseStage = 18;
   localparam int unsigned SampleIndexW = 16;
   localparam int unsigned SinceW = 8;
@@ -66,7 +67,8 @@ module jbf_delay
   logic [2:0] beam_count_q;
   logic [7:0] spacing_q;
   logic [DepthW-1:0] depth_q;
-  logic [DepthW-1:0] last_sample_q;
+  logic [1:0] decim_log2_q;
+  logic [DepthW:0] last_sample_q;
   logic [RoundW-1:0] fire_round_q;
   logic [CurveW-1:0] curve_radius_q;
   logic [DelayW-1:0] t0_q;
@@ -250,6 +252,7 @@ module jbf_delay
       end
       spacing_q <= seq_all_line_q.scan.mla_spacing;
       depth_q <= seq_all_line_q.scan.depth;
+      decim_log2_q <= regs_all_cfg_q.decim_log2;
       fire_round_q <= seq_all_line_q.fire_round;
       curve_radius_q <= regs_all_cfg_q.curve_radius;
       t0_q <= tx_delay_t0_q;
@@ -260,8 +263,9 @@ module jbf_delay
       last_x_q <= regs_all_cfg_q.element_x[regs_all_cfg_q.element_last];
       last_z_q <= regs_all_cfg_q.element_z[regs_all_cfg_q.element_last];
     end
+    // Run on past the depth so that the post filter completes its last output
     if (start_setup_q) begin
-      last_sample_q <= depth_q - 1'b1;
+      last_sample_q <= {1'b0, depth_q} + PostTail[decim_log2_q] - 1'b1;
     end
 
     // Change the lane constants only after the previous line has drained

@@ -16,7 +16,6 @@ module jbf_sqrt
 );
 
   localparam int unsigned Stages = SqrtOutW;
-  localparam int unsigned RemainderW = SqrtOutW + 3;
 
   typedef struct packed {
     logic valid;
@@ -26,9 +25,7 @@ module jbf_sqrt
   } sqrt_ctrl_t;
 
   sqrt_ctrl_t ctrl_q[Stages+1];
-  logic [SqrtInW-1:0] operand_q[Stages+1];
-  logic [RemainderW-1:0] remainder_q[Stages+1];
-  logic [SqrtOutW-1:0] root_q[Stages+1];
+  logic [SqrtInW-1:0] operand_q;
 
   // Accept a request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,21 +41,39 @@ module jbf_sqrt
 
   always_ff @(posedge clk) begin
     if (in_req.valid) begin
-      operand_q[0] <= in_req.operand;
-      remainder_q[0] <= '0;
-      root_q[0] <= '0;
+      operand_q <= in_req.operand;
     end
   end
 
-  // Find one root bit per stage, most significant first
+  // Find one root bit per stage, most significant first. After stage j the
+  // root has j + 1 bits and the remainder, at most twice the root, j + 2 bits,
+  // and only the operand bits not yet used travel on.
   for (genvar j = 0; j < Stages; j++) begin : g_stage
-    logic [RemainderW-1:0] partial;
-    logic [RemainderW-1:0] trial;
-    logic [RemainderW-1:0] difference;
-    logic fits;
+    localparam int unsigned RestW = SqrtInW - 2 * j;
+    localparam int unsigned PartialW = j + 3;
 
-    assign partial = {remainder_q[j][RemainderW-3:0], operand_q[j][SqrtInW-1-:2]};
-    assign trial = RemainderW'({root_q[j], 2'b01});
+    logic [RestW-1:0] rest_in;
+    logic [j:0] remainder_in;
+    logic [j:0] root_in;
+    logic [PartialW-1:0] partial;
+    logic [PartialW-1:0] trial;
+    logic [PartialW-1:0] difference;
+    logic fits;
+    logic [j+1:0] remainder_q;
+    logic [j:0] root_q;
+
+    if (j == 0) begin : g_first
+      assign rest_in = operand_q;
+      assign remainder_in = '0;
+      assign root_in = '0;
+    end else begin : g_next
+      assign rest_in = g_stage[j-1].g_rest.rest_q;
+      assign remainder_in = g_stage[j-1].remainder_q;
+      assign root_in = {1'b0, g_stage[j-1].root_q};
+    end
+
+    assign partial = {remainder_in, rest_in[RestW-1-:2]};
+    assign trial = {root_in, 2'b01};
     assign difference = partial - trial;
     assign fits = partial >= trial;
 
@@ -72,9 +87,18 @@ module jbf_sqrt
 
     always_ff @(posedge clk) begin
       if (ctrl_q[j].valid) begin
-        operand_q[j+1] <= operand_q[j] << 2;
-        remainder_q[j+1] <= fits ? difference : partial;
-        root_q[j+1] <= {root_q[j][SqrtOutW-2:0], fits};
+        remainder_q <= (j + 2)'(fits ? difference : partial);
+        root_q <= (j + 1)'({root_in, fits});
+      end
+    end
+
+    if (j < Stages - 1) begin : g_rest
+      logic [RestW-3:0] rest_q;
+
+      always_ff @(posedge clk) begin
+        if (ctrl_q[j].valid) begin
+          rest_q <= rest_in[RestW-3:0];
+        end
       end
     end
   end
@@ -83,8 +107,8 @@ module jbf_sqrt
   always_comb begin
     out_rsp.valid = ctrl_q[Stages].valid && (ctrl_q[Stages].generation == generation);
     out_rsp.tag = ctrl_q[Stages].tag;
-    out_rsp.root = root_q[Stages];
-    out_remainder = remainder_q[Stages][SqrtOutW:0];
+    out_rsp.root = g_stage[Stages-1].root_q;
+    out_remainder = (SqrtOutW + 1)'(g_stage[Stages-1].remainder_q);
     out_source = ctrl_q[Stages].source;
   end
 

@@ -80,8 +80,9 @@ Line parameters
 
 At ``seq_all_fire_q`` the unit takes the firing entry and the scan entry from
 ``seq_all_line_q``, ``tx_delay_t0_q`` as t0, and from the configuration the
-array type, ``curve_radius`` (Rc), ``sys_offset``, ``read_lag`` and the
-positions of element 0 and of element ``element_last``. ``nco_step`` and
+array type, ``curve_radius`` (Rc), ``sys_offset``, ``read_lag``,
+``decim_log2`` and the positions of element 0 and of element
+``element_last``. ``nco_step`` and
 ``demod_delay_nco_phase_q`` are sampled 129 cycles after the fire. The element
 positions and the channel map are read during the line-start loads, so the
 configuration must not change while a line is open.
@@ -101,7 +102,9 @@ configuration must not change while a line is open.
    * - sp
      - MLA spacing
    * - N
-     - Depth in output samples
+     - Samples the line runs for, ``depth`` + 15 (D - 1) with D =
+       2^``decim_log2``, so that the post filter completes its last output
+       (see Post filter). N must not exceed 4,095
    * - m_b
      - Offset index of beam b, 2b - (B - 1), for b = 0 to B - 1
    * - F

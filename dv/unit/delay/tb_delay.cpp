@@ -139,9 +139,13 @@ struct LineConfig {
   int beams = 1;
   int spacing = 0;
   int depth = 1;
+  int decim_log2 = 0;
   int64_t t0 = 0;
   int nco_phase = 0;
 };
+
+// Samples a line runs for: the depth and the post filter's tail, 15 (D - 1)
+int RunLength(const LineConfig &line) { return line.depth + 15 * ((1 << line.decim_log2) - 1); }
 
 struct PairFields {
   int window;
@@ -560,20 +564,21 @@ class Bench {
     top_->beam_count_m1 = line.beams - 1;
     top_->mla_spacing = line.spacing;
     top_->depth = line.depth;
+    top_->decim_log2 = line.decim_log2;
     top_->fire_round = current->fire_round;
     top_->t0 = static_cast<uint32_t>(line.t0);
     top_->nco_phase = line.nco_phase;
 
-    uint64_t end_cycle = current->round_start + 64ull * (current->lag + line.depth);
+    uint64_t end_cycle = current->round_start + 64ull * (current->lag + RunLength(line));
     if (abort_after >= 0) {
       current->abort_cycle = current->fire_cycle + static_cast<uint64_t>(abort_after);
       end_cycle = current->abort_cycle;
     }
     std::printf("  line %llu: %s, mode %d, origin %d, angle %d, focus %d, tx angle %d, "
-                "%d beams, spacing %d, depth %d, lag %d%s\n",
+                "%d beams, spacing %d, depth %d, decimation %d, lag %d%s\n",
                 static_cast<unsigned long long>(stats_.lines), array.name.c_str(), line.mode,
                 line.origin, line.angle, line.focus, line.tx_angle, line.beams, line.spacing,
-                line.depth, current->lag, abort_after >= 0 ? ", aborted" : "");
+                line.depth, 1 << line.decim_log2, current->lag, abort_after >= 0 ? ", aborted" : "");
     ++stats_.lines;
 
     // Run through the line and its drain, then on to the next round boundary
@@ -662,7 +667,7 @@ class Bench {
       int round = static_cast<int>((decided - record->round_start) / 64);
       int b = static_cast<int>(((decided - record->round_start) % 64) / 16);
       int sample = round - record->lag + 1;
-      if (b < record->line.beams && sample >= 0 && sample < record->line.depth) return true;
+      if (b < record->line.beams && sample >= 0 && sample < RunLength(record->line)) return true;
     }
     return false;
   }
@@ -736,7 +741,7 @@ class Bench {
         if (entry < record->fire_cycle) continue;
         if (entry >= record->abort_cycle) continue;
         uint64_t first = record->round_start + 64ull * record->lag;
-        uint64_t last = first + 64ull * record->line.depth;
+        uint64_t last = first + 64ull * RunLength(record->line);
         if (entry < first || entry >= last) continue;
         n = static_cast<int>((entry - first) / 64);
         slot = static_cast<int>((entry - first) % 64);
@@ -773,7 +778,7 @@ class Bench {
       int sample = round - record->lag + 1;
       uint64_t decided = record->round_start + rel;
       if (decided >= record->abort_cycle) continue;
-      if (sample >= 0 && sample < record->line.depth && b < record->line.beams) {
+      if (sample >= 0 && sample < RunLength(record->line) && b < record->line.beams) {
         want_geom = true;
         geom_beam = b;
         geom_n = sample;
@@ -802,7 +807,7 @@ class Bench {
     for (auto &record : lines_) {
       uint64_t done_cycle = record->abort_cycle != ~uint64_t{0}
                                 ? record->abort_cycle + 1
-                                : record->round_start + 64ull * (record->lag + record->line.depth);
+                                : record->round_start + 64ull * (record->lag + RunLength(record->line));
       if (cycle == done_cycle) {
         want_done = true;
         record->done_seen = true;
@@ -824,7 +829,7 @@ class Bench {
         Fail("token beam or channel out of order");
       }
       if (((first_flags >> lane) & 1) != (n == 0 ? 1u : 0u) ||
-          ((last_flags >> lane) & 1) != (n == record.line.depth - 1 ? 1u : 0u)) {
+          ((last_flags >> lane) & 1) != (n == RunLength(record.line) - 1 ? 1u : 0u)) {
         Fail("sample_first or sample_last wrong at sample " + std::to_string(n));
       }
       int sample = static_cast<int>(GetBits(top_->pair_sample, 12 * lane, 12));
@@ -969,6 +974,7 @@ LineConfig MakeLine(const ArrayConfig &array, int mode, int depth, std::mt19937_
   line.mode = mode;
   line.beams = static_cast<int>(uniform(1, 4));
   line.depth = depth;
+  line.decim_log2 = static_cast<int>(rng() % 4);
   line.focus = static_cast<int>(uniform(1, 127));
   line.t0 = uniform(0, 120000);
   line.nco_phase = static_cast<int>(uniform(0, 65535));

@@ -20,6 +20,7 @@ module tb_delay
     input logic [     PhaseW-1:0]               nco_step,
     input logic [       LagW-1:0]               read_lag,
     input logic [     DelayW-1:0]               sys_offset,
+    input logic [            1:0]               decim_log2,
 
     // Schedule and line
     input logic [RoundCycleW-1:0] sched_cycle,
@@ -104,6 +105,7 @@ module tb_delay
     cfg.nco_step = nco_step;
     cfg.read_lag = read_lag;
     cfg.sys_offset = sys_offset;
+    cfg.decim_log2 = decim_log2;
   end
 
   always_comb begin
