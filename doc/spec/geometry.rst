@@ -497,8 +497,9 @@ from tau4 before the window rounding, so it carries the first four terms
 without the first.
 
 The unit testbench compares every pair of its sweeps with a double-precision
-model of the exact geometry and measures a worst error of 0.024 RF sample (3.1
-fine units), including depths from range zero.
+model of the exact geometry. It measures a worst error of 0.018 RF sample (2.3
+fine units) including depths from range zero, and a mean error of the window
+position and of the phase within 0.04 fine units from 5 mm.
 
 The geometry must satisfy the following.
 
