@@ -121,7 +121,7 @@ module jbf_delay
   logic signed [FixIntW-1:0] project_int[NumBeams];
   logic [FixFracW-1:0] project_frac[NumBeams];
   logic [19:0] focus_fine;
-  logic [HalfDelayW-1:0] twice_offset;
+  logic [TimeW-1:0] time_offset;
 
   // Shared multipliers
   logic setup_mult_valid;
@@ -157,7 +157,7 @@ module jbf_delay
   logic [DepthW-1:0] beam_go_sample_q;
   logic beam_sqrt_valid;
   logic [BeamW-1:0] beam_sqrt_beam;
-  logic [SqrtInW-1:0] beam_sqrt_operand;
+  logic [TxOperandW-1:0] beam_sqrt_operand;
   logic lane_beam_valid;
   logic [BeamW-1:0] lane_beam_index;
   logic phase_beam_valid;
@@ -169,8 +169,8 @@ module jbf_delay
   logic signed [SumW-1:0] slot_sum_z;
   logic signed [DeltaW-1:0] slot_delta_x;
   logic signed [DeltaW-1:0] slot_delta_z;
-  logic signed [QuarterDelayW-1:0] slot_window;
-  logic [PhaseHalfW-1:0] slot_phase;
+  logic signed [TimeW-1:0] slot_window;
+  logic [SlotPhaseW-1:0] slot_phase;
 
   // Line-start loads
   logic load_start_q;
@@ -184,14 +184,18 @@ module jbf_delay
   logic signed [CoordW-1:0] element_pos_z;
 
   // Square-root unit
-  sqrt_req_t sqrt_req;
+  logic sqrt_valid;
+  logic [SqrtTagW-1:0] sqrt_tag;
+  logic [TxOperandW-1:0] sqrt_operand;
   logic [1:0] sqrt_source;
-  sqrt_rsp_t sqrt_rsp;
-  logic [SqrtOutW:0] sqrt_remainder;
+  logic sqrt_rsp_valid;
+  logic [SqrtTagW-1:0] sqrt_rsp_tag;
+  logic [TxRootW-1:0] sqrt_root;
+  logic [TxRootW:0] sqrt_remainder;
   logic [1:0] sqrt_rsp_source;
   logic root_valid_q;
   logic [BeamW-1:0] root_beam_q;
-  logic [SqrtOutW-1:0] root_q;
+  logic [TxRootW-1:0] root_q;
   logic root_up_q;
   logic range_valid_q;
   logic [PairTagW-1:0] range_tag_q;
@@ -436,7 +440,7 @@ module jbf_delay
       .project_int  (project_int),
       .project_frac (project_frac),
       .focus_fine   (focus_fine),
-      .twice_offset (twice_offset),
+      .time_offset  (time_offset),
       .lag          (lag),
       .done         (setup_done)
   );
@@ -502,7 +506,7 @@ module jbf_delay
       .project_int  (project_int),
       .project_frac (project_frac),
       .focus_fine   (focus_fine),
-      .twice_offset (twice_offset),
+      .time_offset  (time_offset),
       .first_x      (first_x_q),
       .last_x       (last_x_q),
       .mult_valid   (beam_mult_valid),
@@ -562,7 +566,9 @@ module jbf_delay
     end
   end
 
-  jbf_delay_mult u_mult_x (
+  jbf_delay_mult #(
+      .InW(MultW)
+  ) u_mult_x (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (mult_valid),
@@ -572,7 +578,9 @@ module jbf_delay
       .out_product(product_x)
   );
 
-  jbf_delay_mult u_mult_z (
+  jbf_delay_mult #(
+      .InW(MultW)
+  ) u_mult_z (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (mult_valid),
@@ -585,35 +593,41 @@ module jbf_delay
   // Beam requests first, then line-start loads, then transmit requests
   assign delay_tx_sqrt_ready = !beam_sqrt_valid && !load_sqrt_valid;
 
+  // The unit is as wide as the transmit distance of the beams needs
   always_comb begin
-    sqrt_req.generation = generation_q;
     if (beam_sqrt_valid) begin
-      sqrt_req.valid = 1'b1;
-      sqrt_req.tag = SqrtTagW'(beam_sqrt_beam);
-      sqrt_req.operand = beam_sqrt_operand;
+      sqrt_valid = 1'b1;
+      sqrt_tag = SqrtTagW'(beam_sqrt_beam);
+      sqrt_operand = beam_sqrt_operand;
       sqrt_source = SourceBeam;
     end else if (load_sqrt_valid) begin
-      sqrt_req.valid = 1'b1;
-      sqrt_req.tag = load_sqrt_tag;
-      sqrt_req.operand = load_sqrt_operand;
+      sqrt_valid = 1'b1;
+      sqrt_tag = load_sqrt_tag;
+      sqrt_operand = TxOperandW'(load_sqrt_operand);
       sqrt_source = SourceLoad;
     end else begin
-      sqrt_req.valid = tx_delay_sqrt_req_q.valid;
-      sqrt_req.tag = tx_delay_sqrt_req_q.tag;
-      sqrt_req.operand = tx_delay_sqrt_req_q.operand;
+      sqrt_valid = tx_delay_sqrt_req_q.valid;
+      sqrt_tag = tx_delay_sqrt_req_q.tag;
+      sqrt_operand = TxOperandW'(tx_delay_sqrt_req_q.operand);
       sqrt_source = SourceTx;
     end
   end
 
   jbf_sqrt #(
-      .SourceW(2)
+      .SourceW (2),
+      .OperandW(TxOperandW)
   ) u_sqrt (
       .clk          (clk),
       .rst_n        (rst_n),
       .generation   (generation_q),
-      .in_req       (sqrt_req),
+      .in_valid     (sqrt_valid),
+      .in_generation(generation_q),
+      .in_tag       (sqrt_tag),
+      .in_operand   (sqrt_operand),
       .in_source    (sqrt_source),
-      .out_rsp      (sqrt_rsp),
+      .out_valid    (sqrt_rsp_valid),
+      .out_tag      (sqrt_rsp_tag),
+      .out_root     (sqrt_root),
       .out_remainder(sqrt_remainder),
       .out_source   (sqrt_rsp_source)
   );
@@ -625,22 +639,22 @@ module jbf_delay
       range_valid_q  <= 1'b0;
       tx_rsp_valid_q <= 1'b0;
     end else begin
-      root_valid_q   <= sqrt_rsp.valid && sqrt_rsp_source == SourceBeam && active_q;
-      range_valid_q  <= sqrt_rsp.valid && sqrt_rsp_source == SourceLoad && active_q;
-      tx_rsp_valid_q <= sqrt_rsp.valid && sqrt_rsp_source == SourceTx;
+      root_valid_q   <= sqrt_rsp_valid && sqrt_rsp_source == SourceBeam && active_q;
+      range_valid_q  <= sqrt_rsp_valid && sqrt_rsp_source == SourceLoad && active_q;
+      tx_rsp_valid_q <= sqrt_rsp_valid && sqrt_rsp_source == SourceTx;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sqrt_rsp.valid) begin
-      root_beam_q <= sqrt_rsp.tag[BeamW-1:0];
-      root_q <= sqrt_rsp.root;
-      root_up_q <= sqrt_remainder > {1'b0, sqrt_rsp.root};
-      range_tag_q <= sqrt_rsp.tag[PairTagW-1:0];
-      range_root_q <= sqrt_rsp.root[RangeW-1:0];
+    if (sqrt_rsp_valid) begin
+      root_beam_q <= sqrt_rsp_tag[BeamW-1:0];
+      root_q <= sqrt_root;
+      root_up_q <= sqrt_remainder > {1'b0, sqrt_root};
+      range_tag_q <= sqrt_rsp_tag[PairTagW-1:0];
+      range_root_q <= sqrt_root[RangeW-1:0];
       range_remainder_q <= sqrt_remainder[RemainderW-1:0];
-      tx_rsp_tag_q <= sqrt_rsp.tag;
-      tx_rsp_root_q <= sqrt_rsp.root;
+      tx_rsp_tag_q <= sqrt_rsp_tag;
+      tx_rsp_root_q <= SqrtOutW'(sqrt_root);
     end
   end
 

@@ -34,7 +34,7 @@ module jbf_delay_beam
     input logic signed [   FixIntW-1:0] project_int  [NumBeams],
     input logic        [  FixFracW-1:0] project_frac [NumBeams],
     input logic        [          19:0] focus_fine,
-    input logic        [HalfDelayW-1:0] twice_offset,
+    input logic        [     TimeW-1:0] time_offset,
     input logic signed [    CoordW-1:0] first_x,
     input logic signed [    CoordW-1:0] last_x,
 
@@ -49,10 +49,10 @@ module jbf_delay_beam
     // Transmit distance through the square-root unit
     output logic                sqrt_valid,
     output logic [   BeamW-1:0] sqrt_beam,
-    output logic [ SqrtInW-1:0] sqrt_operand,
+    output logic [TxOperandW-1:0] sqrt_operand,
     input  logic                root_valid,
     input  logic [   BeamW-1:0] root_beam,
-    input  logic [SqrtOutW-1:0] root,
+    input  logic [   TxRootW-1:0] root,
     input  logic                root_up,
 
     // Line constants of the phase
@@ -80,21 +80,25 @@ module jbf_delay_beam
     output logic signed [         SumW-1:0] slot_sum_z,
     output logic signed [       DeltaW-1:0] slot_delta_x,
     output logic signed [       DeltaW-1:0] slot_delta_z,
-    output logic signed [QuarterDelayW-1:0] slot_window,
-    output logic        [   PhaseHalfW-1:0] slot_phase,
+    output logic signed [     TimeW-1:0] slot_window,
+    output logic        [SlotPhaseW-1:0] slot_phase,
 
     // Aperture geometry for the apodization unit
     output beam_geom_t geom
 );
 
   localparam int unsigned StepIntW = TrigW - FixFracW;
-  localparam int unsigned HalfW = FixIntW + 2;
-  localparam int unsigned SquareSplit = SqrtInW / 2;
+  localparam int unsigned SourceW = MultW;
+  localparam int unsigned SquareSplit = TxOperandW / 2;
+  localparam int unsigned TimeRoundW = FixFracW - TimeFracW;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned TurnW = PhaseW + PhaseFracW;
   localparam int unsigned TurnHighW = TurnW - PhaseW;
+  localparam int unsigned TurnDropW = TurnW - SlotPhaseW;
   localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
+  localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
+  localparam int unsigned CentreTime = 1 << (TimeFracW - 2);
 
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
@@ -111,9 +115,9 @@ module jbf_delay_beam
   logic signed [PointW-1:0] previous_z_q[NumBeams];
 
   // Held between the square-root request and its result
-  logic signed [HalfDelayW-1:0] plane_time_q[NumBeams];
+  logic signed [TimeW-1:0] plane_time_q[NumBeams];
   logic [NumBeams-1:0] before_focus_q;
-  logic signed [HalfDelayW-1:0] sample_term_q[NumBeams];
+  logic signed [TimeW-1:0] sample_term_q[NumBeams];
   logic signed [DeltaW-1:0] delta_x_q[NumBeams];
   logic signed [DeltaW-1:0] delta_z_q[NumBeams];
   logic signed [SumW-1:0] sum_x_q[NumBeams];
@@ -180,8 +184,8 @@ module jbf_delay_beam
   logic first_q3;
   logic signed [PointW-1:0] point_x_q3;
   logic signed [PointW-1:0] point_z_q3;
-  logic signed [HalfW-1:0] source_x_q3;
-  logic signed [HalfW-1:0] source_z_q3;
+  logic signed [SourceW-1:0] source_x_q3;
+  logic signed [SourceW-1:0] source_z_q3;
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
 
@@ -211,18 +215,18 @@ module jbf_delay_beam
   // After the square root
   logic time_valid_q;
   logic [BeamW-1:0] time_beam_q;
-  logic signed [HalfDelayW-1:0] time_q;
+  logic signed [TimeW-1:0] time_q;
   logic delay_valid_q;
   logic [BeamW-1:0] delay_beam_q;
-  logic signed [HalfDelayW-1:0] delay_q;
+  logic signed [TimeW-1:0] delay_q;
 
   // Beam values the lanes read in this round
   logic signed [DeltaW-1:0] lane_delta_x_q[NumBeams];
   logic signed [DeltaW-1:0] lane_delta_z_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_x_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_z_q[NumBeams];
-  logic signed [HalfDelayW-1:0] lane_delay_q[NumBeams];
-  logic [PhaseHalfW-1:0] lane_phase_q[NumBeams];
+  logic signed [TimeW-1:0] lane_delay_q[NumBeams];
+  logic [SlotPhaseW-1:0] lane_phase_q[NumBeams];
   logic [BeamW-1:0] slot_beam_q;
 
   // Phase of each beam
@@ -239,18 +243,14 @@ module jbf_delay_beam
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Window offset per residue in quarter units, 4 DemodDelayFine + 3 - 512 (c mod 4)
-  function automatic logic signed [QuarterDelayW-1:0] residue_offset(input logic [1:0] residue);
-    residue_offset = QuarterDelayW'(4 * DemodDelayFine + 3)
-        - (QuarterDelayW'(residue) << (FineFracW + 2));
+  function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
+    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + 3 * CentreTime)
+        - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
-  // Round a fraction to half units from its top two bits
-  function automatic logic [1:0] round_half(input logic [1:0] fraction);
-    unique case (fraction)
-      2'b00:   round_half = 2'd0;
-      2'b11:   round_half = 2'd2;
-      default: round_half = 2'd1;
-    endcase
+  // Round a Q14 fraction to 1/32 unit, as a count of 0 to 32
+  function automatic logic [TimeFracW:0] round_time(input logic [FixFracW-1:0] fraction);
+    round_time = (TimeFracW + 1)'(fraction[FixFracW-1-:TimeFracW]) + (TimeFracW + 1)'(fraction[TimeRoundW-1]);
   endfunction
 
   // Stage 0
@@ -329,7 +329,7 @@ module jbf_delay_beam
       step_int_x_q1 <= step_int_x_q0;
       step_int_z_q1 <= step_int_z_q0;
       gain_int_q1 <= gain_int_q0;
-      sample_term_q[beam_q0] <= -(HalfDelayW'(sample_q0) << 10);
+      sample_term_q[beam_q0] <= TimeW'(CentreTime) - (TimeW'(sample_q0) << SampleTimeShift);
     end
   end
 
@@ -379,15 +379,12 @@ module jbf_delay_beam
       first_q3 <= first_q2;
       point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[FixFracW-1]);
       point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[FixFracW-1]);
-      source_x_q3 <= (HalfW'(source_int_x_q2) <<< 1) + HalfW'(round_half(
-          source_frac_x_q2[FixFracW-1-:2]
-      ));
-      source_z_q3 <= (HalfW'(source_int_z_q2) <<< 1) + HalfW'(round_half(
-          source_frac_z_q2[FixFracW-1-:2]
-      ));
-      plane_time_q[beam_q2] <= (HalfDelayW'(project_int_q2) <<< 1) + HalfDelayW'(round_half(
-          project_frac_q2[FixFracW-1-:2]
-      ));
+      source_x_q3 <= (SourceW'(source_int_x_q2) <<< TimeFracW)
+          + SourceW'(round_time(source_frac_x_q2));
+      source_z_q3 <= (SourceW'(source_int_z_q2) <<< TimeFracW)
+          + SourceW'(round_time(source_frac_z_q2));
+      plane_time_q[beam_q2] <= (TimeW'(project_int_q2) <<< TimeFracW)
+          + TimeW'(round_time(project_frac_q2));
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
       aperture_low_q3 <= (first_x < last_x) ? first_x : last_x;
       aperture_high_q3 <= (first_x < last_x) ? last_x : first_x;
@@ -522,10 +519,12 @@ module jbf_delay_beam
   always_ff @(posedge clk) begin
     if (square_valid_q[MultLatency]) begin
       sqrt_beam <= square_beam_q[MultLatency];
-      if (square_high_sum[ProductW-SquareSplit:SqrtInW-SquareSplit] != '0) begin
+      if (square_high_sum[ProductW-SquareSplit:TxOperandW-SquareSplit] != '0) begin
         sqrt_operand <= '1;
       end else begin
-        sqrt_operand <= {square_high_sum[SqrtInW-SquareSplit-1:0], square_low_q[SquareSplit-1:0]};
+        sqrt_operand <= {
+          square_high_sum[TxOperandW-SquareSplit-1:0], square_low_q[SquareSplit-1:0]
+        };
       end
     end
   end
@@ -553,19 +552,19 @@ module jbf_delay_beam
       unique case (mode)
         TxFocused: begin
           if (before_focus_q[root_beam]) begin
-            time_q <= (HalfDelayW'(focus_fine) << 1) - HalfDelayW'(root) - HalfDelayW'(root_up);
+            time_q <= (TimeW'(focus_fine) << TimeFracW) - TimeW'(root) - TimeW'(root_up);
           end else begin
-            time_q <= (HalfDelayW'(focus_fine) << 1) + HalfDelayW'(root) + HalfDelayW'(root_up);
+            time_q <= (TimeW'(focus_fine) << TimeFracW) + TimeW'(root) + TimeW'(root_up);
           end
         end
         TxDiverging:
-        time_q <= HalfDelayW'(root) + HalfDelayW'(root_up) - (HalfDelayW'(focus_fine) << 1);
+        time_q <= TimeW'(root) + TimeW'(root_up) - (TimeW'(focus_fine) << TimeFracW);
         default: time_q <= plane_time_q[root_beam];
       endcase
     end
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
-      delay_q <= signed'(twice_offset) + time_q;
+      delay_q <= signed'(time_offset) + time_q;
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;
@@ -577,11 +576,11 @@ module jbf_delay_beam
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (2 (Cb - 1024 n) + 1) / 2^10, halved
+  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 8) / 2^12, less 4 bits
   always_ff @(posedge clk) begin
     if (delay_valid_q) begin
       turn_beam_q[0] <= delay_beam_q;
-      turn_arg_q <= {(TurnW - 1)'(delay_q + sample_term_q[delay_beam_q]), 1'b1};
+      turn_arg_q <= TurnW'(delay_q + sample_term_q[delay_beam_q]);
     end
     if (turn_valid_q[0]) begin
       turn_beam_q[1] <= turn_beam_q[0];
@@ -594,7 +593,7 @@ module jbf_delay_beam
     end
     if (turn_valid_q[2]) begin
       phase_beam <= turn_beam_q[2];
-      lane_phase_q[turn_beam_q[2]] <= turn_total[TurnW-1:1];
+      lane_phase_q[turn_beam_q[2]] <= turn_total[TurnW-1:TurnDropW];
     end
   end
 
@@ -613,8 +612,7 @@ module jbf_delay_beam
       slot_delta_z <= lane_delta_z_q[slot_beam_q];
     end
     if (slot_window_valid) begin
-      slot_window <= (QuarterDelayW'(lane_delay_q[slot_window_beam]) <<< 1)
-          + residue_offset(slot_window_residue);
+      slot_window <= lane_delay_q[slot_window_beam] + residue_offset(slot_window_residue);
     end
     if (slot_phase_valid) begin
       slot_phase <= lane_phase_q[slot_phase_beam];

@@ -8,6 +8,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module jbf_delay_checker
   import jbf_pkg::*;
+  import jbf_delay_pkg::*;
 #(
     parameter int unsigned Lanes = NumLanes
 ) (
@@ -42,7 +43,7 @@ module jbf_delay_checker
     input logic       [      BeamW-1:0] phase_beam_index
 );
 
-  localparam int unsigned TxLatency = 24;
+  localparam int unsigned TxLatency = TxRootW + 2;
   localparam int unsigned BeamUseCycles = 16;
   localparam int unsigned PhaseUseCycles = 19;
   localparam int unsigned GeometryLeadMin = 32;

@@ -31,8 +31,8 @@ module jbf_delay_lane
     input logic signed [         SumW-1:0] slot_sum_z,
     input logic signed [       DeltaW-1:0] slot_delta_x,
     input logic signed [       DeltaW-1:0] slot_delta_z,
-    input logic signed [QuarterDelayW-1:0] slot_window,
-    input logic        [   PhaseHalfW-1:0] slot_phase,
+    input logic signed [     TimeW-1:0] slot_window,
+    input logic        [SlotPhaseW-1:0] slot_phase,
 
     // Line constants
     input logic [RingIndexW-1:0] window_base,
@@ -57,9 +57,9 @@ module jbf_delay_lane
   localparam int unsigned SmallRangeW = 9;
   localparam int unsigned HalfRangeW = RangeW + 1;
   localparam int unsigned TurnLowW = PhaseW;
-  localparam int unsigned TurnHighW = PhaseHalfW - TurnLowW;
-  localparam int unsigned SampleShift = FineFracW + 4;
-  localparam int unsigned FloorW = QuarterDelayW - SampleShift;
+  localparam int unsigned TurnHighW = SlotPhaseW - TurnLowW;
+  localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
+  localparam int unsigned FloorW = TimeW - SampleShift;
   localparam logic [ResidualW-1:0] SmallCorrection = ResidualW'(RangeStep * RangeStep);
 
   // Ring of pair state, head at slot 0
@@ -116,21 +116,21 @@ module jbf_delay_lane
   logic [ResidualW-1:0] search_trial_q;
 
   // Window position and phase
-  logic signed [QuarterDelayW-1:0] window_sum_q;
+  logic signed [TimeW-1:0] window_sum_q;
   logic half_q;
   logic [RangeW-1:0] range_out_q1;
-  logic signed [QuarterDelayW-1:0] window_round_q;
-  logic [PhaseHalfW-1:0] turn_low_q;
+  logic signed [TimeW-1:0] window_round_q;
+  logic [SlotPhaseW-1:0] turn_low_q;
   logic [TurnHighW-1:0] turn_high_q;
   logic [RangeW-1:0] range_out_q2;
   logic [RingIndexW-1:0] window_q;
   logic [TapCount-1:0] before_q;
   logic [FracW-1:0] fraction_q;
-  logic [PhaseHalfW-1:0] turn_q;
+  logic [SlotPhaseW-1:0] turn_q;
   logic [RangeW-1:0] range_out_q3;
   // The low bits of the phase sum only carry into the kept bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PhaseHalfW-1:0] phase_sum;
+  logic [SlotPhaseW-1:0] phase_sum;
   logic [2*PhaseW-1:0] turn_low;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [HalfRangeW-1:0] half_range;
@@ -312,10 +312,10 @@ module jbf_delay_lane
   assign loop_range = g_search[WindowBits-1].root_q;
   assign loop_remainder = g_search[WindowBits-1].residual_q;
 
-  // Add four times the range, find the half-unit bit of the root
+  // Add the range in 1/32 units, find the half-unit bit of the root
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages-1]) begin
-      window_sum_q <= slot_window + QuarterDelayW'({loop_range, 2'b00});
+      window_sum_q <= slot_window + (TimeW'(loop_range) << TimeFracW);
       half_q <= RemainderW'(loop_remainder) > RemainderW'(loop_range);
       range_out_q1 <= loop_range;
     end
@@ -327,8 +327,8 @@ module jbf_delay_lane
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages]) begin
-      window_round_q <= window_sum_q + QuarterDelayW'({half_q, 1'b0});
-      turn_low_q <= turn_low[PhaseHalfW-1:0];
+      window_round_q <= window_sum_q + (TimeW'(half_q) << (TimeFracW - 1));
+      turn_low_q <= turn_low[SlotPhaseW-1:0];
       turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * half_range[HalfRangeW-1:TurnLowW]);
       range_out_q2 <= range_out_q1;
     end
@@ -340,7 +340,7 @@ module jbf_delay_lane
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+1]) begin
       window_q <= window_base + RingIndexW'(sample_floor);
-      fraction_q <= window_round_q[SampleShift-1:2];
+      fraction_q <= window_round_q[SampleShift-1:TimeFracW];
       for (int t = 0; t < TapCount; t++) begin
         before_q[t] <= sample_floor < FloorW'(1 - t);
       end
@@ -354,7 +354,7 @@ module jbf_delay_lane
 
   always_ff @(posedge clk) begin
     if (live_q[LoopStages+2]) begin
-      out_phase <= phase_sum[PhaseHalfW-1-:PhaseW];
+      out_phase <= phase_sum[SlotPhaseW-1-:PhaseW];
       out_window_index <= window_q;
       out_fraction <= fraction_q;
       out_tap_before_start <= before_q;

@@ -16,13 +16,17 @@ package jbf_delay_pkg;
   localparam int unsigned DeltaW = 10;
   localparam int unsigned SumW = 23;
 
-  // Delays in half fine units, pair delays in quarter fine units
-  localparam int unsigned HalfDelayW = 28;
-  localparam int unsigned QuarterDelayW = HalfDelayW + 1;
+  // Delays in 1/32 fine unit
+  localparam int unsigned TimeFracW = 5;
+  localparam int unsigned TimeW = 32;
 
-  // Rotation phase with ten fraction bits, held halved
-  localparam int unsigned PhaseFracW = 10;
-  localparam int unsigned PhaseHalfW = jbf_pkg::PhaseW + PhaseFracW - 1;
+  // Rotation phase: 12 fraction bits at the beam, 8 in the slot phase
+  localparam int unsigned PhaseFracW = 12;
+  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + 8;
+
+  // Transmit square roots
+  localparam int unsigned TxOperandW = 52;
+  localparam int unsigned TxRootW = TxOperandW / 2;
 
   // Pair recurrence
   localparam int unsigned ResidualW = 32;
@@ -31,7 +35,7 @@ package jbf_delay_pkg;
   localparam int unsigned RangeStep = 258;
 
   // Shared multiplier
-  localparam int unsigned MultW = 25;
+  localparam int unsigned MultW = 27;
   localparam int unsigned ProductW = 2 * MultW;
 
   // Line timing in rounds and cycles

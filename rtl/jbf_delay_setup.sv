@@ -57,7 +57,7 @@ module jbf_delay_setup
 
     // Line results
     output logic [          19:0] focus_fine,
-    output logic [HalfDelayW-1:0] twice_offset,
+    output logic [     TimeW-1:0] time_offset,
     output logic [      LagW-1:0] lag,
     output logic                  done
 );
@@ -667,7 +667,7 @@ module jbf_delay_setup
         StepLagOffset: lag_sum_q <= LagSumW'(t0) + LagSumW'(sys_offset);
         StepLagArray: begin
           lag_sum_q <= lag_sum_q + LagSumW'(array_span_q);
-          twice_offset <= HalfDelayW'(lag_sum_q) << 1;
+          time_offset <= TimeW'(lag_sum_q) << TimeFracW;
         end
         StepLagBeams: begin
           lag_sum_q <= lag_sum_q + LagSumW'(beam_span_q);

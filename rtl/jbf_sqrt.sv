@@ -3,19 +3,26 @@
 module jbf_sqrt
   import jbf_pkg::*;
 #(
-    parameter int unsigned SourceW = 2
+    parameter int unsigned SourceW = 2,
+    parameter int unsigned OperandW = SqrtInW,
+    localparam int unsigned RootW = OperandW / 2
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    generation,
-    input  sqrt_req_t               in_req,
-    input  logic      [SourceW-1:0] in_source,
-    output sqrt_rsp_t               out_rsp,
-    output logic      [ SqrtOutW:0] out_remainder,
-    output logic      [SourceW-1:0] out_source
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                generation,
+    input  logic                in_valid,
+    input  logic                in_generation,
+    input  logic [SqrtTagW-1:0] in_tag,
+    input  logic [OperandW-1:0] in_operand,
+    input  logic [ SourceW-1:0] in_source,
+    output logic                out_valid,
+    output logic [SqrtTagW-1:0] out_tag,
+    output logic [   RootW-1:0] out_root,
+    output logic [     RootW:0] out_remainder,
+    output logic [ SourceW-1:0] out_source
 );
 
-  localparam int unsigned Stages = SqrtOutW;
+  localparam int unsigned Stages = RootW;
 
   typedef struct packed {
     logic valid;
@@ -25,23 +32,23 @@ module jbf_sqrt
   } sqrt_ctrl_t;
 
   sqrt_ctrl_t ctrl_q[Stages+1];
-  logic [SqrtInW-1:0] operand_q;
+  logic [OperandW-1:0] operand_q;
 
   // Accept a request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q[0] <= '0;
     end else begin
-      ctrl_q[0].valid <= in_req.valid;
-      ctrl_q[0].generation <= in_req.generation;
-      ctrl_q[0].tag <= in_req.tag;
+      ctrl_q[0].valid <= in_valid;
+      ctrl_q[0].generation <= in_generation;
+      ctrl_q[0].tag <= in_tag;
       ctrl_q[0].source <= in_source;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_req.valid) begin
-      operand_q <= in_req.operand;
+    if (in_valid) begin
+      operand_q <= in_operand;
     end
   end
 
@@ -49,7 +56,7 @@ module jbf_sqrt
   // root has j + 1 bits and the remainder, at most twice the root, j + 2 bits,
   // and only the operand bits not yet used travel on.
   for (genvar j = 0; j < Stages; j++) begin : g_stage
-    localparam int unsigned RestW = SqrtInW - 2 * j;
+    localparam int unsigned RestW = OperandW - 2 * j;
     localparam int unsigned PartialW = j + 3;
 
     logic [RestW-1:0] rest_in;
@@ -105,10 +112,10 @@ module jbf_sqrt
 
   // Drop results from before the last abort
   always_comb begin
-    out_rsp.valid = ctrl_q[Stages].valid && (ctrl_q[Stages].generation == generation);
-    out_rsp.tag = ctrl_q[Stages].tag;
-    out_rsp.root = g_stage[Stages-1].root_q;
-    out_remainder = (SqrtOutW + 1)'(g_stage[Stages-1].remainder_q);
+    out_valid = ctrl_q[Stages].valid && (ctrl_q[Stages].generation == generation);
+    out_tag = ctrl_q[Stages].tag;
+    out_root = g_stage[Stages-1].root_q;
+    out_remainder = (RootW + 1)'(g_stage[Stages-1].remainder_q);
     out_source = ctrl_q[Stages].source;
   end
 

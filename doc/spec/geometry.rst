@@ -245,7 +245,9 @@ Transmit time
 ~~~~~~~~~~~~~
 
 The transmit time T is measured from the receive time zero, the instant the
-transmit wavefront passes O. It is formed in half fine units as T2.
+transmit wavefront passes O. It is formed in 1/32 fine unit as T32. It is
+common to every channel of a beam, so its error does not average over the
+aperture, and it is kept 16 times finer than the receive range.
 
 The firing direction has angle beta. For focused firings beta is the beam
 angle with m_b = 0 (32a, or 16o + 32a on a curved array). For plane and
@@ -258,9 +260,9 @@ unit keeps
   W = P - V (Q14), and D = D_0 + n x C(theta_b - beta) (Q14),
 
 where D_0 = ((Oi_b,x - Oi_x) x S(beta) + (Oi_b,z - Oi_z) x C(beta)) >> 8. D is
-the projection of P - O on the firing direction. With W2 = (W + 2^12) >> 13
-for each coordinate, q = min(W2_x^2 + W2_z^2, 2^44 - 1) and r0 = isqrt(q),
-the transmit distance in half fine units is r = r0 + 1 if q - r0^2 > r0, and
+the projection of P - O on the firing direction. With W32 = (W + 2^8) >> 9
+for each coordinate, q = min(W32_x^2 + W32_z^2, 2^52 - 1) and r0 = isqrt(q),
+the transmit distance in 1/32 fine unit is r = r0 + 1 if q - r0^2 > r0, and
 r = r0 otherwise. This is sqrt(q) rounded to the nearest integer, so the
 transmit time carries no bias from the root.
 
@@ -270,19 +272,19 @@ transmit time carries no bias from the root.
 
    * - Mode
      - Model
-     - T2 (half fine units)
+     - T32 (1/32 fine unit)
    * - Focused
      - \|V - O\| - \|V - P\| before the focus, \|V - O\| + \|V - P\| beyond
-     - 2F - r if (D >> 14) < F, else 2F + r
+     - 32F - r if (D >> 14) < F, else 32F + r
    * - Plane
      - (P - O) . d
-     - (D + 2^12) >> 13
+     - (D + 2^8) >> 9
    * - Diverging
      - \|P - V\| - \|O - V\|
-     - r - 2F
+     - r - 32F
 
-The beam term is Cb = 2 (t0 + ``sys_offset``) + T2, kept as a 28-bit two's
-complement number.
+The beam term is Cb = 32 (t0 + ``sys_offset``) + T32, kept as a 32-bit two's
+complement number in 1/32 fine unit.
 
 Receive range
 ~~~~~~~~~~~~~
@@ -323,14 +325,13 @@ Window position and phase
 The floor root R is short of the true range by up to one fine unit, half a
 unit on average. The remainder gives the next bit of the root, h = 1 if E > R
 and h = 0 otherwise, so that 2R + h = floor(2 sqrt(Q)). The delay of the pair
-is formed in quarter fine units as
+is formed in 1/32 fine unit as
 
-  tau4 = 2 Cb + 4R + 2h + 1
+  tau32 = Cb + 32R + 16h + 8
 
-which is four times Cb/2 + sqrt(Q) within one quarter unit either way,
-centred on it. tau4 is always odd, so the rounding of the window position to
-whole fine units never meets a tie and adds no bias. For channel c, with
-DemodDelayFine from ``jbf_filter_pkg``:
+which centres the root in its half unit, so the range term is within a
+quarter fine unit of sqrt(Q) either way and has a mean error of zero. For
+channel c, with DemodDelayFine from ``jbf_filter_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -339,12 +340,13 @@ DemodDelayFine from ``jbf_filter_pkg``:
    * - Value
      - Definition
    * - Z
-     - tau4 + 4 DemodDelayFine + 2 - 512 (c mod 4), 29-bit two's complement
+     - tau32 + 32 DemodDelayFine + 16 - 4096 (c mod 4), 32-bit two's
+       complement
    * - K
-     - Z >> 2, the window position in fine units (1/512 baseband sample),
+     - Z >> 5, the window position in fine units (1/512 baseband sample),
        rounded to nearest
    * - k_f
-     - Z >> 11, the whole baseband sample
+     - Z >> 14, the whole baseband sample
    * - ``window_index``
      - (``fire_round`` + k_f - 1) mod 2^16
    * - ``fraction``
@@ -352,16 +354,19 @@ DemodDelayFine from ``jbf_filter_pkg``:
    * - ``tap_before_start[t]``
      - k_f - 1 + t < 0, for t = 0 to 3
    * - ``phase``
-     - ((nco_phase x 2^10 + ``nco_step`` x (tau4 - 2048 n) + 512) >> 10) mod
-       2^16
+     - ((nco_phase x 2^12 + ``nco_step`` x (tau32 - 16384 n) + 2^11) >> 12)
+       mod 2^16
    * - ``range``
      - R
 
-K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau4 / 4 the
-delay in fine units, and a baseband sample is 512 fine units, so ``fraction``
-carries 9 fraction bits of the window position. The phase is the NCO phase of
-the geometric residual tau - 512 n, the delay less the time of the output
-sample, rounded to nearest. Only tau4 - 2048 n modulo 2^26 affects it.
+K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau32 / 32
+the delay in fine units, and a baseband sample is 512 fine units, so
+``fraction`` carries 9 fraction bits of the window position. Values of Z with
+Z mod 32 = 16 round up, which adds a mean of at most 1/32 fine unit to the
+window position and nothing to the phase. The phase is the NCO phase of the
+geometric residual tau - 512 n, the delay less the time of the output sample,
+at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only tau32
+- 16384 n modulo 2^28 affects it.
 
 Read lag and line timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -437,9 +442,10 @@ n = N - 1.
 Square-root unit
 ~~~~~~~~~~~~~~~~
 
-``jbf_sqrt`` returns the exact floor root of a 44-bit operand and the
-remainder, one result per cycle, 23 cycles after the request, by a restoring
-recurrence of one root bit per stage. Three requesters share it, in this
+``jbf_sqrt`` returns the exact floor root of a 52-bit operand and the
+remainder, one result per cycle, 27 cycles after the request, by a restoring
+recurrence of one root bit per stage. The width serves the transmit distance
+in 1/32 fine units. Loads and transmit requests use the low 44 bits. Three requesters share it, in this
 order of priority:
 
 1. One request per beam and round for the transmit distance r, in cycle 16b +
@@ -452,11 +458,11 @@ order of priority:
 ``delay_tx_sqrt_ready`` is high in every cycle in which neither of the first
 two issues a request. A transmit request with ``valid`` set is taken in a
 cycle in which ``delay_tx_sqrt_ready`` is high, and its result appears on
-``delay_tx_sqrt_rsp_q`` with the same tag exactly 24 cycles later. The
+``delay_tx_sqrt_rsp_q`` with the same tag exactly 28 cycles later. The
 ``generation`` field of a transmit request is ignored, because the unit stamps
 every request with its own generation bit. An abort flips that bit, so the
 result of a request taken in cycle t is discarded if an abort arrives in any
-cycle from t to t + 22.
+cycle from t to t + 26.
 
 Abort
 ~~~~~
@@ -486,14 +492,14 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - 0.25
    * - Point rounded to whole units for the range
      - 0.71
-   * - Transmit distance rounded to half units, root rounded to nearest
-     - 0.6
+   * - Transmit distance rounded to 1/32 unit, root rounded to nearest
+     - 0.04
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
 
 Every term except the sine and cosine error has a mean of zero, so the delay
 carries no bias that is common to the channels of a beam. The phase is formed
-from tau4 before the window rounding, so it carries the first four terms
+from tau32 before the window rounding, so it carries the first four terms
 without the first.
 
 The unit testbench compares every pair of its sweeps with a double-precision
@@ -505,7 +511,7 @@ The geometry must satisfy the following.
 
 * Points, origins and elements lie within +-2^20 fine units (33.6 cm).
 * Every receive distance \|P - e\| and every transmit distance \|P - V\| is
-  below 2^21 fine units. Larger transmit distances saturate.
+  below 2^21 fine units (67 cm). Larger transmit distances saturate.
 * The read lag covers every sample of every beam by itself. Its bound can
   exceed the delays at the start of the line, most for focused MLA beams
   with wide spacing and a deep focus (X up to about F x 0.106 at a spacing of

@@ -22,8 +22,8 @@ constexpr int kChannels = 16;
 constexpr int kElements = 128;
 constexpr int kPairLatency = 21;
 constexpr int kGeomOffset = 38;
-constexpr int kTxSqrtLatency = 24;
-constexpr int kSqrtPipeline = 23;
+constexpr int kTxSqrtLatency = 28;
+constexpr int kSqrtPipeline = 27;
 constexpr uint64_t kLoadStart = 140;
 constexpr uint64_t kLoadStopDelay = 1;
 constexpr uint64_t kBeamRequestCycle = 12;
@@ -58,7 +58,7 @@ int64_t Wrap(int64_t value, int bits) {
 
 uint64_t IntegerSqrt(uint64_t value) {
   uint64_t root = 0;
-  for (int bit = 22; bit >= 0; --bit) {
+  for (int bit = 26; bit >= 0; --bit) {
     uint64_t trial = root | (uint64_t{1} << bit);
     if (trial * trial <= value) root = trial;
   }
@@ -190,26 +190,26 @@ class BitModel {
     return g;
   }
 
-  // Transmit time of beam b at sample n, half fine units
-  int64_t TransmitHalf(int n, int b) const {
+  // Transmit time of beam b at sample n, 1/32 fine units
+  int64_t Transmit(int n, int b) const {
     int64_t wx = source_x_[b] + n * step_x_[b];
     int64_t wz = source_z_[b] + n * step_z_[b];
     int64_t d = project_[b] + n * gain_[b];
-    int64_t half_x = FloorShift(wx + 4096, 13);
-    int64_t half_z = FloorShift(wz + 4096, 13);
-    uint64_t q = static_cast<uint64_t>(half_x * half_x + half_z * half_z);
-    if (q >= (uint64_t{1} << 44)) q = (uint64_t{1} << 44) - 1;
+    int64_t fine_x = FloorShift(wx + 256, 9);
+    int64_t fine_z = FloorShift(wz + 256, 9);
+    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
+    if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
     int64_t root = static_cast<int64_t>(IntegerSqrt(q));
     // Round the root to nearest from its remainder
     if (static_cast<int64_t>(q) - root * root > root) ++root;
-    int64_t focus_fine = static_cast<int64_t>(line_.focus) << 13;
+    int64_t focus = static_cast<int64_t>(line_.focus) << 18;
     switch (line_.mode) {
       case kFocused:
-        return (FloorShift(d, 14) < focus_fine) ? 2 * focus_fine - root : 2 * focus_fine + root;
+        return (FloorShift(d, 14) < (focus >> 5)) ? focus - root : focus + root;
       case kDiverging:
-        return root - 2 * focus_fine;
+        return root - focus;
       default:
-        return FloorShift(d + 4096, 13);
+        return FloorShift(d + 256, 9);
     }
   }
 
@@ -221,23 +221,22 @@ class BitModel {
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
     int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
-    // Half-unit bit of the root, so that 4 range + 2 half + 1 centres the root in quarter units
+    // Half-unit bit of the root, so that 32 range + 16 half + 8 centres the root
     int64_t half = (squared - range * range > range) ? 1 : 0;
-    int64_t delay = Wrap(2 * (line_.t0 + array_.sys_offset) + TransmitHalf(n, b), 28);
-    int64_t quarter = 2 * delay + 4 * range + 2 * half + 1;
-    int64_t window_sum =
-        Wrap(quarter + 4 * g_demod_delay_fine + 2 - 512 * (channel % 4), 29);
-    int64_t floor_k = FloorShift(window_sum, 11);
+    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Transmit(n, b), 32);
+    int64_t tau = delay + 32 * range + 16 * half + 8;
+    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
+    int64_t floor_k = FloorShift(window_sum, 14);
     PairFields f{};
     f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
-    f.fraction = static_cast<int>((window_sum >> 2) & 0x1ff);
+    f.fraction = static_cast<int>((window_sum >> 5) & 0x1ff);
     f.before = 0;
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = quarter - 2048 * static_cast<int64_t>(n);
+    int64_t residual = tau - 16384 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
-    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 10) + product + 512, 10);
+    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 12) + product + 2048, 12);
     f.phase = static_cast<int>(rounded & 0xffff);
     f.range = static_cast<int>(range & 0x1fffff);
     return f;
@@ -494,6 +493,8 @@ struct Stats {
   uint64_t pairs_5mm = 0;
   double window_sum = 0.0;
   double phase_sum = 0.0;
+  double window_square = 0.0;
+  double phase_square = 0.0;
   double worst_phase = 0.0;
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
@@ -883,12 +884,14 @@ class Bench {
 
       // Signed window and phase errors against the exact delay, in fine units
       double turns = record.line.nco_phase +
-                     record.array.nco_step * (exact - 512.0 * n) / 256.0;
+                     record.array.nco_step * (exact - 512.0 * n) / 128.0;
       double phase_error = std::remainder(got.phase - turns, 65536.0);
-      double phase_fine = phase_error * 256.0 / record.array.nco_step;
+      double phase_fine = phase_error * 128.0 / record.array.nco_step;
       if (256.0 * n >= fine_per_5mm) {
         stats_.window_sum += used - exact;
         stats_.phase_sum += phase_fine;
+        stats_.window_square += (used - exact) * (used - exact);
+        stats_.phase_square += phase_fine * phase_fine;
         ++stats_.pairs_5mm;
       }
       stats_.worst_phase = std::max(stats_.worst_phase, std::fabs(phase_fine) / 128.0);
@@ -1146,7 +1149,11 @@ int main(int argc, char **argv) {
               "%+.4f fine units (limit 0.1 from %llu pairs)\n",
               static_cast<unsigned long long>(stats.pairs_5mm), window_bias, phase_bias,
               static_cast<unsigned long long>(kBiasPairs));
-  std::printf("  worst phase error %.4f RF samples\n", stats.worst_phase);
+  std::printf("  rms window error %.4f, rms phase error %.4f fine units from 5 mm; worst phase "
+              "error %.4f RF samples\n",
+              std::sqrt(stats.window_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
+              std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
+              stats.worst_phase);
   std::printf("  read lag slack: last tap stored %d rounds early at least, first tap %d rounds "
               "inside the ring at least\n",
               stats.late_slack, stats.early_slack);

@@ -23,26 +23,20 @@ module tb_sqrt
     output logic signed [        23:0] trig_cos
 );
 
-  sqrt_req_t req;
-  sqrt_rsp_t rsp;
-
-  assign req.valid = req_valid;
-  assign req.generation = req_generation;
-  assign req.tag = req_tag;
-  assign req.operand = req_operand;
-  assign rsp_valid = rsp.valid;
-  assign rsp_tag = rsp.tag;
-  assign rsp_root = rsp.root;
-
   jbf_sqrt #(
       .SourceW(2)
   ) u_sqrt (
       .clk          (clk),
       .rst_n        (rst_n),
       .generation   (generation),
-      .in_req       (req),
+      .in_valid     (req_valid),
+      .in_generation(req_generation),
+      .in_tag       (req_tag),
+      .in_operand   (req_operand),
       .in_source    (req_source),
-      .out_rsp      (rsp),
+      .out_valid    (rsp_valid),
+      .out_tag      (rsp_tag),
+      .out_root     (rsp_root),
       .out_remainder(rsp_remainder),
       .out_source   (rsp_source)
   );
