@@ -134,7 +134,9 @@ module jbf_delay
   logic signed [MultW-1:0] load_mult_z_a;
   logic beam_mult_valid;
   logic signed [MultW-1:0] beam_mult_x_a;
+  logic signed [MultW-1:0] beam_mult_x_b;
   logic signed [MultW-1:0] beam_mult_z_a;
+  logic signed [MultW-1:0] beam_mult_z_b;
   logic mult_valid;
   logic signed [MultW-1:0] mult_x_a;
   logic signed [MultW-1:0] mult_x_b;
@@ -511,7 +513,9 @@ module jbf_delay
       .last_x       (last_x_q),
       .mult_valid   (beam_mult_valid),
       .mult_x_a     (beam_mult_x_a),
+      .mult_x_b     (beam_mult_x_b),
       .mult_z_a     (beam_mult_z_a),
+      .mult_z_b     (beam_mult_z_b),
       .product_valid(product_valid),
       .product_x    (product_x),
       .product_z    (product_z),
@@ -560,9 +564,9 @@ module jbf_delay
       mult_z_b = load_mult_z_a;
     end else begin
       mult_x_a = beam_mult_x_a;
-      mult_x_b = beam_mult_x_a;
+      mult_x_b = beam_mult_x_b;
       mult_z_a = beam_mult_z_a;
-      mult_z_b = beam_mult_z_a;
+      mult_z_b = beam_mult_z_b;
     end
   end
 

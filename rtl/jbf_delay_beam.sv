@@ -41,7 +41,9 @@ module jbf_delay_beam
     // Shared multipliers
     output logic                       mult_valid,
     output logic signed [   MultW-1:0] mult_x_a,
+    output logic signed [   MultW-1:0] mult_x_b,
     output logic signed [   MultW-1:0] mult_z_a,
+    output logic signed [   MultW-1:0] mult_z_b,
     input  logic                       product_valid,
     input  logic signed [ProductW-1:0] product_x,
     input  logic signed [ProductW-1:0] product_z,
@@ -91,6 +93,9 @@ module jbf_delay_beam
   localparam int unsigned SourceW = MultW;
   localparam int unsigned SquareSplit = TxOperandW / 2;
   localparam int unsigned TimeRoundW = FixFracW - TimeFracW;
+  localparam int unsigned NudgeDrop = 16;
+  localparam int unsigned NudgeSumW = 22;
+  localparam int unsigned NudgeShift = FixFracW + TrigFracW - TimeFracW - NudgeDrop;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned TurnW = PhaseW + PhaseFracW;
@@ -188,6 +193,19 @@ module jbf_delay_beam
   logic signed [SourceW-1:0] source_z_q3;
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
+
+  // Rounding error of the point, P - Pi in Q14, and its projection on the beam
+  logic signed [FixFracW-1:0] point_error_x_q3;
+  logic signed [FixFracW-1:0] point_error_z_q3;
+  logic valid_q4;
+  logic [BeamW-1:0] beam_q4;
+  logic signed [FixFracW-1:0] point_error_x_q4;
+  logic signed [FixFracW-1:0] point_error_z_q4;
+  logic [MultLatency+1:0] nudge_valid_q;
+  logic [BeamW-1:0] nudge_beam_q[MultLatency+2];
+  logic nudge_ready;
+  logic signed [NudgeSumW-1:0] nudge_sum_q;
+  logic signed [TimeW-1:0] beam_offset_q[NumBeams];
 
   // Aperture geometry, held per beam
   logic signed [CoordW-1:0] geom_point_x_q[NumBeams];
@@ -385,6 +403,8 @@ module jbf_delay_beam
           + SourceW'(round_time(source_frac_z_q2));
       plane_time_q[beam_q2] <= (TimeW'(project_int_q2) <<< TimeFracW)
           + TimeW'(round_time(project_frac_q2));
+      point_error_x_q3 <= signed'(point_frac_x_q2);
+      point_error_z_q3 <= signed'(point_frac_z_q2);
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
       aperture_low_q3 <= (first_x < last_x) ? first_x : last_x;
       aperture_high_q3 <= (first_x < last_x) ? last_x : first_x;
@@ -468,10 +488,70 @@ module jbf_delay_beam
     geom.center_z = geom_center_z_out_q;
   end
 
-  // Square the distance to the virtual source
-  assign mult_valid = valid_q3;
-  assign mult_x_a   = MultW'(source_x_q3);
-  assign mult_z_a   = MultW'(source_z_q3);
+  // Square the distance to the virtual source, then project the point error on the beam
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q4 <= 1'b0;
+    end else begin
+      valid_q4 <= valid_q3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      beam_q4 <= beam_q3;
+      point_error_x_q4 <= point_error_x_q3;
+      point_error_z_q4 <= point_error_z_q3;
+    end
+  end
+
+  always_comb begin
+    mult_valid = valid_q3 || valid_q4;
+    if (valid_q3) begin
+      mult_x_a = MultW'(source_x_q3);
+      mult_x_b = MultW'(source_x_q3);
+      mult_z_a = MultW'(source_z_q3);
+      mult_z_b = MultW'(source_z_q3);
+    end else begin
+      mult_x_a = MultW'(point_error_x_q4);
+      mult_x_b = MultW'(step_x[beam_q4]);
+      mult_z_a = MultW'(point_error_z_q4);
+      mult_z_b = MultW'(step_z[beam_q4]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nudge_valid_q <= '0;
+    end else begin
+      nudge_valid_q <= {nudge_valid_q[MultLatency:0], valid_q4};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q4) begin
+      nudge_beam_q[0] <= beam_q4;
+    end
+    for (int k = 1; k < MultLatency + 2; k++) begin
+      if (nudge_valid_q[k-1]) begin
+        nudge_beam_q[k] <= nudge_beam_q[k-1];
+      end
+    end
+  end
+
+  // Round the projection to 1/32 unit and add it to the line offset of the beam
+  assign nudge_ready = nudge_valid_q[MultLatency-1] && product_valid;
+
+  always_ff @(posedge clk) begin
+    if (nudge_ready) begin
+      nudge_sum_q <= NudgeSumW'(product_x >>> NudgeDrop) + NudgeSumW'(product_z >>> NudgeDrop)
+          + NudgeSumW'(1 << (NudgeShift - 1));
+    end
+    if (nudge_valid_q[MultLatency]) begin
+      beam_offset_q[nudge_beam_q[MultLatency]] <= signed'(time_offset)
+          + TimeW'(nudge_sum_q >>> NudgeShift);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,7 +644,7 @@ module jbf_delay_beam
     end
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
-      delay_q <= signed'(time_offset) + time_q;
+      delay_q <= beam_offset_q[time_beam_q] + time_q;
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;

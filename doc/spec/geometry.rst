@@ -283,8 +283,16 @@ transmit time carries no bias from the root.
      - \|P - V\| - \|O - V\|
      - r - 32F
 
-The beam term is Cb = 32 (t0 + ``sys_offset``) + T32, kept as a 32-bit two's
-complement number in 1/32 fine unit.
+The receive range below is taken from the rounded point Pi. Its rounding
+error e = P - 2^14 Pi (Q14, each coordinate in -2^13 to 2^13 - 1) moves the
+range of every channel by about the projection of e on the beam, which is
+common to the channels and does not average over the aperture. The unit adds
+that projection to the beam term, in 1/32 fine unit:
+
+  nu = (((e_x x S(theta_b)) >> 16) + ((e_z x C(theta_b)) >> 16) + 2^14) >> 15
+
+The beam term is Cb = 32 (t0 + ``sys_offset``) + nu + T32, kept as a 32-bit
+two's complement number in 1/32 fine unit.
 
 Receive range
 ~~~~~~~~~~~~~
@@ -490,7 +498,7 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - 0.5
    * - Range root centred by its half-unit bit
      - 0.25
-   * - Point rounded to whole units for the range
+   * - Point rounded to whole units for the range, less its projection nu
      - 0.71
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04

@@ -190,6 +190,17 @@ class BitModel {
     return g;
   }
 
+  // Rounding error of the point projected on the beam, 1/32 fine units
+  int64_t Nudge(int n, int b) const {
+    int64_t px = point_x_[b] + n * step_x_[b];
+    int64_t pz = point_z_[b] + n * step_z_[b];
+    int64_t error_x = px - (RoundFix(px) << 14);
+    int64_t error_z = pz - (RoundFix(pz) << 14);
+    return FloorShift(FloorShift(error_x * step_x_[b], 16) + FloorShift(error_z * step_z_[b], 16) +
+                          (1 << 14),
+                      15);
+  }
+
   // Transmit time of beam b at sample n, 1/32 fine units
   int64_t Transmit(int n, int b) const {
     int64_t wx = source_x_[b] + n * step_x_[b];
@@ -223,7 +234,7 @@ class BitModel {
     int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
     // Half-unit bit of the root, so that 32 range + 16 half + 8 centres the root
     int64_t half = (squared - range * range > range) ? 1 : 0;
-    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Transmit(n, b), 32);
+    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b), 32);
     int64_t tau = delay + 32 * range + 16 * half + 8;
     int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
     int64_t floor_k = FloorShift(window_sum, 14);
@@ -494,6 +505,9 @@ struct Stats {
   double window_sum = 0.0;
   double phase_sum = 0.0;
   double window_square = 0.0;
+  double coherent_square = 0.0;
+  double plain_square = 0.0;
+  uint64_t coherent_samples = 0;
   double phase_square = 0.0;
   double worst_phase = 0.0;
   int late_slack = 1 << 30;
@@ -888,6 +902,14 @@ class Bench {
       double phase_error = std::remainder(got.phase - turns, 65536.0);
       double phase_fine = phase_error * 128.0 / record.array.nco_step;
       if (256.0 * n >= fine_per_5mm) {
+        int64_t key = (static_cast<int64_t>(record.fire_cycle) << 20) + (n << 2) + b;
+        if (key != coherent_key_) {
+          FinishCoherent();
+          coherent_key_ = key;
+        }
+        coherent_sum_ += phase_fine;
+        plain_sum_ += phase_fine - record.model->Nudge(n, b) / 32.0;
+        ++coherent_count_;
         stats_.window_sum += used - exact;
         stats_.phase_sum += phase_fine;
         stats_.window_square += (used - exact) * (used - exact);
@@ -908,6 +930,28 @@ class Bench {
     }
   }
 
+  // Mean phase error over the channels of one beam sample
+  void FinishCoherent() {
+    if (coherent_count_ > 0) {
+      double mean = coherent_sum_ / coherent_count_;
+      stats_.coherent_square += mean * mean;
+      double plain = plain_sum_ / coherent_count_;
+      stats_.plain_square += plain * plain;
+      ++stats_.coherent_samples;
+    }
+    plain_sum_ = 0;
+    coherent_sum_ = 0;
+    coherent_count_ = 0;
+  }
+
+ public:
+  void Finish() { FinishCoherent(); }
+
+ private:
+  int64_t coherent_key_ = -1;
+  double coherent_sum_ = 0;
+  double plain_sum_ = 0;
+  uint64_t coherent_count_ = 0;
   std::unique_ptr<Vtb_delay> top_;
   std::mt19937_64 &rng_;
   bool small_ = false;
@@ -1135,6 +1179,7 @@ int main(int argc, char **argv) {
     Fail("unknown test");
   }
   bench.Drain();
+  bench.Finish();
 
   Stats &stats = bench.stats();
   std::printf("  %llu lines, %llu pairs checked bit-exactly and against the exact geometry\n",
@@ -1154,6 +1199,11 @@ int main(int argc, char **argv) {
               std::sqrt(stats.window_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               stats.worst_phase);
+  std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
+              "units over %llu beam samples (%.4f without the point correction)\n",
+              std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
+              static_cast<unsigned long long>(stats.coherent_samples),
+              std::sqrt(stats.plain_square / std::max<uint64_t>(stats.coherent_samples, 1)));
   std::printf("  read lag slack: last tap stored %d rounds early at least, first tap %d rounds "
               "inside the ring at least\n",
               stats.late_slack, stats.early_slack);
