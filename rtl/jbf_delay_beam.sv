@@ -103,7 +103,8 @@ module jbf_delay_beam
   localparam int unsigned TurnDropW = TurnW - SlotPhaseW;
   localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
   localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
-  localparam int unsigned CentreTime = 1 << (TimeFracW - 2);
+  localparam int unsigned CentreTime = 1 << (TimeFracW - 3);
+  localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
 
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
@@ -262,7 +263,7 @@ module jbf_delay_beam
 
   // Window offset per residue in quarter units, 4 DemodDelayFine + 3 - 512 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
-    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + 3 * CentreTime)
+    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + CentreTime + HalfTime)
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
@@ -656,7 +657,7 @@ module jbf_delay_beam
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 8) / 2^12, less 4 bits
+  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 4) / 2^12, less 3 bits
   always_ff @(posedge clk) begin
     if (delay_valid_q) begin
       turn_beam_q[0] <= delay_beam_q;

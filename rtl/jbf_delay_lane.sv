@@ -47,7 +47,7 @@ module jbf_delay_lane
 );
 
   localparam int unsigned RingSlots = RoundCycles;
-  localparam int unsigned LoopStages = 6 + WindowBits;
+  localparam int unsigned LoopStages = 5 + WindowBits;
   localparam int unsigned WritePos = RingSlots - 1 - LoopStages;
   localparam int unsigned OffsetW = SumW + 1;
   localparam int unsigned OffsetLowW = 12;
@@ -55,7 +55,8 @@ module jbf_delay_lane
   localparam int unsigned LowProductW = DeltaW + OffsetLowW + 1;
   localparam int unsigned HighProductW = DeltaW + OffsetHighW;
   localparam int unsigned SmallRangeW = 9;
-  localparam int unsigned HalfRangeW = RangeW + 1;
+  localparam int unsigned FineRangeW = RangeW + 2;
+  localparam int unsigned HalfRemainderW = RemainderW + 2;
   localparam int unsigned TurnLowW = PhaseW;
   localparam int unsigned TurnHighW = SlotPhaseW - TurnLowW;
   localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
@@ -71,8 +72,8 @@ module jbf_delay_lane
   logic signed [CoordW-1:0] element_z_q[LaneChannels];
 
   // Pipeline control
-  logic [LoopStages+2:0] valid_q;
-  logic [LoopStages+2:0] live_q;
+  logic [LoopStages+3:0] valid_q;
+  logic [LoopStages+3:0] live_q;
 
   // Stage 0
   logic [RangeW-1:0] range_q0;
@@ -99,25 +100,25 @@ module jbf_delay_lane
   logic [RangeW-1:0] base_q2;
 
   // Stage 3
-  logic [RemainderW-1:0] remainder_q3;
   logic [ResidualW-1:0] change_q3;
-  logic [ResidualW-1:0] correction_q3;
+  logic [ResidualW-1:0] start_q3;
   logic [RangeW-1:0] base_q3;
-
-  // Stage 4
-  logic [ResidualW-1:0] moved_q4;
-  logic [ResidualW-1:0] correction_q4;
-  logic [RangeW-1:0] base_q4;
-  logic [ResidualW-1:0] trial_q4;
+  logic [ResidualW-1:0] trial_q3;
 
   // Search entry
   logic [ResidualW-1:0] search_residual_q;
   logic [RangeW-1:0] search_root_q;
   logic [ResidualW-1:0] search_trial_q;
 
+  // Half-unit bit of the root
+  logic [RangeW-1:0] range_out_q0;
+  logic half_q0;
+  logic [HalfRemainderW-1:0] half_remainder_q0;
+
   // Window position and phase
   logic signed [TimeW-1:0] window_sum_q;
   logic half_q;
+  logic quarter_q;
   logic [RangeW-1:0] range_out_q1;
   logic signed [TimeW-1:0] window_round_q;
   logic [SlotPhaseW-1:0] turn_low_q;
@@ -133,7 +134,8 @@ module jbf_delay_lane
   logic [SlotPhaseW-1:0] phase_sum;
   logic [2*PhaseW-1:0] turn_low;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HalfRangeW-1:0] half_range;
+  logic [FineRangeW-1:0] fine_range;
+  logic [HalfRemainderW-1:0] half_trial;
   logic signed [FloorW-1:0] sample_floor;
 
   logic load_hit;
@@ -177,8 +179,8 @@ module jbf_delay_lane
       valid_q <= '0;
       live_q  <= '0;
     end else begin
-      valid_q <= {valid_q[LoopStages+1:0], rotate};
-      live_q  <= {live_q[LoopStages+1:0], rotate && live};
+      valid_q <= {valid_q[LoopStages+2:0], rotate};
+      live_q  <= {live_q[LoopStages+2:0], rotate && live};
     end
   end
 
@@ -223,36 +225,26 @@ module jbf_delay_lane
     end
   end
 
-  // Stage 3: change of the squared distance, modulo 2^32
+  // Stage 3: change of the squared distance modulo 2^32, old residual against the window start
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      remainder_q3 <= remainder_q2;
       change_q3 <= (ResidualW'(high_q2) << OffsetLowW) + ResidualW'(low_q2);
-      correction_q3 <= correction_q2;
+      start_q3 <= ResidualW'(remainder_q2) + correction_q2;
       base_q3 <= base_q2;
+      trial_q3 <= (ResidualW'(base_q2) << WindowBits) + (ResidualW'(1) << (2 * (WindowBits - 1)));
     end
   end
 
-  // Stage 4: residual against the old root, first trial
+  // Stage 4: residual against the window start
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      moved_q4 <= ResidualW'(remainder_q3) + change_q3;
-      correction_q4 <= correction_q3;
-      base_q4 <= base_q3;
-      trial_q4 <= (ResidualW'(base_q3) << WindowBits) + (ResidualW'(1) << (2 * (WindowBits - 1)));
+      search_residual_q <= start_q3 + change_q3;
+      search_root_q <= base_q3;
+      search_trial_q <= trial_q3;
     end
   end
 
-  // Stage 5: residual against the window start
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      search_residual_q <= moved_q4 + correction_q4;
-      search_root_q <= base_q4;
-      search_trial_q <= trial_q4;
-    end
-  end
-
-  // Stages 6 to 15: conditional subtracts, most significant step first. The
+  // Stages 5 to 14: conditional subtracts, most significant step first. The
   // residual before the step for root bit b is below 2^(b + 23), because the
   // root stays below 2^21, so each stage is one bit narrower than the last.
   for (genvar i = 0; i < WindowBits; i++) begin : g_search
@@ -284,7 +276,7 @@ module jbf_delay_lane
     assign raised = root_in + RangeW'(1 << Bit);
 
     always_ff @(posedge clk) begin
-      if (valid_q[5+i]) begin
+      if (valid_q[4+i]) begin
         residual_q <= OutW'(fits ? difference : residual_in);
         root_q <= fits ? raised : root_in;
       end
@@ -298,7 +290,7 @@ module jbf_delay_lane
       logic [OutW-1:0] trial_q;
 
       always_ff @(posedge clk) begin
-        if (valid_q[5+i]) begin
+        if (valid_q[4+i]) begin
           if (fits) begin
             trial_q <= (OutW'(root_in) << Bit) + RaisedBit;
           end else begin
@@ -312,24 +304,43 @@ module jbf_delay_lane
   assign loop_range = g_search[WindowBits-1].root_q;
   assign loop_remainder = g_search[WindowBits-1].residual_q;
 
-  // Add the range in 1/32 units, find the half-unit bit of the root
+  // Stage 15: half-unit bit of the root, h = E > R, and the remainder of 2R + h against 4Q
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages-1]) begin
-      window_sum_q <= slot_window + (TimeW'(loop_range) << TimeFracW);
-      half_q <= RemainderW'(loop_remainder) > RemainderW'(loop_range);
-      range_out_q1 <= loop_range;
+      range_out_q0 <= loop_range;
+      if (loop_remainder > RemainderW'(loop_range)) begin
+        half_q0 <= 1'b1;
+        // 4E - 4R - 1
+        half_remainder_q0 <= (HalfRemainderW'(loop_remainder) << 2)
+            + ~(HalfRemainderW'(loop_range) << 2);
+      end else begin
+        half_q0 <= 1'b0;
+        half_remainder_q0 <= HalfRemainderW'(loop_remainder) << 2;
+      end
     end
   end
 
-  // Add the half unit to the window, multiply the phase term
-  assign half_range = {range_out_q1, half_q};
-  assign turn_low = nco_step * half_range[TurnLowW-1:0];
+  // Add the range in 1/32 units, find the quarter-unit bit of the root
+  assign half_trial = {2'b00, range_out_q0, half_q0};
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages]) begin
-      window_round_q <= window_sum_q + (TimeW'(half_q) << (TimeFracW - 1));
+      window_sum_q <= slot_window + (TimeW'(range_out_q0) << TimeFracW);
+      half_q <= half_q0;
+      quarter_q <= half_remainder_q0 > half_trial;
+      range_out_q1 <= range_out_q0;
+    end
+  end
+
+  // Add the half and quarter units to the window, multiply the phase term
+  assign fine_range = {range_out_q1, half_q, quarter_q};
+  assign turn_low = nco_step * fine_range[TurnLowW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[LoopStages+1]) begin
+      window_round_q <= window_sum_q + TimeW'({half_q, quarter_q, 3'b000});
       turn_low_q <= turn_low[SlotPhaseW-1:0];
-      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * half_range[HalfRangeW-1:TurnLowW]);
+      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * fine_range[FineRangeW-1:TurnLowW]);
       range_out_q2 <= range_out_q1;
     end
   end
@@ -338,7 +349,7 @@ module jbf_delay_lane
   assign sample_floor = FloorW'(window_round_q >>> SampleShift);
 
   always_ff @(posedge clk) begin
-    if (valid_q[LoopStages+1]) begin
+    if (valid_q[LoopStages+2]) begin
       window_q <= window_base + RingIndexW'(sample_floor);
       fraction_q <= window_round_q[SampleShift-1:TimeFracW];
       for (int t = 0; t < TapCount; t++) begin
@@ -353,7 +364,7 @@ module jbf_delay_lane
   assign phase_sum = slot_phase + turn_q;
 
   always_ff @(posedge clk) begin
-    if (live_q[LoopStages+2]) begin
+    if (live_q[LoopStages+3]) begin
       out_phase <= phase_sum[SlotPhaseW-1-:PhaseW];
       out_window_index <= window_q;
       out_fraction <= fraction_q;

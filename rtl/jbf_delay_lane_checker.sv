@@ -8,14 +8,14 @@ module jbf_delay_lane_checker
   import jbf_pkg::*;
   import jbf_delay_pkg::*;
 #(
-    parameter int unsigned LoopStages = 16
+    parameter int unsigned LoopStages = 15
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  rotate,
     input logic                  load_hit,
-    input logic [LoopStages+2:0] valid_q,
-    input logic [LoopStages+2:0] live_q,
+    input logic [LoopStages+3:0] valid_q,
+    input logic [LoopStages+3:0] live_q,
     input logic [    RangeW-1:0] loop_range,
     input logic [RemainderW-1:0] loop_remainder
 );

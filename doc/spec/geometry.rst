@@ -331,15 +331,20 @@ Window position and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The floor root R is short of the true range by up to one fine unit, half a
-unit on average. The remainder gives the next bit of the root, h = 1 if E > R
-and h = 0 otherwise, so that 2R + h = floor(2 sqrt(Q)). The delay of the pair
-is formed in 1/32 fine unit as
+unit on average. The remainder gives the next two bits of the root by two
+more restoring steps:
 
-  tau32 = Cb + 32R + 16h + 8
+* h = 1 if E > R, else 0, and E' = 4E - h (4R + 1)
+* h' = 1 if E' > 2R + h, else 0
 
-which centres the root in its half unit, so the range term is within a
-quarter fine unit of sqrt(Q) either way and has a mean error of zero. For
-channel c, with DemodDelayFine from ``jbf_filter_pkg``:
+so that 4R + 2h + h' = floor(4 sqrt(Q)). The delay of the pair is formed in
+1/32 fine unit as
+
+  tau32 = Cb + 32R + 16h + 8h' + 4
+
+which centres the root in its quarter unit, so the range term is within 1/8
+fine unit of sqrt(Q) either way and has a mean error of zero. For channel c,
+with DemodDelayFine from ``jbf_filter_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -496,8 +501,8 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - Bound, fine units
    * - Window position rounded to whole fine units
      - 0.5
-   * - Range root centred by its half-unit bit
-     - 0.25
+   * - Range root to a quarter unit, centred
+     - 0.125
    * - Point rounded to whole units for the range, less its projection nu
      - 0.71
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
@@ -511,9 +516,22 @@ from tau32 before the window rounding, so it carries the first four terms
 without the first.
 
 The unit testbench compares every pair of its sweeps with a double-precision
-model of the exact geometry. It measures a worst error of 0.018 RF sample (2.3
-fine units) including depths from range zero, and a mean error of the window
-position and of the phase within 0.04 fine units from 5 mm.
+model of the exact geometry. From 5 mm it measures the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Measured
+   * - Worst delay error (window position), also from range zero
+     - 0.018 RF sample (2.3 fine units)
+   * - Mean error of the window position and of the phase
+     - within 0.06 fine unit
+   * - Rms error of the phase, per pair
+     - 0.13 to 0.27 fine unit
+   * - Rms over beam samples of the phase error averaged over all channels
+     - 0.10 to 0.20 fine unit
 
 The geometry must satisfy the following.
 

@@ -232,10 +232,10 @@ class BitModel {
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
     int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
-    // Half-unit bit of the root, so that 32 range + 16 half + 8 centres the root
-    int64_t half = (squared - range * range > range) ? 1 : 0;
+    // Root in quarter units, floor(4 sqrt(Q)), centred by half a quarter unit
+    int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
     int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b), 32);
-    int64_t tau = delay + 32 * range + 16 * half + 8;
+    int64_t tau = delay + 8 * quarter + 4;
     int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
     int64_t floor_k = FloorShift(window_sum, 14);
     PairFields f{};
