@@ -9,9 +9,9 @@ ring and the rotation phase, and sends one pair token per channel and beam to
 ``jbf_apod``. The unit also holds the shared square-root unit, which serves the
 transmit unit as well, and the sine and cosine pipeline that both units use.
 
-All distances are in fine units (1/128 of the one-way travel of one RF sample, 0.32 um)
-and all delays are the matching times, so a delay of 128 fine units is one RF
-sample period. Angles are in units of 1/128 degree. In this section ``>>`` is
+All distances are in fine units (1/128 of the one-way travel of one RF
+sample, 0.32 um) and all delays are the matching times, so a delay of 128
+fine units is one RF sample period. Angles are in units of 1/128 degree. In this section ``>>`` is
 an arithmetic right shift, which rounds towards minus infinity, ``isqrt(q)``
 is the exact floor square root, and ``|v|`` is the Euclidean length.
 
@@ -375,7 +375,7 @@ with DemodDelayFine from ``jbf_filter_pkg``:
 K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau32 / 32
 the delay in fine units, and a baseband sample is 512 fine units, so
 ``fraction`` carries 9 fraction bits of the window position. Values of Z with
-Z mod 32 = 16 round up, which adds a mean of at most 1/32 fine unit to the
+Z mod 32 = 16 round up, which adds a mean of at most 1/64 fine unit to the
 window position and nothing to the phase. The phase is the NCO phase of the
 geometric residual tau - 512 n, the delay less the time of the output sample,
 at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only tau32
@@ -458,8 +458,8 @@ Square-root unit
 ``jbf_sqrt`` returns the exact floor root of a 52-bit operand and the
 remainder, one result per cycle, 27 cycles after the request, by a restoring
 recurrence of one root bit per stage. The width serves the transmit distance
-in 1/32 fine units. Loads and transmit requests use the low 44 bits. Three requesters share it, in this
-order of priority:
+in 1/32 fine unit. Loads and transmit requests use the low 44 bits. Three
+requesters share it, in this order of priority:
 
 1. One request per beam and round for the transmit distance r, in cycle 16b +
    12 of line rounds L_f - 1 to L_f + N - 2.
@@ -526,7 +526,8 @@ model of the exact geometry. From 5 mm it measures the following.
      - Measured
    * - Worst delay error (window position), also from range zero
      - 0.018 RF sample (2.3 fine units)
-   * - Mean error of the window position and of the phase
+   * - Mean error of the window position and of the phase, per sweep of
+       100,000 pairs or more
      - within 0.06 fine unit
    * - Rms error of the phase, per pair
      - 0.13 to 0.27 fine unit
