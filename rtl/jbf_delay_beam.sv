@@ -103,7 +103,8 @@ module jbf_delay_beam
   localparam int unsigned TurnDropW = TurnW - SlotPhaseW;
   localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
   localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
-  localparam int unsigned CentreTime = 1 << (TimeFracW - 3);
+  localparam int unsigned WindowCentre = 1 << (TimeFracW - 3);
+  localparam int unsigned PhaseCentre = 1 << (TimeFracW - 4);
   localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
 
   // Per-beam state
@@ -263,7 +264,7 @@ module jbf_delay_beam
 
   // Window offset per residue in quarter units, 4 DemodDelayFine + 3 - 512 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
-    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + CentreTime + HalfTime)
+    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + WindowCentre + HalfTime)
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
@@ -348,7 +349,7 @@ module jbf_delay_beam
       step_int_x_q1 <= step_int_x_q0;
       step_int_z_q1 <= step_int_z_q0;
       gain_int_q1 <= gain_int_q0;
-      sample_term_q[beam_q0] <= TimeW'(CentreTime) - (TimeW'(sample_q0) << SampleTimeShift);
+      sample_term_q[beam_q0] <= TimeW'(PhaseCentre) - (TimeW'(sample_q0) << SampleTimeShift);
     end
   end
 
@@ -657,7 +658,7 @@ module jbf_delay_beam
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 4) / 2^12, less 3 bits
+  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 2) / 2^12, less 2 bits
   always_ff @(posedge clk) begin
     if (delay_valid_q) begin
       turn_beam_q[0] <= delay_beam_q;

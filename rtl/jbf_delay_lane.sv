@@ -57,8 +57,9 @@ module jbf_delay_lane
   localparam int unsigned SmallRangeW = 9;
   localparam int unsigned FineRangeW = RangeW + 2;
   localparam int unsigned HalfRemainderW = RemainderW + 2;
+  localparam int unsigned QuarterRemainderW = RemainderW + 3;
   localparam int unsigned TurnLowW = PhaseW;
-  localparam int unsigned TurnHighW = SlotPhaseW - TurnLowW;
+  localparam int unsigned TurnHighW = SlotPhaseW - 1 - TurnLowW;
   localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
   localparam int unsigned FloorW = TimeW - SampleShift;
   localparam logic [ResidualW-1:0] SmallCorrection = ResidualW'(RangeStep * RangeStep);
@@ -119,9 +120,11 @@ module jbf_delay_lane
   logic signed [TimeW-1:0] window_sum_q;
   logic half_q;
   logic quarter_q;
+  logic [QuarterRemainderW-1:0] quarter_remainder_q;
   logic [RangeW-1:0] range_out_q1;
+  logic eighth_q;
   logic signed [TimeW-1:0] window_round_q;
-  logic [SlotPhaseW-1:0] turn_low_q;
+  logic [SlotPhaseW-2:0] turn_low_q;
   logic [TurnHighW-1:0] turn_high_q;
   logic [RangeW-1:0] range_out_q2;
   logic [RingIndexW-1:0] window_q;
@@ -136,6 +139,8 @@ module jbf_delay_lane
   /* verilator lint_on UNUSEDSIGNAL */
   logic [FineRangeW-1:0] fine_range;
   logic [HalfRemainderW-1:0] half_trial;
+  logic quarter;
+  logic [PhaseW-1:0] eighth_step;
   logic signed [FloorW-1:0] sample_floor;
 
   logic load_hit;
@@ -320,32 +325,44 @@ module jbf_delay_lane
     end
   end
 
-  // Add the range in 1/32 units, find the quarter-unit bit of the root
+  // Add the range in 1/32 units, find the quarter-unit bit h' = E' > 2R + h
   assign half_trial = {2'b00, range_out_q0, half_q0};
+  assign quarter = half_remainder_q0 > half_trial;
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages]) begin
       window_sum_q <= slot_window + (TimeW'(range_out_q0) << TimeFracW);
       half_q <= half_q0;
-      quarter_q <= half_remainder_q0 > half_trial;
+      quarter_q <= quarter;
+      // 4E' - 4 (2R + h) - 1 when h' is set
+      if (quarter) begin
+        quarter_remainder_q <= (QuarterRemainderW'(half_remainder_q0) << 2)
+            + ~(QuarterRemainderW'(half_trial) << 2);
+      end else begin
+        quarter_remainder_q <= QuarterRemainderW'(half_remainder_q0) << 2;
+      end
       range_out_q1 <= range_out_q0;
     end
   end
 
-  // Add the half and quarter units to the window, multiply the phase term
+  // Add the half and quarter units to the window, multiply the phase term, find the eighth-unit bit
   assign fine_range = {range_out_q1, half_q, quarter_q};
   assign turn_low = nco_step * fine_range[TurnLowW-1:0];
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+1]) begin
       window_round_q <= window_sum_q + TimeW'({half_q, quarter_q, 3'b000});
-      turn_low_q <= turn_low[SlotPhaseW-1:0];
+      turn_low_q <= turn_low[SlotPhaseW-2:0];
       turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * fine_range[FineRangeW-1:TurnLowW]);
+      eighth_q <= quarter_remainder_q > QuarterRemainderW'(fine_range);
       range_out_q2 <= range_out_q1;
     end
   end
 
-  // Split the window position, sum the phase products
+  // Split the window position, sum the phase products. The eighth-unit bit adds
+  // nco_step once, below the high product, so the sum stays one adder.
+  assign eighth_step = eighth_q ? nco_step : '0;
+
   assign sample_floor = FloorW'(window_round_q >>> SampleShift);
 
   always_ff @(posedge clk) begin
@@ -355,7 +372,7 @@ module jbf_delay_lane
       for (int t = 0; t < TapCount; t++) begin
         before_q[t] <= sample_floor < FloorW'(1 - t);
       end
-      turn_q <= {turn_high_q, TurnLowW'(0)} + turn_low_q;
+      turn_q <= {turn_low_q, 1'b0} + {turn_high_q, 1'b0, eighth_step};
       range_out_q3 <= range_out_q2;
     end
   end

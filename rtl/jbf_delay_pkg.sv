@@ -20,9 +20,9 @@ package jbf_delay_pkg;
   localparam int unsigned TimeFracW = 5;
   localparam int unsigned TimeW = 32;
 
-  // Rotation phase: 12 fraction bits at the beam, 9 in the slot phase
+  // Rotation phase: 12 fraction bits at the beam, 10 in the slot phase
   localparam int unsigned PhaseFracW = 12;
-  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + 9;
+  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + 10;
 
   // Transmit square roots
   localparam int unsigned TxOperandW = 52;

@@ -331,20 +331,24 @@ Window position and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The floor root R is short of the true range by up to one fine unit, half a
-unit on average. The remainder gives the next two bits of the root by two
+unit on average. The remainder gives the next three bits of the root by three
 more restoring steps:
 
 * h = 1 if E > R, else 0, and E' = 4E - h (4R + 1)
-* h' = 1 if E' > 2R + h, else 0
+* h' = 1 if E' > 2R + h, else 0, and E'' = 4E' - h' (4 (2R + h) + 1)
+* h'' = 1 if E'' > 4R + 2h + h', else 0
 
-so that 4R + 2h + h' = floor(4 sqrt(Q)). The delay of the pair is formed in
-1/32 fine unit as
+so that 8R + 4h + 2h' + h'' = floor(8 sqrt(Q)). The delay of the pair is
+formed in 1/32 fine unit, to a quarter unit of range for the window position
+and to an eighth for the phase:
 
-  tau32 = Cb + 32R + 16h + 8h' + 4
+  tau_w = Cb + 32R + 16h + 8h' + 4
 
-which centres the root in its quarter unit, so the range term is within 1/8
-fine unit of sqrt(Q) either way and has a mean error of zero. For channel c,
-with DemodDelayFine from ``jbf_filter_pkg``:
+  tau32 = Cb + 32R + 16h + 8h' + 4h'' + 2
+
+Each centres the root in its last unit, so the range term has a mean error of
+zero and is within 1/8 (window) or 1/16 (phase) fine unit of sqrt(Q) either
+way. For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +357,7 @@ with DemodDelayFine from ``jbf_filter_pkg``:
    * - Value
      - Definition
    * - Z
-     - tau32 + 32 DemodDelayFine + 16 - 4096 (c mod 4), 32-bit two's
+     - tau_w + 32 DemodDelayFine + 16 - 4096 (c mod 4), 32-bit two's
        complement
    * - K
      - Z >> 5, the window position in fine units (1/512 baseband sample),
@@ -372,7 +376,7 @@ with DemodDelayFine from ``jbf_filter_pkg``:
    * - ``range``
      - R
 
-K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau32 / 32
+K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau_w / 32
 the delay in fine units, and a baseband sample is 512 fine units, so
 ``fraction`` carries 9 fraction bits of the window position. Values of Z with
 Z mod 32 = 16 round up, which adds a mean of at most 1/64 fine unit to the
@@ -501,7 +505,7 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - Bound, fine units
    * - Window position rounded to whole fine units
      - 0.5
-   * - Range root to a quarter unit, centred
+   * - Range root to a quarter unit (an eighth for the phase), centred
      - 0.125
    * - Point rounded to whole units for the range, less its projection nu
      - 0.71
@@ -512,8 +516,7 @@ below. The requirement is 1/16 RF sample (8 fine units).
 
 Every term except the sine and cosine error has a mean of zero, so the delay
 carries no bias that is common to the channels of a beam. The phase is formed
-from tau32 before the window rounding, so it carries the first four terms
-without the first.
+from tau32, so it carries the last four terms with 0.0625 for the second.
 
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry. From 5 mm it measures the following.

@@ -232,8 +232,9 @@ class BitModel {
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
     int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
-    // Root in quarter units, floor(4 sqrt(Q)), centred by half a quarter unit
+    // Root in quarter units for the window and in eighth units for the phase, each centred
     int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
+    int64_t eighth = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(64 * squared)));
     int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b), 32);
     int64_t tau = delay + 8 * quarter + 4;
     int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
@@ -245,7 +246,7 @@ class BitModel {
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = tau - 16384 * static_cast<int64_t>(n);
+    int64_t residual = delay + 4 * eighth + 2 - 16384 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
     int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 12) + product + 2048, 12);
     f.phase = static_cast<int>(rounded & 0xffff);
