@@ -262,7 +262,7 @@ module jbf_delay_beam
   logic [TurnW-1:0] turn_total;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Window offset per residue in quarter units, 4 DemodDelayFine + 3 - 512 (c mod 4)
+  // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 20 - 4096 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
     residue_offset = TimeW'((DemodDelayFine << TimeFracW) + WindowCentre + HalfTime)
         - (TimeW'(residue) << (FineFracW + TimeFracW));

@@ -433,7 +433,7 @@ module jbf_delay_setup
 
   always_ff @(posedge clk) begin
     if (running_q && product_valid) begin
-      // The cross products reuse the projection registers, the lean products the arc registers
+      // The cross products reuse the projection registers, the slant products the arc registers
       if (product_count_q < CountW'(SetupProducts)) begin
         arc_x_q[product_count_q[2:0]] <= product_x;
         arc_z_q[product_count_q[2:0]] <= product_z;
