@@ -95,7 +95,6 @@ module jbf_delay
   logic rotate_q;
   logic live_q;
   logic [RoundCycleW-1:0] cycle_q;
-  logic abort_mark_q;
   pair_kind_e entry_kind;
   logic channel_live;
   pair_meta_t entry_meta;
@@ -222,16 +221,13 @@ module jbf_delay
       active_q <= 1'b0;
       generation_q <= 1'b0;
       delay_seq_line_done_q <= 1'b0;
-      abort_mark_q <= 1'b0;
     end else begin
       delay_seq_line_done_q <= 1'b0;
-      abort_mark_q <= 1'b0;
       if (abort) begin
         generation_q <= !generation_q;
         if (active_q) begin
           active_q <= 1'b0;
           delay_seq_line_done_q <= 1'b1;
-          abort_mark_q <= 1'b1;
         end
       end else if (seq_all_fire_q) begin
         active_q <= 1'b1;
@@ -366,7 +362,8 @@ module jbf_delay
       rotate_q <= slot_enter;
       live_q <= entry_kind == PairData;
       beam_go_q <= beam_go;
-      if (abort_mark_q) begin
+      // Close a slot cut short by an abort with no gap before the marker
+      if (abort && active_q) begin
         kind_q[0] <= PairAbort;
       end else if (active_q && counting_q && sample_live && !abort) begin
         kind_q[0] <= entry_kind;

@@ -487,8 +487,9 @@ Abort
 A line is open from its fire until ``delay_seq_line_done_q``. When
 ``seq_all_abort_q`` is high in cycle t while a line is open, no pair enters
 from cycle t on, ``delay_seq_line_done_q`` is high in cycle t + 1, and every
-lane carries exactly one ``PairAbort`` token in cycle t + 22, after the data
-tokens already under way. An abort with no open line sends no token. Every
+lane carries exactly one ``PairAbort`` token in cycle t + 21, directly after
+the data tokens already under way, so that it closes a slot the abort cut
+short. An abort with no open line sends no token. Every
 abort flips the generation bit.
 
 Accuracy and limits

@@ -750,7 +750,7 @@ class Bench {
     if (cycle >= static_cast<uint64_t>(kPairLatency)) {
       uint64_t entry = cycle - kPairLatency;
       for (auto &record : lines_) {
-        if (entry == record->abort_cycle + 1 && record->abort_cycle != ~uint64_t{0}) {
+        if (entry == record->abort_cycle && record->abort_cycle != ~uint64_t{0}) {
           want_kind = kAbort;
           owner = record.get();
         }
