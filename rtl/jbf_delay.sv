@@ -33,6 +33,9 @@ module jbf_delay
 );
 
   localparam int unsigned PairLatency = 21;
+  localparam int unsigned WindowStage = 15;
+  localparam logic [3:0][DepthW:0] PostTail = {13'd105, 13'd45, 13'd15, 13'd0};
+  localparam int unsigned PhaseStage = 18;
   localparam int unsigned SampleIndexW = 16;
   localparam int unsigned SinceW = 8;
   localparam int unsigned PairTagW = BeamW + LaneW + ChannelW;
@@ -64,7 +67,8 @@ module jbf_delay
   logic [2:0] beam_count_q;
   logic [7:0] spacing_q;
   logic [DepthW-1:0] depth_q;
-  logic [DepthW-1:0] last_sample_q;
+  logic [1:0] decim_log2_q;
+  logic [DepthW:0] last_sample_q;
   logic [RoundW-1:0] fire_round_q;
   logic [CurveW-1:0] curve_radius_q;
   logic [DelayW-1:0] t0_q;
@@ -91,7 +95,6 @@ module jbf_delay
   logic rotate_q;
   logic live_q;
   logic [RoundCycleW-1:0] cycle_q;
-  logic abort_mark_q;
   pair_kind_e entry_kind;
   logic channel_live;
   pair_meta_t entry_meta;
@@ -117,7 +120,7 @@ module jbf_delay
   logic signed [FixIntW-1:0] project_int[NumBeams];
   logic [FixFracW-1:0] project_frac[NumBeams];
   logic [19:0] focus_fine;
-  logic [HalfDelayW-1:0] twice_offset;
+  logic [TimeW-1:0] time_offset;
 
   // Shared multipliers
   logic setup_mult_valid;
@@ -130,7 +133,9 @@ module jbf_delay
   logic signed [MultW-1:0] load_mult_z_a;
   logic beam_mult_valid;
   logic signed [MultW-1:0] beam_mult_x_a;
+  logic signed [MultW-1:0] beam_mult_x_b;
   logic signed [MultW-1:0] beam_mult_z_a;
+  logic signed [MultW-1:0] beam_mult_z_b;
   logic mult_valid;
   logic signed [MultW-1:0] mult_x_a;
   logic signed [MultW-1:0] mult_x_b;
@@ -153,15 +158,20 @@ module jbf_delay
   logic [DepthW-1:0] beam_go_sample_q;
   logic beam_sqrt_valid;
   logic [BeamW-1:0] beam_sqrt_beam;
-  logic [SqrtInW-1:0] beam_sqrt_operand;
+  logic [TxOperandW-1:0] beam_sqrt_operand;
   logic lane_beam_valid;
   logic [BeamW-1:0] lane_beam_index;
-  logic signed [DeltaW-1:0] lane_delta_x;
-  logic signed [DeltaW-1:0] lane_delta_z;
-  logic signed [SumW-1:0] lane_sum_x;
-  logic signed [SumW-1:0] lane_sum_z;
-  logic signed [HalfDelayW-1:0] lane_delay;
-  logic signed [HalfDelayW-1:0] lane_residual;
+  logic phase_beam_valid;
+  logic [BeamW-1:0] phase_beam_index;
+
+  // Slot values shared by the lanes
+  logic slot_enter;
+  logic signed [SumW-1:0] slot_sum_x;
+  logic signed [SumW-1:0] slot_sum_z;
+  logic signed [DeltaW-1:0] slot_delta_x;
+  logic signed [DeltaW-1:0] slot_delta_z;
+  logic signed [TimeW-1:0] slot_window;
+  logic [SlotPhaseW-1:0] slot_phase;
 
   // Line-start loads
   logic load_start_q;
@@ -175,14 +185,19 @@ module jbf_delay
   logic signed [CoordW-1:0] element_pos_z;
 
   // Square-root unit
-  sqrt_req_t sqrt_req;
+  logic sqrt_valid;
+  logic [SqrtTagW-1:0] sqrt_tag;
+  logic [TxOperandW-1:0] sqrt_operand;
   logic [1:0] sqrt_source;
-  sqrt_rsp_t sqrt_rsp;
-  logic [SqrtOutW:0] sqrt_remainder;
+  logic sqrt_rsp_valid;
+  logic [SqrtTagW-1:0] sqrt_rsp_tag;
+  logic [TxRootW-1:0] sqrt_root;
+  logic [TxRootW:0] sqrt_remainder;
   logic [1:0] sqrt_rsp_source;
   logic root_valid_q;
   logic [BeamW-1:0] root_beam_q;
-  logic [SqrtOutW-1:0] root_q;
+  logic [TxRootW-1:0] root_q;
+  logic root_up_q;
   logic range_valid_q;
   logic [PairTagW-1:0] range_tag_q;
   logic [RangeW-1:0] range_root_q;
@@ -206,16 +221,13 @@ module jbf_delay
       active_q <= 1'b0;
       generation_q <= 1'b0;
       delay_seq_line_done_q <= 1'b0;
-      abort_mark_q <= 1'b0;
     end else begin
       delay_seq_line_done_q <= 1'b0;
-      abort_mark_q <= 1'b0;
       if (abort) begin
         generation_q <= !generation_q;
         if (active_q) begin
           active_q <= 1'b0;
           delay_seq_line_done_q <= 1'b1;
-          abort_mark_q <= 1'b1;
         end
       end else if (seq_all_fire_q) begin
         active_q <= 1'b1;
@@ -242,6 +254,7 @@ module jbf_delay
       end
       spacing_q <= seq_all_line_q.scan.mla_spacing;
       depth_q <= seq_all_line_q.scan.depth;
+      decim_log2_q <= regs_all_cfg_q.decim_log2;
       fire_round_q <= seq_all_line_q.fire_round;
       curve_radius_q <= regs_all_cfg_q.curve_radius;
       t0_q <= tx_delay_t0_q;
@@ -252,8 +265,9 @@ module jbf_delay
       last_x_q <= regs_all_cfg_q.element_x[regs_all_cfg_q.element_last];
       last_z_q <= regs_all_cfg_q.element_z[regs_all_cfg_q.element_last];
     end
+    // Run on past the depth so that the post filter completes its last output
     if (start_setup_q) begin
-      last_sample_q <= depth_q - 1'b1;
+      last_sample_q <= {1'b0, depth_q} + PostTail[decim_log2_q] - 1'b1;
     end
 
     // Change the lane constants only after the previous line has drained
@@ -345,10 +359,11 @@ module jbf_delay
         kind_q[k] <= PairIdle;
       end
     end else begin
-      rotate_q <= active_q && counting_q && sample_live && !abort;
+      rotate_q <= slot_enter;
       live_q <= entry_kind == PairData;
       beam_go_q <= beam_go;
-      if (abort_mark_q) begin
+      // Close a slot cut short by an abort with no gap before the marker
+      if (abort && active_q) begin
         kind_q[0] <= PairAbort;
       end else if (active_q && counting_q && sample_live && !abort) begin
         kind_q[0] <= entry_kind;
@@ -424,7 +439,7 @@ module jbf_delay
       .project_int  (project_int),
       .project_frac (project_frac),
       .focus_fine   (focus_fine),
-      .twice_offset (twice_offset),
+      .time_offset  (time_offset),
       .lag          (lag),
       .done         (setup_done)
   );
@@ -460,7 +475,12 @@ module jbf_delay
       .busy           (load_busy)
   );
 
-  jbf_delay_beam u_beam (
+  // Enter a slot in the next cycle
+  assign slot_enter = active_q && counting_q && sample_live && !abort;
+
+  jbf_delay_beam #(
+      .DemodDelayFine(DemodDelayFine)
+  ) u_beam (
       .clk          (clk),
       .rst_n        (rst_n),
       .go           (beam_go_q),
@@ -485,12 +505,14 @@ module jbf_delay
       .project_int  (project_int),
       .project_frac (project_frac),
       .focus_fine   (focus_fine),
-      .twice_offset (twice_offset),
+      .time_offset  (time_offset),
       .first_x      (first_x_q),
       .last_x       (last_x_q),
       .mult_valid   (beam_mult_valid),
       .mult_x_a     (beam_mult_x_a),
+      .mult_x_b     (beam_mult_x_b),
       .mult_z_a     (beam_mult_z_a),
+      .mult_z_b     (beam_mult_z_b),
       .product_valid(product_valid),
       .product_x    (product_x),
       .product_z    (product_z),
@@ -500,14 +522,27 @@ module jbf_delay
       .root_valid   (root_valid_q),
       .root_beam    (root_beam_q),
       .root         (root_q),
+      .root_up      (root_up_q),
+      .nco_phase    (nco_phase_q),
+      .nco_step     (nco_step_q),
+      .slot_enter   (slot_enter),
+      .slot_enter_beam(afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]),
+      .slot_rotate  (rotate_q),
+      .slot_window_valid(kind_q[WindowStage] != PairIdle),
+      .slot_window_beam(meta_q[WindowStage].beam),
+      .slot_window_residue(meta_q[WindowStage].channel[1:0]),
+      .slot_phase_valid(kind_q[PhaseStage] != PairIdle),
+      .slot_phase_beam(meta_q[PhaseStage].beam),
       .lane_valid   (lane_beam_valid),
       .lane_beam    (lane_beam_index),
-      .lane_delta_x (lane_delta_x),
-      .lane_delta_z (lane_delta_z),
-      .lane_sum_x   (lane_sum_x),
-      .lane_sum_z   (lane_sum_z),
-      .lane_delay   (lane_delay),
-      .lane_residual(lane_residual),
+      .phase_valid  (phase_beam_valid),
+      .phase_beam   (phase_beam_index),
+      .slot_sum_x   (slot_sum_x),
+      .slot_sum_z   (slot_sum_z),
+      .slot_delta_x (slot_delta_x),
+      .slot_delta_z (slot_delta_z),
+      .slot_window  (slot_window),
+      .slot_phase   (slot_phase),
       .geom         (delay_apod_beam_q)
   );
 
@@ -526,13 +561,15 @@ module jbf_delay
       mult_z_b = load_mult_z_a;
     end else begin
       mult_x_a = beam_mult_x_a;
-      mult_x_b = beam_mult_x_a;
+      mult_x_b = beam_mult_x_b;
       mult_z_a = beam_mult_z_a;
-      mult_z_b = beam_mult_z_a;
+      mult_z_b = beam_mult_z_b;
     end
   end
 
-  jbf_delay_mult u_mult_x (
+  jbf_delay_mult #(
+      .InW(MultW)
+  ) u_mult_x (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (mult_valid),
@@ -542,7 +579,9 @@ module jbf_delay
       .out_product(product_x)
   );
 
-  jbf_delay_mult u_mult_z (
+  jbf_delay_mult #(
+      .InW(MultW)
+  ) u_mult_z (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (mult_valid),
@@ -555,35 +594,41 @@ module jbf_delay
   // Beam requests first, then line-start loads, then transmit requests
   assign delay_tx_sqrt_ready = !beam_sqrt_valid && !load_sqrt_valid;
 
+  // The unit is as wide as the transmit distance of the beams needs
   always_comb begin
-    sqrt_req.generation = generation_q;
     if (beam_sqrt_valid) begin
-      sqrt_req.valid = 1'b1;
-      sqrt_req.tag = SqrtTagW'(beam_sqrt_beam);
-      sqrt_req.operand = beam_sqrt_operand;
+      sqrt_valid = 1'b1;
+      sqrt_tag = SqrtTagW'(beam_sqrt_beam);
+      sqrt_operand = beam_sqrt_operand;
       sqrt_source = SourceBeam;
     end else if (load_sqrt_valid) begin
-      sqrt_req.valid = 1'b1;
-      sqrt_req.tag = load_sqrt_tag;
-      sqrt_req.operand = load_sqrt_operand;
+      sqrt_valid = 1'b1;
+      sqrt_tag = load_sqrt_tag;
+      sqrt_operand = TxOperandW'(load_sqrt_operand);
       sqrt_source = SourceLoad;
     end else begin
-      sqrt_req.valid = tx_delay_sqrt_req_q.valid;
-      sqrt_req.tag = tx_delay_sqrt_req_q.tag;
-      sqrt_req.operand = tx_delay_sqrt_req_q.operand;
+      sqrt_valid = tx_delay_sqrt_req_q.valid;
+      sqrt_tag = tx_delay_sqrt_req_q.tag;
+      sqrt_operand = TxOperandW'(tx_delay_sqrt_req_q.operand);
       sqrt_source = SourceTx;
     end
   end
 
   jbf_sqrt #(
-      .SourceW(2)
+      .SourceW (2),
+      .OperandW(TxOperandW)
   ) u_sqrt (
       .clk          (clk),
       .rst_n        (rst_n),
       .generation   (generation_q),
-      .in_req       (sqrt_req),
+      .in_valid     (sqrt_valid),
+      .in_generation(generation_q),
+      .in_tag       (sqrt_tag),
+      .in_operand   (sqrt_operand),
       .in_source    (sqrt_source),
-      .out_rsp      (sqrt_rsp),
+      .out_valid    (sqrt_rsp_valid),
+      .out_tag      (sqrt_rsp_tag),
+      .out_root     (sqrt_root),
       .out_remainder(sqrt_remainder),
       .out_source   (sqrt_rsp_source)
   );
@@ -595,21 +640,22 @@ module jbf_delay
       range_valid_q  <= 1'b0;
       tx_rsp_valid_q <= 1'b0;
     end else begin
-      root_valid_q   <= sqrt_rsp.valid && sqrt_rsp_source == SourceBeam && active_q;
-      range_valid_q  <= sqrt_rsp.valid && sqrt_rsp_source == SourceLoad && active_q;
-      tx_rsp_valid_q <= sqrt_rsp.valid && sqrt_rsp_source == SourceTx;
+      root_valid_q   <= sqrt_rsp_valid && sqrt_rsp_source == SourceBeam && active_q;
+      range_valid_q  <= sqrt_rsp_valid && sqrt_rsp_source == SourceLoad && active_q;
+      tx_rsp_valid_q <= sqrt_rsp_valid && sqrt_rsp_source == SourceTx;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sqrt_rsp.valid) begin
-      root_beam_q <= sqrt_rsp.tag[BeamW-1:0];
-      root_q <= sqrt_rsp.root;
-      range_tag_q <= sqrt_rsp.tag[PairTagW-1:0];
-      range_root_q <= sqrt_rsp.root[RangeW-1:0];
+    if (sqrt_rsp_valid) begin
+      root_beam_q <= sqrt_rsp_tag[BeamW-1:0];
+      root_q <= sqrt_root;
+      root_up_q <= sqrt_remainder > {1'b0, sqrt_root};
+      range_tag_q <= sqrt_rsp_tag[PairTagW-1:0];
+      range_root_q <= sqrt_root[RangeW-1:0];
       range_remainder_q <= sqrt_remainder[RemainderW-1:0];
-      tx_rsp_tag_q <= sqrt_rsp.tag;
-      tx_rsp_root_q <= sqrt_rsp.root;
+      tx_rsp_tag_q <= sqrt_rsp_tag;
+      tx_rsp_root_q <= SqrtOutW'(sqrt_root);
     end
   end
 
@@ -619,14 +665,13 @@ module jbf_delay
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     jbf_delay_lane #(
-        .LaneIndex     (l),
-        .DemodDelayFine(DemodDelayFine)
+        .LaneIndex(l)
     ) u_lane (
         .clk                 (clk),
         .rst_n               (rst_n),
         .rotate              (rotate_q),
         .live                (live_q),
-        .cycle               (cycle_q),
+        .channel             (cycle_q[ChannelW-1:0]),
         .load_valid          (range_valid_q),
         .load_tag            (range_tag_q),
         .load_root           (range_root_q),
@@ -636,16 +681,13 @@ module jbf_delay
         .element_channel     (element_channel),
         .element_pos_x       (element_pos_x),
         .element_pos_z       (element_pos_z),
-        .beam_valid          (lane_beam_valid),
-        .beam_index          (lane_beam_index),
-        .beam_delta_x        (lane_delta_x),
-        .beam_delta_z        (lane_delta_z),
-        .beam_sum_x          (lane_sum_x),
-        .beam_sum_z          (lane_sum_z),
-        .beam_delay          (lane_delay),
-        .beam_residual       (lane_residual),
+        .slot_sum_x          (slot_sum_x),
+        .slot_sum_z          (slot_sum_z),
+        .slot_delta_x        (slot_delta_x),
+        .slot_delta_z        (slot_delta_z),
+        .slot_window         (slot_window),
+        .slot_phase          (slot_phase),
         .window_base         (window_base_q),
-        .nco_phase           (nco_phase_q),
         .nco_step            (nco_step_q),
         .out_window_index    (lane_window_index[l]),
         .out_tap_before_start(lane_tap_before_start[l]),

@@ -22,13 +22,15 @@ constexpr int kChannels = 16;
 constexpr int kElements = 128;
 constexpr int kPairLatency = 21;
 constexpr int kGeomOffset = 38;
-constexpr int kTxSqrtLatency = 24;
-constexpr int kSqrtPipeline = 23;
+constexpr int kTxSqrtLatency = 28;
+constexpr int kSqrtPipeline = 27;
 constexpr uint64_t kLoadStart = 140;
 constexpr uint64_t kLoadStopDelay = 1;
 constexpr uint64_t kBeamRequestCycle = 12;
 constexpr double kRfMeters = 1540.0 / 37.5e6;
 constexpr uint64_t kWatchdogCycles = 30000000;
+constexpr double kBiasLimit = 0.1;
+constexpr uint64_t kBiasPairs = 100000;
 
 enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
 enum TxMode { kFocused = 0, kPlane = 1, kDiverging = 2 };
@@ -56,7 +58,7 @@ int64_t Wrap(int64_t value, int bits) {
 
 uint64_t IntegerSqrt(uint64_t value) {
   uint64_t root = 0;
-  for (int bit = 22; bit >= 0; --bit) {
+  for (int bit = 26; bit >= 0; --bit) {
     uint64_t trial = root | (uint64_t{1} << bit);
     if (trial * trial <= value) root = trial;
   }
@@ -137,9 +139,13 @@ struct LineConfig {
   int beams = 1;
   int spacing = 0;
   int depth = 1;
+  int decim_log2 = 0;
   int64_t t0 = 0;
   int nco_phase = 0;
 };
+
+// Samples a line runs for: the depth and the post filter's tail, 15 (D - 1)
+int RunLength(const LineConfig &line) { return line.depth + 15 * ((1 << line.decim_log2) - 1); }
 
 struct PairFields {
   int window;
@@ -184,24 +190,37 @@ class BitModel {
     return g;
   }
 
-  // Transmit time of beam b at sample n, half fine units
-  int64_t TransmitHalf(int n, int b) const {
+  // Rounding error of the point projected on the beam, 1/32 fine units
+  int64_t Nudge(int n, int b) const {
+    int64_t px = point_x_[b] + n * step_x_[b];
+    int64_t pz = point_z_[b] + n * step_z_[b];
+    int64_t error_x = px - (RoundFix(px) << 14);
+    int64_t error_z = pz - (RoundFix(pz) << 14);
+    return FloorShift(FloorShift(error_x * step_x_[b], 16) + FloorShift(error_z * step_z_[b], 16) +
+                          (1 << 14),
+                      15);
+  }
+
+  // Transmit time of beam b at sample n, 1/32 fine units
+  int64_t Transmit(int n, int b) const {
     int64_t wx = source_x_[b] + n * step_x_[b];
     int64_t wz = source_z_[b] + n * step_z_[b];
     int64_t d = project_[b] + n * gain_[b];
-    int64_t half_x = FloorShift(wx + 4096, 13);
-    int64_t half_z = FloorShift(wz + 4096, 13);
-    uint64_t q = static_cast<uint64_t>(half_x * half_x + half_z * half_z);
-    if (q >= (uint64_t{1} << 44)) q = (uint64_t{1} << 44) - 1;
+    int64_t fine_x = FloorShift(wx + 256, 9);
+    int64_t fine_z = FloorShift(wz + 256, 9);
+    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
+    if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
     int64_t root = static_cast<int64_t>(IntegerSqrt(q));
-    int64_t focus_fine = static_cast<int64_t>(line_.focus) << 13;
+    // Round the root to nearest from its remainder
+    if (static_cast<int64_t>(q) - root * root > root) ++root;
+    int64_t focus = static_cast<int64_t>(line_.focus) << 18;
     switch (line_.mode) {
       case kFocused:
-        return (FloorShift(d, 14) < focus_fine) ? 2 * focus_fine - root : 2 * focus_fine + root;
+        return (FloorShift(d, 14) < (focus >> 5)) ? focus - root : focus + root;
       case kDiverging:
-        return root - 2 * focus_fine;
+        return root - focus;
       default:
-        return FloorShift(d + 4096, 13);
+        return FloorShift(d + 256, 9);
     }
   }
 
@@ -211,22 +230,26 @@ class BitModel {
     int64_t pz = RoundFix(point_z_[b] + n * step_z_[b]);
     int64_t dx = px - array_.element_x[element];
     int64_t dz = pz - array_.element_z[element];
-    int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(dx * dx + dz * dz)));
-    int64_t delay = Wrap(2 * (line_.t0 + array_.sys_offset) + TransmitHalf(n, b), 28);
-    int64_t window_sum =
-        Wrap(delay + 2 * g_demod_delay_fine + 3 - 256 * (channel % 4) + 2 * range, 28);
-    int64_t floor_k = FloorShift(window_sum, 10);
+    int64_t squared = dx * dx + dz * dz;
+    int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
+    // Root in quarter units for the window and in eighth units for the phase, each centred
+    int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
+    int64_t eighth = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(64 * squared)));
+    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b), 32);
+    int64_t tau = delay + 8 * quarter + 4;
+    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
+    int64_t floor_k = FloorShift(window_sum, 14);
     PairFields f{};
     f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
-    f.fraction = static_cast<int>((window_sum >> 2) & 0xff);
+    f.fraction = static_cast<int>((window_sum >> 5) & 0x1ff);
     f.before = 0;
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = Wrap(delay + 1 - 1024 * static_cast<int64_t>(n) + 2 * range, 28);
+    int64_t residual = delay + 4 * eighth + 2 - 16384 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
-    int64_t rounded = FloorShift(product + 128, 8);
-    f.phase = static_cast<int>((line_.nco_phase + rounded) & 0xffff);
+    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 12) + product + 2048, 12);
+    f.phase = static_cast<int>(rounded & 0xffff);
     f.range = static_cast<int>(range & 0x1fffff);
     return f;
   }
@@ -273,6 +296,7 @@ class BitModel {
     int64_t firing_point_z = RoundFix(firing_z);
 
     int64_t beam_span = 0;
+    int64_t reach = 0;
     for (int b = 0; b < 4; ++b) {
       int theta = theta_base + (linear ? 0 : offset[b]);
       int phi = 16 * line_.origin + offset[b];
@@ -297,13 +321,22 @@ class BitModel {
       int64_t offset_z = origin_z_[b] - firing_point_z;
       project_[b] = FloorShift(offset_x * beta_trig.sine + offset_z * beta_trig.cosine, 8);
       if (b < beams) beam_span = std::max(beam_span, Bound(offset_x, offset_z));
+
+      // Reach past the focal plane: D_0 + |cross| + gap |S(theta - beta)| (1 + 2^-6)
+      int64_t along = FloorShift(project_[b], 14);
+      int64_t cross =
+          std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 22));
+      int64_t gap = std::max<int64_t>((static_cast<int64_t>(line_.focus) << 13) - along, 0);
+      int64_t slant = gap * std::llabs(Cordic(Wrap(theta - beta, 16)).sine);
+      int64_t beam_reach = along + cross + FloorShift(slant, 22) + FloorShift(slant, 28);
+      if (b < beams && line_.mode == kFocused) reach = std::max(reach, beam_reach);
     }
     int64_t array_span = std::max(
         Bound(firing_point_x - array_.element_x[0], firing_point_z - array_.element_z[0]),
         Bound(firing_point_x - array_.element_x[array_.element_last],
               firing_point_z - array_.element_z[array_.element_last]));
-    int64_t total = line_.t0 + array_.sys_offset + array_span + 2 * beam_span + g_demod_delay_fine +
-                    511;
+    int64_t total = line_.t0 + array_.sys_offset + array_span + beam_span +
+                    std::max(beam_span, reach) + g_demod_delay_fine + 511;
     int64_t rounds = (total >> 9) + array_.read_lag + 4;
     lag_ = static_cast<int>(std::clamp<int64_t>(rounds, 16, 4095));
   }
@@ -469,6 +502,17 @@ struct Stats {
   uint64_t aborts = 0;
   uint64_t range_zero = 0;
   uint64_t before_start = 0;
+  uint64_t pairs_5mm = 0;
+  double window_sum = 0.0;
+  double phase_sum = 0.0;
+  double window_square = 0.0;
+  double coherent_square = 0.0;
+  double plain_square = 0.0;
+  uint64_t coherent_samples = 0;
+  double phase_square = 0.0;
+  double worst_phase = 0.0;
+  int late_slack = 1 << 30;
+  int early_slack = 1 << 30;
 };
 
 class Bench {
@@ -536,20 +580,21 @@ class Bench {
     top_->beam_count_m1 = line.beams - 1;
     top_->mla_spacing = line.spacing;
     top_->depth = line.depth;
+    top_->decim_log2 = line.decim_log2;
     top_->fire_round = current->fire_round;
     top_->t0 = static_cast<uint32_t>(line.t0);
     top_->nco_phase = line.nco_phase;
 
-    uint64_t end_cycle = current->round_start + 64ull * (current->lag + line.depth);
+    uint64_t end_cycle = current->round_start + 64ull * (current->lag + RunLength(line));
     if (abort_after >= 0) {
       current->abort_cycle = current->fire_cycle + static_cast<uint64_t>(abort_after);
       end_cycle = current->abort_cycle;
     }
     std::printf("  line %llu: %s, mode %d, origin %d, angle %d, focus %d, tx angle %d, "
-                "%d beams, spacing %d, depth %d, lag %d%s\n",
+                "%d beams, spacing %d, depth %d, decimation %d, lag %d%s\n",
                 static_cast<unsigned long long>(stats_.lines), array.name.c_str(), line.mode,
                 line.origin, line.angle, line.focus, line.tx_angle, line.beams, line.spacing,
-                line.depth, current->lag, abort_after >= 0 ? ", aborted" : "");
+                line.depth, 1 << line.decim_log2, current->lag, abort_after >= 0 ? ", aborted" : "");
     ++stats_.lines;
 
     // Run through the line and its drain, then on to the next round boundary
@@ -638,7 +683,7 @@ class Bench {
       int round = static_cast<int>((decided - record->round_start) / 64);
       int b = static_cast<int>(((decided - record->round_start) % 64) / 16);
       int sample = round - record->lag + 1;
-      if (b < record->line.beams && sample >= 0 && sample < record->line.depth) return true;
+      if (b < record->line.beams && sample >= 0 && sample < RunLength(record->line)) return true;
     }
     return false;
   }
@@ -705,14 +750,14 @@ class Bench {
     if (cycle >= static_cast<uint64_t>(kPairLatency)) {
       uint64_t entry = cycle - kPairLatency;
       for (auto &record : lines_) {
-        if (entry == record->abort_cycle + 1 && record->abort_cycle != ~uint64_t{0}) {
+        if (entry == record->abort_cycle && record->abort_cycle != ~uint64_t{0}) {
           want_kind = kAbort;
           owner = record.get();
         }
         if (entry < record->fire_cycle) continue;
         if (entry >= record->abort_cycle) continue;
         uint64_t first = record->round_start + 64ull * record->lag;
-        uint64_t last = first + 64ull * record->line.depth;
+        uint64_t last = first + 64ull * RunLength(record->line);
         if (entry < first || entry >= last) continue;
         n = static_cast<int>((entry - first) / 64);
         slot = static_cast<int>((entry - first) % 64);
@@ -749,7 +794,7 @@ class Bench {
       int sample = round - record->lag + 1;
       uint64_t decided = record->round_start + rel;
       if (decided >= record->abort_cycle) continue;
-      if (sample >= 0 && sample < record->line.depth && b < record->line.beams) {
+      if (sample >= 0 && sample < RunLength(record->line) && b < record->line.beams) {
         want_geom = true;
         geom_beam = b;
         geom_n = sample;
@@ -778,7 +823,7 @@ class Bench {
     for (auto &record : lines_) {
       uint64_t done_cycle = record->abort_cycle != ~uint64_t{0}
                                 ? record->abort_cycle + 1
-                                : record->round_start + 64ull * (record->lag + record->line.depth);
+                                : record->round_start + 64ull * (record->lag + RunLength(record->line));
       if (cycle == done_cycle) {
         want_done = true;
         record->done_seen = true;
@@ -800,7 +845,7 @@ class Bench {
         Fail("token beam or channel out of order");
       }
       if (((first_flags >> lane) & 1) != (n == 0 ? 1u : 0u) ||
-          ((last_flags >> lane) & 1) != (n == record.line.depth - 1 ? 1u : 0u)) {
+          ((last_flags >> lane) & 1) != (n == RunLength(record.line) - 1 ? 1u : 0u)) {
         Fail("sample_first or sample_last wrong at sample " + std::to_string(n));
       }
       int sample = static_cast<int>(GetBits(top_->pair_sample, 12 * lane, 12));
@@ -811,7 +856,7 @@ class Bench {
       PairFields got{};
       got.window = static_cast<int>(GetBits(top_->pair_window, 16 * lane, 16));
       got.before = static_cast<int>(GetNarrow(top_->pair_before, lane, 4));
-      got.fraction = static_cast<int>(GetNarrow(top_->pair_fraction, lane, 8));
+      got.fraction = static_cast<int>(GetBits(top_->pair_fraction, 9 * lane, 9));
       got.phase = static_cast<int>(GetBits(top_->pair_phase, 16 * lane, 16));
       got.range = static_cast<int>(GetBits(top_->pair_range, 21 * lane, 21));
       if (got.window != want.window || got.before != want.before ||
@@ -830,13 +875,49 @@ class Bench {
       // Recover the delay used and compare it with the exact geometry
       int element = record.array.channel_map[lane * 16 + c];
       int floor_k = static_cast<int>(Wrap(got.window - (record.fire_round - 1), 16));
-      double k = floor_k + got.fraction / 256.0;
+
+      // The last tap must be stored two rounds before the pair is read (Echo ring, Limits)
+      int late_slack = record.lag + n - (floor_k + 4);
+      int early_slack = floor_k - (record.lag + n - 254);
+      stats_.late_slack = std::min(stats_.late_slack, late_slack);
+      stats_.early_slack = std::min(stats_.early_slack, early_slack);
+      if (late_slack < 0) {
+        char text[200];
+        std::snprintf(text, sizeof(text),
+                      "read lag %d too short at sample %d beam %d lane %d channel %d by %d rounds",
+                      record.lag, n, b, lane, c, -late_slack);
+        Fail(text);
+      }
+      double k = floor_k + got.fraction / 512.0;
       double used = 512.0 * k + 128.0 * (c % 4) - g_demod_delay_fine;
       double first = 0;
       double second = 0;
       record.exact->Delay(n, b, element, &first, &second);
-      double error = std::min(std::fabs(used - first), std::fabs(used - second)) / 128.0;
+      double exact = (std::fabs(used - first) <= std::fabs(used - second)) ? first : second;
+      double error = std::fabs(used - exact) / 128.0;
       stats_.worst_all = std::max(stats_.worst_all, error);
+
+      // Signed window and phase errors against the exact delay, in fine units
+      double turns = record.line.nco_phase +
+                     record.array.nco_step * (exact - 512.0 * n) / 128.0;
+      double phase_error = std::remainder(got.phase - turns, 65536.0);
+      double phase_fine = phase_error * 128.0 / record.array.nco_step;
+      if (256.0 * n >= fine_per_5mm) {
+        int64_t key = (static_cast<int64_t>(record.fire_cycle) << 20) + (n << 2) + b;
+        if (key != coherent_key_) {
+          FinishCoherent();
+          coherent_key_ = key;
+        }
+        coherent_sum_ += phase_fine;
+        plain_sum_ += phase_fine - record.model->Nudge(n, b) / 32.0;
+        ++coherent_count_;
+        stats_.window_sum += used - exact;
+        stats_.phase_sum += phase_fine;
+        stats_.window_square += (used - exact) * (used - exact);
+        stats_.phase_square += phase_fine * phase_fine;
+        ++stats_.pairs_5mm;
+      }
+      stats_.worst_phase = std::max(stats_.worst_phase, std::fabs(phase_fine) / 128.0);
       if (256.0 * n >= fine_per_5mm) stats_.worst_5mm = std::max(stats_.worst_5mm, error);
       if (error > 1.0 / 16.0) {
         char text[300];
@@ -850,6 +931,28 @@ class Bench {
     }
   }
 
+  // Mean phase error over the channels of one beam sample
+  void FinishCoherent() {
+    if (coherent_count_ > 0) {
+      double mean = coherent_sum_ / coherent_count_;
+      stats_.coherent_square += mean * mean;
+      double plain = plain_sum_ / coherent_count_;
+      stats_.plain_square += plain * plain;
+      ++stats_.coherent_samples;
+    }
+    plain_sum_ = 0;
+    coherent_sum_ = 0;
+    coherent_count_ = 0;
+  }
+
+ public:
+  void Finish() { FinishCoherent(); }
+
+ private:
+  int64_t coherent_key_ = -1;
+  double coherent_sum_ = 0;
+  double plain_sum_ = 0;
+  uint64_t coherent_count_ = 0;
   std::unique_ptr<Vtb_delay> top_;
   std::mt19937_64 &rng_;
   bool small_ = false;
@@ -919,6 +1022,7 @@ LineConfig MakeLine(const ArrayConfig &array, int mode, int depth, std::mt19937_
   line.mode = mode;
   line.beams = static_cast<int>(uniform(1, 4));
   line.depth = depth;
+  line.decim_log2 = static_cast<int>(rng() % 4);
   line.focus = static_cast<int>(uniform(1, 127));
   line.t0 = uniform(0, 120000);
   line.nco_phase = static_cast<int>(uniform(0, 65535));
@@ -990,6 +1094,33 @@ int main(int argc, char **argv) {
     bench.RunLine(linear, MakeLine(linear, kFocused, 3653, rng), -1, false);
     ArrayConfig curved = MakeArray(kCurved, rng);
     bench.RunLine(curved, MakeLine(curved, kPlane, 3653, rng), -1, false);
+  } else if (g_test == "delay_mla_reach") {
+    // Focused MLA beams at the widest spacing that pass the focal plane early in the line
+    for (int i = 0; i < 9; ++i) {
+      int type = (i % 3 == 0) ? kLinear : (i % 3 == 1) ? kPhased : kCurved;
+      ArrayConfig array = MakeArray(type, rng);
+      array.read_lag = 0;
+      LineConfig line = MakeLine(array, kFocused, 1, rng);
+      line.beams = 4;
+      line.spacing = (i < 6) ? 255 : static_cast<int>(64 + rng() % 192);
+      line.focus = static_cast<int>(2 + rng() % 10);
+      line.depth = 32 * line.focus + 160;
+      bench.RunLine(array, line, -1, false);
+    }
+  } else if (g_test == "delay_sector_edge") {
+    // Four beams at the widest spacing at both edges of a +-45 degree phased sector, to 30 cm
+    for (int mode = 0; mode < 3; ++mode) {
+      for (int side = -1; side <= 1; side += 2) {
+        if ((mode + (side > 0 ? 1 : 0)) % 2 != 0) continue;
+        ArrayConfig array = MakeArray(kPhased, rng);
+        LineConfig line = MakeLine(array, mode, 3653, rng);
+        line.angle = 180 * side;
+        line.tx_angle = line.angle;
+        line.beams = 4;
+        line.spacing = 255;
+        bench.RunLine(array, line, -1, false);
+      }
+    }
   } else if (g_test == "delay_abort") {
     // Abort in setup, in the loads, in the lead rounds, mid-line and in the last round
     const int64_t points[] = {1, 40, 130, 400, 900};
@@ -1049,6 +1180,7 @@ int main(int argc, char **argv) {
     Fail("unknown test");
   }
   bench.Drain();
+  bench.Finish();
 
   Stats &stats = bench.stats();
   std::printf("  %llu lines, %llu pairs checked bit-exactly and against the exact geometry\n",
@@ -1057,6 +1189,25 @@ int main(int argc, char **argv) {
   std::printf("  worst delay error %.4f RF samples from range zero, %.4f from 5 mm "
               "(limit 0.0625)\n",
               stats.worst_all, stats.worst_5mm);
+  double window_bias = stats.window_sum / std::max<uint64_t>(stats.pairs_5mm, 1);
+  double phase_bias = stats.phase_sum / std::max<uint64_t>(stats.pairs_5mm, 1);
+  std::printf("  from 5 mm over %llu pairs: mean window error %+.4f fine units, mean phase error "
+              "%+.4f fine units (limit 0.1 from %llu pairs)\n",
+              static_cast<unsigned long long>(stats.pairs_5mm), window_bias, phase_bias,
+              static_cast<unsigned long long>(kBiasPairs));
+  std::printf("  rms window error %.4f, rms phase error %.4f fine units from 5 mm; worst phase "
+              "error %.4f RF samples\n",
+              std::sqrt(stats.window_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
+              std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
+              stats.worst_phase);
+  std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
+              "units over %llu beam samples (%.4f without the point correction)\n",
+              std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
+              static_cast<unsigned long long>(stats.coherent_samples),
+              std::sqrt(stats.plain_square / std::max<uint64_t>(stats.coherent_samples, 1)));
+  std::printf("  read lag slack: last tap stored %d rounds early at least, first tap %d rounds "
+              "inside the ring at least\n",
+              stats.late_slack, stats.early_slack);
   std::printf("  %llu pairs with taps before the first sample\n",
               static_cast<unsigned long long>(stats.before_start));
   std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",
@@ -1064,6 +1215,10 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(stats.tx_dropped),
               static_cast<unsigned long long>(stats.aborts));
   if (stats.pairs == 0) Fail("no pair checked");
+  if (stats.pairs_5mm >= kBiasPairs &&
+      (std::fabs(window_bias) > kBiasLimit || std::fabs(phase_bias) > kBiasLimit)) {
+    Fail("delay or phase biased beyond 0.1 fine units");
+  }
   std::printf("PASS %s\n", g_test.c_str());
   return 0;
 }
