@@ -26,7 +26,25 @@ module jbf_sum_lane
 
   localparam int unsigned Latency = 10;
   localparam int unsigned ProductW = 32;
-  localparam int unsigned ValueW = IqW;
+
+  // Residual correction of the rotation table
+  localparam int unsigned CorrectFracW = 8;
+  localparam int unsigned CorrectW = SinCosW + CorrectFracW;
+
+  // Weighted rotation, 15 fraction bits
+  localparam int unsigned RotateShift = SinCosW - 1;
+  localparam int RotateHalf = 1 << (RotateShift - 1);
+
+  // Interpolated sample keeps every coefficient fraction bit, split for the 16-bit multipliers
+  localparam int unsigned ValueLowW = InterpCoefFracW;
+  localparam int unsigned ValueHighW = IqW;
+  localparam int unsigned ValueW = ValueHighW + ValueLowW;
+  localparam int ValueMax = (1 << (ValueW - 1)) - 1;
+
+  // Pair term, 8 fraction bits: floor((y + 2^20) / 2^21) taken as high + rounded low
+  localparam int unsigned TermFracW = 8;
+  localparam int unsigned TermShift = SinCosW - 1 - TermFracW;
+  localparam int TermHalf = 1 << (ValueLowW + TermShift - 1);
 
   typedef struct packed {
     logic [BeamW-1:0] beam;
@@ -88,26 +106,29 @@ module jbf_sum_lane
   // Register the pair
   iq_t [TapCount-1:0] taps_1_q;
   logic [InterpFractionW-1:0] fraction_1_q;
-  logic [SinCosPhaseW-1:0] phase_1_q;
+  logic [PhaseW-1:0] phase_1_q;
 
   always_ff @(posedge clk) begin
     if (pair_token) begin
       taps_1_q     <= echo_sum_pair_q.taps;
       fraction_1_q <= echo_sum_pair_q.wpair.pair.fraction;
-      phase_1_q    <= echo_sum_pair_q.wpair.pair.phase[PhaseW-1-:SinCosPhaseW];
+      phase_1_q    <= echo_sum_pair_q.wpair.pair.phase;
     end
   end
 
-  // Read coefficient and rotation tables
+  // Read coefficient, rotation and step tables
   logic [2:0] octant_1;
   logic [SinCosIndexW-1:0] sincos_index_1;
+  logic [SinCosResidualW:0] step_index_1;
   iq_t [TapCount-1:0] taps_2_q;
   logic [TapCount-1:0][InterpCoefW-1:0] coef_2_q;
   logic [2*SinCosW-1:0] sincos_2_q;
+  logic signed [SinCosW-1:0] step_2_q;
   logic [2:0] octant_2_q;
 
-  assign octant_1 = phase_1_q[SinCosPhaseW-1-:3];
-  assign sincos_index_1 = phase_1_q[SinCosIndexW-1:0] ^ {SinCosIndexW{octant_1[0]}};
+  assign octant_1 = phase_1_q[PhaseW-1-:3];
+  assign sincos_index_1 = phase_1_q[SinCosResidualW+:SinCosIndexW] ^ {SinCosIndexW{octant_1[0]}};
+  assign step_index_1 = {octant_1[1], phase_1_q[SinCosResidualW-1:0]};
 
   always_ff @(posedge clk) begin
     if (token_q[1]) begin
@@ -121,136 +142,193 @@ module jbf_sum_lane
       sincos_2_q <= sincos_index_1[SinCosIndexW-1] ?
           {CosTable1[sincos_index_1[SinCosIndexW-2:0]], SinTable1[sincos_index_1[SinCosIndexW-2:0]]} :
           {CosTable0[sincos_index_1[SinCosIndexW-2:0]], SinTable0[sincos_index_1[SinCosIndexW-2:0]]};
+      step_2_q <= signed'(SinCosStep[step_index_1]);
       octant_2_q <= octant_1;
     end
   end
 
-  // Fold the octant
+  // Multiply taps by coefficients, and the folded table by the residual step
   logic signed [SinCosW-1:0] table_cos_2;
   logic signed [SinCosW-1:0] table_sin_2;
-  logic signed [SinCosW-1:0] swap_cos_2;
-  logic signed [SinCosW-1:0] swap_sin_2;
-  iq_t [TapCount-1:0] taps_3_q;
-  logic [TapCount-1:0][InterpCoefW-1:0] coef_3_q;
-  logic signed [SinCosW-1:0] cos_3_q;
-  logic signed [SinCosW-1:0] sin_3_q;
+  logic signed [SinCosW-1:0] near_2;
+  logic signed [SinCosW-1:0] far_2;
+  logic signed [TapCount-1:0][ProductW-1:0] interp_i_3_q;
+  logic signed [TapCount-1:0][ProductW-1:0] interp_q_3_q;
+  logic signed [SinCosW-1:0] near_3_q;
+  logic signed [SinCosW-1:0] far_3_q;
+  logic signed [ProductW-1:0] near_step_3_q;
+  logic signed [ProductW-1:0] far_step_3_q;
+  logic cos_negate_3_q;
+  logic sin_negate_3_q;
 
   assign {table_cos_2, table_sin_2} = sincos_2_q;
-  assign swap_cos_2 = (octant_2_q[0] ^ octant_2_q[1]) ? table_sin_2 : table_cos_2;
-  assign swap_sin_2 = (octant_2_q[0] ^ octant_2_q[1]) ? table_cos_2 : table_sin_2;
+  assign near_2 = (octant_2_q[0] ^ octant_2_q[1]) ? table_sin_2 : table_cos_2;
+  assign far_2 = (octant_2_q[0] ^ octant_2_q[1]) ? table_cos_2 : table_sin_2;
 
   always_ff @(posedge clk) begin
     if (token_q[2]) begin
-      taps_3_q <= taps_2_q;
-      coef_3_q <= coef_2_q;
-      cos_3_q  <= (octant_2_q[2] ^ octant_2_q[1]) ? -swap_cos_2 : swap_cos_2;
-      sin_3_q  <= octant_2_q[2] ? -swap_sin_2 : swap_sin_2;
-    end
-  end
-
-  // Multiply taps and weight
-  logic signed [TapCount-1:0][ProductW-1:0] interp_i_4_q;
-  logic signed [TapCount-1:0][ProductW-1:0] interp_q_4_q;
-  logic signed [ProductW-1:0] weight_cos_4_q;
-  logic signed [ProductW-1:0] weight_sin_4_q;
-  logic signed [WeightW:0] live_weight_3;
-
-  assign live_weight_3 = signed'({1'b0, live_weight_q[3]});
-
-  always_ff @(posedge clk) begin
-    if (token_q[3]) begin
       for (int tap = 0; tap < TapCount; tap++) begin
-        interp_i_4_q[tap] <= taps_3_q[tap].i * signed'(coef_3_q[tap]);
-        interp_q_4_q[tap] <= taps_3_q[tap].q * signed'(coef_3_q[tap]);
+        interp_i_3_q[tap] <= taps_2_q[tap].i * signed'(coef_2_q[tap]);
+        interp_q_3_q[tap] <= taps_2_q[tap].q * signed'(coef_2_q[tap]);
       end
-      weight_cos_4_q <= ProductW'(live_weight_3 * cos_3_q);
-      weight_sin_4_q <= ProductW'(live_weight_3 * sin_3_q);
+      near_3_q       <= near_2;
+      far_3_q        <= far_2;
+      near_step_3_q  <= near_2 * step_2_q;
+      far_step_3_q   <= far_2 * step_2_q;
+      cos_negate_3_q <= octant_2_q[2] ^ octant_2_q[1];
+      sin_negate_3_q <= octant_2_q[2];
     end
   end
 
-  // Add tap pairs, round the rotation
-  logic signed [ProductW-1:0] interp_i_low_5_q;
-  logic signed [ProductW-1:0] interp_i_high_5_q;
-  logic signed [ProductW-1:0] interp_q_low_5_q;
-  logic signed [ProductW-1:0] interp_q_high_5_q;
-  logic signed [ SinCosW-1:0] rotate_cos_5_q;
-  logic signed [ SinCosW-1:0] rotate_sin_5_q;
+  // Add tap pairs, correct the table by the residual angle
+  logic signed [ProductW-1:0] interp_i_low_4_q;
+  logic signed [ProductW-1:0] interp_i_high_4_q;
+  logic signed [ProductW-1:0] interp_q_low_4_q;
+  logic signed [ProductW-1:0] interp_q_high_4_q;
+  logic signed [SinCosW-1:0] near_4_q;
+  logic signed [SinCosW-1:0] far_4_q;
+  logic cos_negate_4_q;
+  logic sin_negate_4_q;
 
-  always_ff @(posedge clk) begin
-    if (token_q[4]) begin
-      interp_i_low_5_q  <= interp_i_4_q[0] + interp_i_4_q[1];
-      interp_i_high_5_q <= interp_i_4_q[2] + interp_i_4_q[3];
-      interp_q_low_5_q  <= interp_q_4_q[0] + interp_q_4_q[1];
-      interp_q_high_5_q <= interp_q_4_q[2] + interp_q_4_q[3];
-      rotate_cos_5_q    <= SinCosW'((weight_cos_4_q + ProductW'(1 << 14)) >>> 15);
-      rotate_sin_5_q    <= SinCosW'((weight_sin_4_q + ProductW'(1 << 14)) >>> 15);
-    end
-  end
-
-  // Add the tap sums
-  logic signed [ProductW-1:0] interp_i_6_q;
-  logic signed [ProductW-1:0] interp_q_6_q;
-  logic signed [ SinCosW-1:0] rotate_cos_6_q;
-  logic signed [ SinCosW-1:0] rotate_sin_6_q;
-
-  always_ff @(posedge clk) begin
-    if (token_q[5]) begin
-      interp_i_6_q   <= interp_i_low_5_q + interp_i_high_5_q;
-      interp_q_6_q   <= interp_q_low_5_q + interp_q_high_5_q;
-      rotate_cos_6_q <= rotate_cos_5_q;
-      rotate_sin_6_q <= rotate_sin_5_q;
-    end
-  end
-
-  // Round and saturate the sample
-  logic signed [ ValueW-1:0] value_i_7_q;
-  logic signed [ ValueW-1:0] value_q_7_q;
-  logic signed [SinCosW-1:0] rotate_cos_7_q;
-  logic signed [SinCosW-1:0] rotate_sin_7_q;
-
-  function automatic logic signed [ValueW-1:0] round_sample(input logic signed [ProductW-1:0] sum);
-    logic signed [ProductW-1:0] rounded;
-    rounded = (sum + ProductW'(1 << (InterpCoefFracW - 1))) >>> InterpCoefFracW;
-    if (rounded > ProductW'(2 ** (ValueW - 1) - 1)) begin
-      return ValueW'(2 ** (ValueW - 1) - 1);
-    end else if (rounded < -ProductW'(2 ** (ValueW - 1))) begin
-      return ValueW'(-(2 ** (ValueW - 1)));
-    end
-    return ValueW'(rounded);
+  function automatic logic signed [SinCosW-1:0] correct(input logic signed [SinCosW-1:0] value,
+                                                        input logic signed [ProductW-1:0] step,
+                                                        input logic subtract);
+    logic signed [CorrectW-1:0] shifted;
+    logic signed [CorrectW-1:0] delta;
+    shifted = {value, 1'b1, {(CorrectFracW - 1) {1'b0}}};
+    delta   = CorrectW'(step >>> SinCosStepShift);
+    return SinCosW'((subtract ? shifted - delta : shifted + delta) >>> CorrectFracW);
   endfunction
 
   always_ff @(posedge clk) begin
-    if (token_q[6]) begin
-      value_i_7_q    <= round_sample(interp_i_6_q);
-      value_q_7_q    <= round_sample(interp_q_6_q);
-      rotate_cos_7_q <= rotate_cos_6_q;
-      rotate_sin_7_q <= rotate_sin_6_q;
+    if (token_q[3]) begin
+      interp_i_low_4_q  <= interp_i_3_q[0] + interp_i_3_q[1];
+      interp_i_high_4_q <= interp_i_3_q[2] + interp_i_3_q[3];
+      interp_q_low_4_q  <= interp_q_3_q[0] + interp_q_3_q[1];
+      interp_q_high_4_q <= interp_q_3_q[2] + interp_q_3_q[3];
+      near_4_q          <= correct(near_3_q, far_step_3_q, 1'b1);
+      far_4_q           <= correct(far_3_q, near_step_3_q, 1'b0);
+      cos_negate_4_q    <= cos_negate_3_q;
+      sin_negate_4_q    <= sin_negate_3_q;
     end
   end
 
-  // Multiply by the rotation
-  logic signed [ProductW-1:0] rotate_ic_8_q;
-  logic signed [ProductW-1:0] rotate_qs_8_q;
-  logic signed [ProductW-1:0] rotate_is_8_q;
-  logic signed [ProductW-1:0] rotate_qc_8_q;
+  // Add the tap sums, multiply the weight
+  logic signed [ProductW-1:0] interp_i_5_q;
+  logic signed [ProductW-1:0] interp_q_5_q;
+  logic signed [ProductW-1:0] weight_cos_5_q;
+  logic signed [ProductW-1:0] weight_sin_5_q;
+  logic cos_negate_5_q;
+  logic sin_negate_5_q;
+  logic signed [WeightW:0] live_weight_4;
+
+  assign live_weight_4 = signed'({1'b0, live_weight_q[4]});
 
   always_ff @(posedge clk) begin
-    if (token_q[7]) begin
-      rotate_ic_8_q <= value_i_7_q * rotate_cos_7_q;
-      rotate_qs_8_q <= value_q_7_q * rotate_sin_7_q;
-      rotate_is_8_q <= value_i_7_q * rotate_sin_7_q;
-      rotate_qc_8_q <= value_q_7_q * rotate_cos_7_q;
+    if (token_q[4]) begin
+      interp_i_5_q   <= interp_i_low_4_q + interp_i_high_4_q;
+      interp_q_5_q   <= interp_q_low_4_q + interp_q_high_4_q;
+      weight_cos_5_q <= ProductW'(live_weight_4 * near_4_q);
+      weight_sin_5_q <= ProductW'(live_weight_4 * far_4_q);
+      cos_negate_5_q <= cos_negate_4_q;
+      sin_negate_5_q <= sin_negate_4_q;
+    end
+  end
+
+  // Clamp the sample, sign and round the rotation
+  logic signed [ ValueW-1:0] value_i_6_q;
+  logic signed [ ValueW-1:0] value_q_6_q;
+  logic signed [SinCosW-1:0] rotate_cos_6_q;
+  logic signed [SinCosW-1:0] rotate_sin_6_q;
+
+  function automatic logic signed [ValueW-1:0] clamp_sample(input logic signed [ProductW-1:0] sum);
+    if (sum > ProductW'(ValueMax)) begin
+      return ValueW'(ValueMax);
+    end else if (sum < -ProductW'(ValueMax) - ProductW'(1)) begin
+      return ValueW'(-ValueMax - 1);
+    end
+    return ValueW'(sum);
+  endfunction
+
+  // A negated product takes its two's complement inside the rounding adder, so that the sign
+  // costs no extra stage.
+  function automatic logic signed [SinCosW-1:0] round_rotation(
+      input logic signed [ProductW-1:0] product, input logic negate);
+    logic signed [ProductW-1:0] operand;
+    logic signed [ProductW-1:0] bias;
+    operand = negate ? ~product : product;
+    bias = negate ? ProductW'(RotateHalf + 1) : ProductW'(RotateHalf);
+    return SinCosW'((operand + bias) >>> RotateShift);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (token_q[5]) begin
+      value_i_6_q    <= clamp_sample(interp_i_5_q);
+      value_q_6_q    <= clamp_sample(interp_q_5_q);
+      rotate_cos_6_q <= round_rotation(weight_cos_5_q, cos_negate_5_q);
+      rotate_sin_6_q <= round_rotation(weight_sin_5_q, sin_negate_5_q);
+    end
+  end
+
+  // Multiply the high and low parts of the sample by the rotation
+  logic signed [ValueHighW-1:0] value_i_high_6;
+  logic signed [ValueHighW-1:0] value_q_high_6;
+  logic signed [ValueLowW:0] value_i_low_6;
+  logic signed [ValueLowW:0] value_q_low_6;
+  logic signed [ProductW-1:0] high_ic_7_q;
+  logic signed [ProductW-1:0] high_qs_7_q;
+  logic signed [ProductW-1:0] high_is_7_q;
+  logic signed [ProductW-1:0] high_qc_7_q;
+  logic signed [ProductW-1:0] low_ic_7_q;
+  logic signed [ProductW-1:0] low_qs_7_q;
+  logic signed [ProductW-1:0] low_is_7_q;
+  logic signed [ProductW-1:0] low_qc_7_q;
+
+  assign value_i_high_6 = value_i_6_q[ValueLowW+:ValueHighW];
+  assign value_q_high_6 = value_q_6_q[ValueLowW+:ValueHighW];
+  assign value_i_low_6  = signed'({1'b0, value_i_6_q[ValueLowW-1:0]});
+  assign value_q_low_6  = signed'({1'b0, value_q_6_q[ValueLowW-1:0]});
+
+  always_ff @(posedge clk) begin
+    if (token_q[6]) begin
+      high_ic_7_q <= ProductW'(value_i_high_6 * rotate_cos_6_q);
+      high_qs_7_q <= ProductW'(value_q_high_6 * rotate_sin_6_q);
+      high_is_7_q <= ProductW'(value_i_high_6 * rotate_sin_6_q);
+      high_qc_7_q <= ProductW'(value_q_high_6 * rotate_cos_6_q);
+      low_ic_7_q  <= ProductW'(value_i_low_6 * rotate_cos_6_q);
+      low_qs_7_q  <= ProductW'(value_q_low_6 * rotate_sin_6_q);
+      low_is_7_q  <= ProductW'(value_i_low_6 * rotate_sin_6_q);
+      low_qc_7_q  <= ProductW'(value_q_low_6 * rotate_cos_6_q);
     end
   end
 
   // Add rotation products
-  logic signed [ProductW-1:0] rotated_i_9_q;
-  logic signed [ProductW-1:0] rotated_q_9_q;
+  logic signed [ProductW-1:0] high_i_8_q;
+  logic signed [ProductW-1:0] high_q_8_q;
+  logic signed [ProductW-1:0] low_i_8_q;
+  logic signed [ProductW-1:0] low_q_8_q;
+
+  always_ff @(posedge clk) begin
+    if (token_q[7]) begin
+      high_i_8_q <= high_ic_7_q - high_qs_7_q;
+      high_q_8_q <= high_is_7_q + high_qc_7_q;
+      low_i_8_q  <= low_ic_7_q - low_qs_7_q;
+      low_q_8_q  <= low_is_7_q + low_qc_7_q;
+    end
+  end
+
+  // Round the low part to the high scale
+  logic signed [ProductW-1:0] high_i_9_q;
+  logic signed [ProductW-1:0] high_q_9_q;
+  logic signed [ProductW-1:0] carry_i_9_q;
+  logic signed [ProductW-1:0] carry_q_9_q;
 
   always_ff @(posedge clk) begin
     if (token_q[8]) begin
-      rotated_i_9_q <= rotate_ic_8_q - rotate_qs_8_q;
-      rotated_q_9_q <= rotate_is_8_q + rotate_qc_8_q;
+      high_i_9_q  <= high_i_8_q;
+      high_q_9_q  <= high_q_8_q;
+      carry_i_9_q <= (low_i_8_q + ProductW'(TermHalf)) >>> ValueLowW;
+      carry_q_9_q <= (low_q_8_q + ProductW'(TermHalf)) >>> ValueLowW;
     end
   end
 
@@ -260,8 +338,8 @@ module jbf_sum_lane
 
   always_ff @(posedge clk) begin
     if (token_q[9]) begin
-      term_i_10_q <= (rotated_i_9_q + ProductW'(1 << 6)) >>> 7;
-      term_q_10_q <= (rotated_q_9_q + ProductW'(1 << 6)) >>> 7;
+      term_i_10_q <= (high_i_9_q + carry_i_9_q) >>> TermShift;
+      term_q_10_q <= (high_q_9_q + carry_q_9_q) >>> TermShift;
     end
   end
 

@@ -15,14 +15,17 @@ WINDOW_SLOPE_W = 10
 
 # Interpolation kernel
 INTERP_BAND = 0.35
-INTERP_FRACTION_W = 8
+INTERP_FRACTION_W = 9
 INTERP_COEF_W = 16
 INTERP_COEF_FRAC_W = 14
 
-# Rotation table
+# Rotation table and its first-order correction
+PHASE_W = 16
 SINCOS_PHASE_W = 12
 SINCOS_W = 16
 SINCOS_AMPLITUDE = (1 << (SINCOS_W - 1)) - 1
+SINCOS_STEP_FRAC_W = 25
+SINCOS_STEP_SHIFT = 17
 
 
 def window_table():
@@ -97,6 +100,47 @@ def sincos_table():
     return cosine, sine
 
 
+def sincos_step_table():
+    residual_w = PHASE_W - SINCOS_PHASE_W
+    centre = 1 << (residual_w - 1)
+    scale = (1 << SINCOS_STEP_FRAC_W) * 2.0 * np.pi / (1 << PHASE_W)
+    step = [int(round(scale * (residual - centre))) for residual in range(1 << residual_w)]
+    return step + [-value for value in step]
+
+
+def sincos_eval(cosine, sine, step, phase):
+    residual_w = PHASE_W - SINCOS_PHASE_W
+    coarse = phase >> residual_w
+    residual = phase & ((1 << residual_w) - 1)
+    octant = coarse >> (SINCOS_PHASE_W - 3)
+    index = coarse & ((1 << (SINCOS_PHASE_W - 3)) - 1)
+    index = np.where(octant & 1, index ^ ((1 << (SINCOS_PHASE_W - 3)) - 1), index)
+    swap = ((octant ^ (octant >> 1)) & 1) == 1
+    near = np.where(swap, sine[index], cosine[index])
+    far = np.where(swap, cosine[index], sine[index])
+    factor = step[(((octant >> 1) & 1) << residual_w) + residual]
+    near_fix = (256 * near - ((far * factor) >> SINCOS_STEP_SHIFT) + 128) >> 8
+    far_fix = (256 * far + ((near * factor) >> SINCOS_STEP_SHIFT) + 128) >> 8
+    cos_sign = np.where(((octant >> 2) ^ (octant >> 1)) & 1, -1, 1)
+    sin_sign = np.where((octant >> 2) & 1, -1, 1)
+    return near_fix, far_fix, cos_sign * near_fix, sin_sign * far_fix
+
+
+def check_sincos(cosine, sine, step):
+    phase = np.arange(1 << PHASE_W)
+    near, far, cos_value, sin_value = sincos_eval(cosine, sine, np.array(step), phase)
+    exact = SINCOS_AMPLITUDE * np.exp(2j * np.pi * phase / (1 << PHASE_W))
+    error = np.abs(cos_value + 1j * sin_value - exact)
+    rms = np.sqrt(np.mean(error**2)) / SINCOS_AMPLITUDE
+    print(f"rotation: worst error {np.max(error):.2f} LSB, rms {20 * np.log10(rms):.1f} dB of full scale")
+    if min(near.min(), far.min()) < 0 or max(near.max(), far.max()) > SINCOS_AMPLITUDE:
+        sys.exit("corrected rotation leaves 0 to 32767")
+    if np.max(np.abs(step)) >= 1 << (SINCOS_W - 1):
+        sys.exit("rotation step does not fit")
+    if np.max(error) > 2.0:
+        sys.exit("rotation error above 2 LSB")
+
+
 def hex_field(value, width):
     return f"{width}'h{value & ((1 << width) - 1):0{(width + 3) // 4}x}"
 
@@ -129,7 +173,7 @@ def write_window_pkg(value, slope):
     (ROOT / "rtl" / "jbf_window_pkg.sv").write_text("\n".join(lines))
 
 
-def write_interp_pkg(table, cosine, sine):
+def write_interp_pkg(table, cosine, sine, step):
     half = len(cosine) // 2
     lines = [
         "// Juterbog-BF interpolation and rotation tables",
@@ -143,9 +187,11 @@ def write_interp_pkg(table, cosine, sine):
         f"  localparam int unsigned SinCosPhaseW = {SINCOS_PHASE_W};",
         "  localparam int unsigned SinCosIndexW = SinCosPhaseW - 3;",
         f"  localparam int unsigned SinCosW = {SINCOS_W};",
+        f"  localparam int unsigned SinCosResidualW = {PHASE_W - SINCOS_PHASE_W};",
+        f"  localparam int unsigned SinCosStepShift = {SINCOS_STEP_SHIFT};",
         "",
     ]
-    # Every table stays at or below 4,096 bits, the largest array the
+    # Every table stays at or below 16,384 bits, the largest ROM the
     # synthesis flow maps to logic.
     for tap in range(4):
         lines.append(f"  // Least-squares kernel for +-{INTERP_BAND} of the sample rate, tap {tap}")
@@ -157,7 +203,9 @@ def write_interp_pkg(table, cosine, sine):
             emit_array(lines, f"{name}Table{part}", "SinCosW",
                        values[part * half:(part + 1) * half], SINCOS_W)
             lines.append("")
-    lines += ["endpackage", ""]
+    lines.append(f"  // Residual angle times 2^{SINCOS_STEP_FRAC_W} rad, then the same negated")
+    emit_array(lines, "SinCosStep", "SinCosW", step, SINCOS_W)
+    lines += ["", "endpackage", ""]
     (ROOT / "rtl" / "jbf_interp_pkg.sv").write_text("\n".join(lines))
 
 
@@ -173,7 +221,9 @@ def main():
 
     print("gen_tables: rotation")
     cosine, sine = sincos_table()
-    write_interp_pkg(table, cosine, sine)
+    step = sincos_step_table()
+    check_sincos(cosine, sine, step)
+    write_interp_pkg(table, cosine, sine, step)
     print("gen_tables: wrote rtl/jbf_window_pkg.sv and rtl/jbf_interp_pkg.sv")
 
 

@@ -31,8 +31,10 @@ constexpr int kElements = kLanes * kChannels;
 constexpr int kTreeLevels = kLanes > 4 ? 3 : kLanes > 2 ? 2 : kLanes > 1 ? 1 : 0;
 constexpr int kLatency = 26 + kTreeLevels;
 constexpr long kWatchdogCycles = 2000000;
-constexpr int kWindowPairW = 234;
+constexpr int kWindowPairW = 235;
 constexpr double kSnrTarget = 70.0;
+constexpr int kFractionW = 9;
+constexpr int kFractionSteps = 1 << kFractionW;
 
 enum PairKind { kPairIdle = 0, kPairData = 1, kPairAbort = 2 };
 enum BeamKind { kBeamIdle = 0, kBeamData = 1, kBeamAbort = 2 };
@@ -102,15 +104,15 @@ void pack_window_pair(uint32_t* words, int lsb, const WindowPair& pair) {
   int base = wpair + 18;
   put_bits(words, base + 0, 21, 0);
   put_bits(words, base + 21, 16, pair.phase);
-  put_bits(words, base + 37, 8, pair.fraction);
-  put_bits(words, base + 45, 4, 0);
-  put_bits(words, base + 49, 16, 0);
-  put_bits(words, base + 65, 1, pair.last);
-  put_bits(words, base + 66, 1, pair.first);
-  put_bits(words, base + 67, 12, pair.sample);
-  put_bits(words, base + 79, 4, pair.channel);
-  put_bits(words, base + 83, 2, pair.beam);
-  put_bits(words, base + 85, 2, pair.kind);
+  put_bits(words, base + 37, kFractionW, pair.fraction);
+  put_bits(words, base + 46, 4, 0);
+  put_bits(words, base + 50, 16, 0);
+  put_bits(words, base + 66, 1, pair.last);
+  put_bits(words, base + 67, 1, pair.first);
+  put_bits(words, base + 68, 12, pair.sample);
+  put_bits(words, base + 80, 4, pair.channel);
+  put_bits(words, base + 84, 2, pair.beam);
+  put_bits(words, base + 86, 2, pair.kind);
 }
 
 struct BeamSample {
@@ -121,6 +123,7 @@ struct BeamSample {
   int64_t i = 0;
   int64_t q = 0;
   std::complex<double> exact;
+  std::complex<double> quantized[3];
 };
 
 // Reference model written from the Beamforming section
@@ -169,19 +172,23 @@ void design_kernel(double mu, double kernel[4]) {
 }
 
 struct Tables {
-  int coef[256][4];
+  int coef[kFractionSteps][4];
   int cosine[512];
   int sine[512];
+  int step[16];
   Tables() {
-    for (int fraction = 0; fraction < 256; fraction++) {
+    for (int fraction = 0; fraction < kFractionSteps; fraction++) {
       double kernel[4];
-      design_kernel(fraction / 256.0, kernel);
+      design_kernel(static_cast<double>(fraction) / kFractionSteps, kernel);
       for (int tap = 0; tap < 4; tap++) coef[fraction][tap] = static_cast<int>(std::lround(kernel[tap] * 16384.0));
     }
     for (int index = 0; index < 512; index++) {
       double angle = 2.0 * M_PI * (index + 0.5) / 4096.0;
       cosine[index] = static_cast<int>(std::lround(32767.0 * std::cos(angle)));
       sine[index] = static_cast<int>(std::lround(32767.0 * std::sin(angle)));
+    }
+    for (int residual = 0; residual < 16; residual++) {
+      step[residual] = static_cast<int>(std::lround(33554432.0 * 2.0 * M_PI * (residual - 8) / 65536.0));
     }
   }
 };
@@ -199,6 +206,8 @@ struct LaneTerm {
   std::complex<double> exact;
   double exact_all = 0.0;
   double exact_live = 0.0;
+  // Double precision with the delay, then also the phase, taken as quantized
+  std::complex<double> quantized[3];
 };
 
 long g_clamps[2] = {};
@@ -218,32 +227,36 @@ LaneTerm reference_pair(const WindowPair& pair) {
   term.all = pair.in_aperture ? pair.weight : 0;
   term.live = weight;
 
-  // Rotation by the table
-  int phase = pair.phase >> 4;
-  int octant = phase >> 9;
-  int index = phase & 511;
+  // Rotation by the table, corrected by the residual angle
+  int coarse = pair.phase >> 4;
+  int residual = pair.phase & 15;
+  int octant = coarse >> 9;
+  int index = coarse & 511;
   if (octant & 1) index = 511 - index;
-  int64_t cosine = tables().cosine[index];
-  int64_t sine = tables().sine[index];
-  if (((octant >> 0) ^ (octant >> 1)) & 1) std::swap(cosine, sine);
-  if (((octant >> 2) ^ (octant >> 1)) & 1) cosine = -cosine;
-  if ((octant >> 2) & 1) sine = -sine;
+  int64_t near = tables().cosine[index];
+  int64_t far = tables().sine[index];
+  if (((octant >> 0) ^ (octant >> 1)) & 1) std::swap(near, far);
+  int64_t step = ((octant >> 1) & 1) ? -tables().step[residual] : tables().step[residual];
+  int64_t near_fixed = floor_shift(256 * near - floor_shift(far * step, 17) + 128, 8);
+  int64_t far_fixed = floor_shift(256 * far + floor_shift(near * step, 17) + 128, 8);
+  int64_t cosine = (((octant >> 2) ^ (octant >> 1)) & 1) ? -near_fixed : near_fixed;
+  int64_t sine = ((octant >> 2) & 1) ? -far_fixed : far_fixed;
   int64_t weight_cos = floor_shift(weight * cosine + (1 << 14), 15);
   int64_t weight_sin = floor_shift(weight * sine + (1 << 14), 15);
 
-  // Interpolation
+  // Interpolation at full width
   int64_t sum_i = 0;
   int64_t sum_q = 0;
   for (int tap = 0; tap < 4; tap++) {
     sum_i += static_cast<int64_t>(pair.tap_i[tap]) * tables().coef[pair.fraction][tap];
     sum_q += static_cast<int64_t>(pair.tap_q[tap]) * tables().coef[pair.fraction][tap];
   }
-  int64_t value_i = saturate(floor_shift(sum_i + (1 << 13), 14), 16);
-  int64_t value_q = saturate(floor_shift(sum_q + (1 << 13), 14), 16);
+  int64_t value_i = saturate(sum_i, 30);
+  int64_t value_q = saturate(sum_q, 30);
   int64_t rotated_i = value_i * weight_cos - value_q * weight_sin;
   int64_t rotated_q = value_i * weight_sin + value_q * weight_cos;
-  term.i = floor_shift(rotated_i + 64, 7);
-  term.q = floor_shift(rotated_q + 64, 7);
+  term.i = floor_shift(rotated_i + (1 << 20), 21);
+  term.q = floor_shift(rotated_q + (1 << 20), 21);
 
   // Double-precision model of the same algorithm
   if (pair.in_aperture) term.exact_all = pair.exact_weight;
@@ -254,6 +267,12 @@ LaneTerm reference_pair(const WindowPair& pair) {
     for (int tap = 0; tap < 4; tap++) value += kernel[tap] * std::complex<double>(pair.tap_i[tap], pair.tap_q[tap]);
     term.exact = pair.exact_weight * std::polar(1.0, 2.0 * M_PI * pair.exact_phase) * value * 256.0;
     term.exact_live = pair.exact_weight;
+    design_kernel(static_cast<double>(pair.fraction) / kFractionSteps, kernel);
+    value = 0.0;
+    for (int tap = 0; tap < 4; tap++) value += kernel[tap] * std::complex<double>(pair.tap_i[tap], pair.tap_q[tap]);
+    term.quantized[0] = pair.exact_weight * std::polar(1.0, 2.0 * M_PI * pair.exact_phase) * value * 256.0;
+    term.quantized[1] = pair.exact_weight * std::polar(1.0, 2.0 * M_PI * pair.phase / 65536.0) * value * 256.0;
+    term.quantized[2] = pair.weight / 32768.0 * std::polar(1.0, 2.0 * M_PI * pair.phase / 65536.0) * value * 256.0;
   }
   return term;
 }
@@ -284,7 +303,10 @@ void reference_renorm(const LaneTerm& total, BeamSample& out) {
       (part == 0 ? out.i : out.q) = static_cast<int64_t>(result);
     }
   }
-  out.exact = total.exact_live > 0.0 ? total.exact * (total.exact_all / total.exact_live) : 0.0;
+  double scale = total.exact_live > 0.0 ? total.exact_all / total.exact_live : 0.0;
+  out.exact = total.exact * scale;
+  for (int k = 0; k < 2; k++) out.quantized[k] = total.quantized[k] * scale;
+  out.quantized[2] = total.live > 0 ? total.quantized[2] * (static_cast<double>(total.all) / total.live) : 0.0;
 }
 
 // Harness
@@ -334,6 +356,11 @@ class Harness {
       std::printf("SNR against the double-precision model: %.1f dB over %ld samples "
                   "(%ld renormalized), target %.0f dB\n",
                   snr, checked_, renormalized_, kSnrTarget);
+      const char* const kQuantized[3] = {"delay", "delay and phase", "delay, phase and weight"};
+      for (int k = 0; k < 3; k++) {
+        double part = 10.0 * std::log10(quantized_signal_[k] / std::max(quantized_error_[k], 1e-30));
+        std::printf("SNR with the %s quantized, for information: %.1f dB\n", kQuantized[k], part);
+      }
       if (snr < kSnrTarget) return fail_now("SNR " + std::to_string(snr) + " dB below target");
     }
     return true;
@@ -353,7 +380,7 @@ class Harness {
 
   void clear_inputs() {
     for (int lane = 0; lane < kLanes; lane++) {
-      put_bits(&top_->echo_sum_pair_q[0], lane * kWindowPairW + 147 + 85, 2, kPairIdle);
+      put_bits(&top_->echo_sum_pair_q[0], lane * kWindowPairW + 147 + 86, 2, kPairIdle);
     }
   }
 
@@ -411,6 +438,11 @@ class Harness {
       std::complex<double> error(got.i - want.exact.real(), got.q - want.exact.imag());
       signal_power_ += std::norm(want.exact);
       error_power_ += std::norm(error);
+      for (int k = 0; k < 3; k++) {
+        std::complex<double> part(got.i - want.quantized[k].real(), got.q - want.quantized[k].imag());
+        quantized_signal_[k] += std::norm(want.quantized[k]);
+        quantized_error_[k] += std::norm(part);
+      }
     } else if (want.kind == kBeamAbort) {
       ok = ok && got.beam == 0 && got.first == 0 && got.last == 0 && got.i == 0 && got.q == 0;
       aborts_checked_++;
@@ -454,6 +486,7 @@ class Harness {
         slot_.exact += term.exact;
         slot_.exact_all += term.exact_all;
         slot_.exact_live += term.exact_live;
+        for (int k = 0; k < 3; k++) slot_.quantized[k] += term.quantized[k];
       }
       if (head.channel == kChannels - 1 && slot_open_) {
         BeamSample sample;
@@ -493,7 +526,7 @@ class Harness {
               pair.sample = round;
               pair.first = round == 0;
               pair.last = round == rounds - 1;
-              pair.fraction = any(rng_) & 255;
+              pair.fraction = any(rng_) & (kFractionSteps - 1);
               pair.phase = any(rng_);
               pair.in_aperture = percent(rng_) < 80;
               pair.dead = percent(rng_) < (renorm ? 30 : 5);
@@ -614,9 +647,9 @@ class Harness {
               double position = delay / 4.0;
               int whole = static_cast<int>(std::floor(position));
               double mu = position - whole;
-              int fraction = static_cast<int>(std::lround(mu * 256.0));
+              int fraction = static_cast<int>(std::lround(mu * kFractionSteps));
               int base = whole - 1;
-              if (fraction == 256) {
+              if (fraction == kFractionSteps) {
                 fraction = 0;
                 base++;
               }
@@ -659,6 +692,8 @@ class Harness {
   bool slot_open_ = false;
   double signal_power_ = 0.0;
   double error_power_ = 0.0;
+  double quantized_signal_[3] = {};
+  double quantized_error_[3] = {};
 };
 
 }  // namespace
