@@ -20,9 +20,9 @@ module jbf_post
   // Half-band geometry
   localparam int unsigned Taps = Hb2Taps;
   localparam int unsigned Centre = (Taps - 1) / 2;
-  localparam int unsigned EvenLen = (Taps + 1) / 2;
-  localparam int unsigned OddLen = (Centre + 1) / 2;
-  localparam int unsigned Pairs = EvenLen / 2;
+  localparam int unsigned LongLen = (Taps + 1) / 2;
+  localparam int unsigned ShortLen = (Centre + 1) / 2;
+  localparam int unsigned Pairs = LongLen / 2;
   localparam int unsigned Products = Pairs + 1;
   localparam int unsigned IssueW = $clog2(Products + 1);
   localparam int unsigned CoeffW = Hb2CoeffW;
@@ -36,6 +36,17 @@ module jbf_post
   localparam int unsigned DataW = 30;
   localparam int unsigned DataFracW = 12;
   localparam int unsigned InShift = InFracW - DataFracW;
+  localparam int unsigned InW = 33;
+  localparam logic signed [InW-1:0] InHalf = InW'(1) <<< (InShift - 1);
+
+  // First input index that completes output 0 of each stage. Stage 1 runs on odd inputs,
+  // stage 2 one input after the stage 1 result it needs, stage 3 on the next free input.
+  localparam int unsigned Stage1Start = Centre;
+  localparam int unsigned Stage2Start = Stage1Start + 2 * Centre + 1;
+  localparam int unsigned Stage3Start = Stage2Start + 4 * Centre + 2;
+  localparam logic [DepthW-1:0] FirstStage1 = DepthW'(Stage1Start);
+  localparam logic [DepthW-1:0] FirstStage2 = DepthW'(Stage2Start);
+  localparam logic [DepthW-1:0] FirstStage3 = DepthW'(Stage3Start);
   localparam int unsigned SumW = DataW + 1;
   localparam int unsigned LoW = CoeffFracW;
   localparam int unsigned AccW = 32;
@@ -77,7 +88,7 @@ module jbf_post
     logic sample_last;
     logic push;
     logic [StageW-1:0] push_stage;
-    logic push_odd;
+    logic push_short;
     logic [OutGainW-1:0] gain;
   } post_ctrl_t;
 
@@ -119,7 +130,7 @@ module jbf_post
   logic job_pass_q;
   logic job_clear_q;
   logic job_push_q;
-  logic job_odd_q;
+  logic job_short_q;
   cdata_t job_sample_q;
 
   post_ctrl_t ctrl_pipe_q[ResultStage+1];
@@ -262,34 +273,36 @@ module jbf_post
         in_pass = 1'b1;
       end
       2'd1: begin
-        in_compute_final = !in_index[0];
+        in_compute_final = in_index[0] && in_index >= FirstStage1;
       end
       2'd2: begin
-        if (!in_index[0]) begin
+        if (in_index[0] && in_index >= FirstStage1) begin
           in_ctrl.push = 1'b1;
           in_ctrl.push_stage = StageW'(1);
-          in_ctrl.push_odd = in_index[1];
+          in_ctrl.push_short = in_index[1];
         end
-        if (in_index[1:0] == 2'b01) begin
+        if (in_index[1:0] == 2'b10) begin
           in_stage = StageW'(1);
-          in_compute_final = 1'b1;
+          in_compute_final = in_index >= FirstStage2;
         end
       end
       default: begin
-        if (!in_index[0]) begin
+        if (in_index[0] && in_index >= FirstStage1) begin
           in_ctrl.push = 1'b1;
           in_ctrl.push_stage = StageW'(1);
-          in_ctrl.push_odd = in_index[1];
+          in_ctrl.push_short = in_index[1];
         end
-        if (in_index[1:0] == 2'b01) begin
+        if (in_index[1:0] == 2'b10) begin
           in_stage = StageW'(1);
-          in_ctrl.push = 1'b1;
-          in_ctrl.push_stage = StageW'(2);
-          in_ctrl.push_odd = in_index[2];
+          if (in_index >= FirstStage2) begin
+            in_ctrl.push = 1'b1;
+            in_ctrl.push_stage = StageW'(2);
+            in_ctrl.push_short = in_index[2];
+          end
         end
-        if (in_index[2:0] == 3'b011) begin
+        if (in_index[2:0] == 3'b100) begin
           in_stage = StageW'(2);
-          in_compute_final = 1'b1;
+          in_compute_final = in_index >= FirstStage3;
         end
       end
     endcase
@@ -335,7 +348,7 @@ module jbf_post
       job_pass_q  <= 1'b0;
       job_clear_q <= 1'b0;
       job_push_q  <= 1'b0;
-      job_odd_q   <= 1'b0;
+      job_short_q <= 1'b0;
     end else begin
       job_valid_q <= in_data;
       if (in_data) begin
@@ -344,16 +357,16 @@ module jbf_post
         job_pass_q  <= in_pass;
         job_clear_q <= in_data && in_sample_q.sample_first;
         job_push_q  <= in_data;
-        job_odd_q   <= in_index[0];
+        job_short_q <= !in_index[0];
       end
     end
   end
 
-  // Cut the input to the filter format
+  // Round the input to the filter format
   always_ff @(posedge clk) begin
     if (in_data) begin
-      job_sample_q.i <= data_t'(in_sample_q.i >>> InShift);
-      job_sample_q.q <= data_t'(in_sample_q.q >>> InShift);
+      job_sample_q.i <= data_t'((InW'(in_sample_q.i) + InHalf) >>> InShift);
+      job_sample_q.q <= data_t'((InW'(in_sample_q.q) + InHalf) >>> InShift);
     end
   end
 
@@ -376,49 +389,50 @@ module jbf_post
   // Keep the filter lines per beam and stage
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
     for (genvar s = 0; s < NumStages; s++) begin : g_stage
-      cdata_t [EvenLen-1:0] even_q;
-      cdata_t [OddLen-1:0] odd_q;
+      cdata_t [LongLen-1:0] long_q;
+      cdata_t [ShortLen-1:0] short_q;
       logic clear;
       logic push;
-      logic push_odd;
+      logic push_short;
       cdata_t push_data;
 
       always_comb begin
         clear = job_valid_q && job_clear_q && job_beam_q == BeamW'(b);
         if (s == 0) begin
           push = job_valid_q && job_push_q && job_beam_q == BeamW'(b);
-          push_odd = job_odd_q;
+          push_short = job_short_q;
           push_data = job_sample_q;
         end else begin
           push = result_ctrl.push && result_ctrl.beam == BeamW'(b) &&
               result_ctrl.push_stage == StageW'(s);
-          push_odd = result_ctrl.push_odd;
+          push_short = result_ctrl.push_short;
           push_data = result_q;
         end
       end
 
-      // Clear at line start, then shift in by phase
+      // Clear at line start, then shift in by phase. Odd indices feed the symmetric taps and
+      // even indices the centre tap, because every stage computes on an odd index.
       always_ff @(posedge clk) begin
         if (clear) begin
-          even_q <= '0;
-          odd_q  <= '0;
+          long_q  <= '0;
+          short_q <= '0;
           if (s == 0) begin
-            even_q[0] <= push_data;
+            short_q[0] <= push_data;
           end
-        end else if (push && push_odd) begin
-          odd_q <= {odd_q[OddLen-2:0], push_data};
+        end else if (push && push_short) begin
+          short_q <= {short_q[ShortLen-2:0], push_data};
         end else if (push) begin
-          even_q <= {even_q[EvenLen-2:0], push_data};
+          long_q <= {long_q[LongLen-2:0], push_data};
         end
       end
 
       // Offer this line's operands for the current product
       always_comb begin
         if (issue_index_q < IssueW'(Pairs)) begin
-          line_a[b][s] = even_q[issue_index_q];
-          line_b[b][s] = even_q[IssueW'(EvenLen-1)-issue_index_q];
+          line_a[b][s] = long_q[issue_index_q];
+          line_b[b][s] = long_q[IssueW'(LongLen-1)-issue_index_q];
         end else begin
-          line_a[b][s] = odd_q[OddLen-1];
+          line_a[b][s] = short_q[ShortLen-1];
           line_b[b][s] = '0;
         end
       end

@@ -35,11 +35,13 @@ constexpr int kGainShift = kDataFrac + 8;
 constexpr int64_t kDataLimit = int64_t{1} << 29;
 constexpr int32_t kInputMax = INT32_MAX;
 constexpr int32_t kInputMin = INT32_MIN;
+constexpr int kCentreOutput = 40;
 
 struct Line {
   int decim = 0;
   int gain = kUnityGain;
-  int depth = 1;
+  int depth = 1;   // programmed depth
+  int inputs = 1;  // input samples per beam, the depth and the filter delay
   int beams = 1;
   int abort_at = -1;  // interleaved token index replaced by the abort token
   std::vector<std::vector<int32_t>> xi, xq;
@@ -88,6 +90,15 @@ class PostModel {
     return value >> shift;
   }
 
+  int centre() const { return static_cast<int>(coeff_.size() - 1) / 2; }
+
+  // Input of each beam that completes output 0 of the last stage, at every decimation
+  int first_output(int decim) const {
+    const int c = centre();
+    const int start[4] = {0, c, 3 * c + 1, 7 * c + 3};
+    return start[decim];
+  }
+
   static int64_t clamp(int64_t value, int64_t lo, int64_t hi) {
     return value < lo ? lo : (value > hi ? hi : value);
   }
@@ -95,10 +106,11 @@ class PostModel {
   std::vector<int64_t> stage(const std::vector<int64_t>& u) const {
     std::vector<int64_t> v;
     const int taps = static_cast<int>(coeff_.size());
-    for (size_t i = 0; 2 * i < u.size(); i++) {
+    const int64_t c = centre();
+    for (int64_t i = 0; 2 * i + c < static_cast<int64_t>(u.size()); i++) {
       int64_t acc = 0;
       for (int k = 0; k < taps; k++) {
-        const int64_t n = static_cast<int64_t>(2 * i) - k;
+        const int64_t n = 2 * i + c - k;
         if (n >= 0) acc += coeff_[k] * u[n];
       }
       const int64_t rounded = floor_shift(acc + (int64_t{1} << (frac_ - 1)), frac_);
@@ -113,7 +125,7 @@ class PostModel {
 
   std::vector<int64_t> filter(const std::vector<int32_t>& x, int decim) const {
     std::vector<int64_t> y;
-    for (int32_t value : x) y.push_back(floor_shift(value, kCutShift));
+    for (int32_t value : x) y.push_back(floor_shift(int64_t{value} + (int64_t{1} << (kCutShift - 1)), kCutShift));
     for (int s = 0; s < decim; s++) y = stage(y);
     return y;
   }
@@ -132,20 +144,20 @@ class PostModel {
   std::vector<Token> expect(const Line& line) const {
     std::vector<Token> out;
     const int outputs = line.depth >> line.decim;
-    const int phase[4] = {0, 0, 1, 3};
+    const int start = first_output(line.decim);
     const int spacing = 1 << line.decim;
     std::vector<std::vector<int64_t>> yi, yq;
     for (int b = 0; b < line.beams; b++) {
       yi.push_back(filter(line.xi[b], line.decim));
       yq.push_back(filter(line.xq[b], line.decim));
     }
-    const int total = line.depth * line.beams;
+    const int total = line.inputs * line.beams;
     for (int t = 0; t < total; t++) {
       if (line.abort_at >= 0 && t >= line.abort_at) break;
       const int j = t / line.beams;
       const int b = t % line.beams;
-      if (j >= phase[line.decim] && (j - phase[line.decim]) % spacing == 0) {
-        const int m = (j - phase[line.decim]) / spacing;
+      if (j >= start && (j - start) % spacing == 0) {
+        const int m = (j - start) / spacing;
         if (m < outputs) {
           Token tok;
           tok.kind = kOutSample;
@@ -219,7 +231,7 @@ class Stimulus {
     line->xi.assign(line->beams, {});
     line->xq.assign(line->beams, {});
     for (int b = 0; b < line->beams; b++) {
-      for (int n = 0; n < line->depth; n++) {
+      for (int n = 0; n < line->inputs; n++) {
         line->xi[b].push_back(any(rng_));
         line->xq[b].push_back(any(rng_));
       }
@@ -230,7 +242,7 @@ class Stimulus {
     line->xi.assign(line->beams, {});
     line->xq.assign(line->beams, {});
     for (int b = 0; b < line->beams; b++) {
-      for (int n = 0; n < line->depth; n++) {
+      for (int n = 0; n < line->inputs; n++) {
         line->xi[b].push_back(uniform(-amplitude, amplitude));
         line->xq[b].push_back(uniform(-amplitude, amplitude));
       }
@@ -238,8 +250,8 @@ class Stimulus {
   }
 
   void fill_zero(Line* line) {
-    line->xi.assign(line->beams, std::vector<int32_t>(line->depth, 0));
-    line->xq.assign(line->beams, std::vector<int32_t>(line->depth, 0));
+    line->xi.assign(line->beams, std::vector<int32_t>(line->inputs, 0));
+    line->xq.assign(line->beams, std::vector<int32_t>(line->inputs, 0));
   }
 
  private:
@@ -267,7 +279,7 @@ uint64_t schedule(const std::vector<Line>& lines, Stimulus* stim,
     if (start < last_token + kRound) start = last_token + kRound;
     start = (start + kRound - 1) / kRound * kRound;
 
-    const int total = line.depth * line.beams;
+    const int total = line.inputs * line.beams;
     uint64_t cycle = start;
     token_cycles->emplace_back();
     for (int t = 0; t < total; t++) {
@@ -287,7 +299,7 @@ uint64_t schedule(const std::vector<Line>& lines, Stimulus* stim,
       te.kind = kData;
       te.beam = b;
       te.first = j == 0;
-      te.last = j == line.depth - 1;
+      te.last = j == line.inputs - 1;
       te.i = line.xi[b][j];
       te.q = line.xq[b][j];
       (*tokens)[cycle] = te;
@@ -299,23 +311,25 @@ uint64_t schedule(const std::vector<Line>& lines, Stimulus* stim,
 }
 
 // Input that drives cascade output `target` to its positive limit, from the impulse response
-std::vector<int32_t> worst_case(const PostModel& model, int decim, int depth, int target) {
+std::vector<int32_t> worst_case(const PostModel& model, int decim, int inputs, int target) {
   const int spacing = 1 << decim;
-  std::vector<int64_t> response(static_cast<size_t>(depth), 0);
+  const int reach = 16 * model.centre() * spacing;
+  const int place = 2 * reach;
+  std::map<int, int64_t> response;
   for (int phase = 0; phase < spacing; phase++) {
-    std::vector<int32_t> impulse(static_cast<size_t>(depth), 0);
-    impulse[static_cast<size_t>(phase)] = 1 << 28;
+    std::vector<int32_t> impulse(static_cast<size_t>(4 * reach), 0);
+    impulse[static_cast<size_t>(place + phase)] = 1 << 28;
     const std::vector<int64_t> y = model.filter(impulse, decim);
     for (size_t m = 0; m < y.size(); m++) {
-      const int index = spacing * static_cast<int>(m) - phase;
-      if (index >= 0 && index < depth) response[static_cast<size_t>(index)] = y[m];
+      const int offset = spacing * static_cast<int>(m) - place - phase;
+      if (y[m] != 0) response[offset] = y[m];
     }
   }
-  std::vector<int32_t> x(static_cast<size_t>(depth), 0);
-  for (int n = 0; n < depth; n++) {
-    const int index = spacing * target - n;
-    if (index < 0) continue;
-    x[static_cast<size_t>(n)] = response[static_cast<size_t>(index)] < 0 ? kInputMin : kInputMax;
+  std::vector<int32_t> x(static_cast<size_t>(inputs), 0);
+  for (int n = 0; n < inputs; n++) {
+    auto found = response.find(spacing * target - n);
+    if (found == response.end()) continue;
+    x[static_cast<size_t>(n)] = found->second < 0 ? kInputMin : kInputMax;
   }
   return x;
 }
@@ -327,6 +341,7 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
     line.decim = decim;
     line.gain = gain;
     line.depth = depth;
+    line.inputs = depth + model.centre() * ((1 << decim) - 1);
     line.beams = beams;
     lines.push_back(line);
     return lines.back();
@@ -341,6 +356,16 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
         line.xi[b][3 + 5 * b] = 1000 << 16;
         line.xq[b][11 + 3 * b] = -(700 << 16);
       }
+    }
+  } else if (test.rfind("centre", 0) == 0) {
+    // Impulses on the last beam: I on input D m, Q on input 0 and halfway between two outputs
+    const int decim = test.back() - '0';
+    for (int beams = 1; beams <= 4; beams++) {
+      Line& line = add_line(decim, kUnityGain, 64 << decim, beams);
+      stim->fill_zero(&line);
+      line.xi[beams - 1][kCentreOutput << decim] = 8000 << 16;
+      line.xq[beams - 1][0] = 8000 << 16;
+      if (decim > 0) line.xq[beams - 1][(kCentreOutput << decim) + (1 << (decim - 1))] = 8000 << 16;
     }
   } else if (test.rfind("random", 0) == 0) {
     const int decim = test.back() - '0';
@@ -398,12 +423,11 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
     for (int decim = 0; decim < 4; decim++) {
       const int depth = depths[decim];
       const int target = (depth >> decim) - 4;
-      const std::vector<int32_t> peak = worst_case(model, decim, depth, target);
       for (int gain : gains) {
         Line& line = add_line(decim, gain, depth, 2);
+        const std::vector<int32_t> peak = worst_case(model, decim, line.inputs, target);
         stim->fill_full_range(&line);
-        for (int n = 0; n < depth; n++) {
-          if (n > (target << decim)) break;
+        for (int n = 0; n < line.inputs; n++) {
           if (peak[n] == 0) continue;
           line.xi[0][n] = peak[n];
           line.xq[0][n] = peak[n] == kInputMax ? kInputMin : kInputMax;
@@ -416,8 +440,8 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
     for (int decim = 0; decim < 4; decim++) {
       for (int gain : {kUnityGain, kMaxGain, 1}) {
         Line& line = add_line(decim, gain, 64, 1);
-        line.xi.assign(1, std::vector<int32_t>(64, kInputMax));
-        line.xq.assign(1, std::vector<int32_t>(64, kInputMin));
+        line.xi.assign(1, std::vector<int32_t>(line.inputs, kInputMax));
+        line.xq.assign(1, std::vector<int32_t>(line.inputs, kInputMin));
       }
     }
   } else if (test == "leakage") {
@@ -435,7 +459,7 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
       Line& line = add_line(k % 4, stim->uniform(kUnityGain / 4, 4 * kUnityGain),
                             stim->uniform(20, 60), stim->uniform(1, 4));
       stim->fill_random(&line, 20000 << 16);
-      const int total = line.depth * line.beams;
+      const int total = line.inputs * line.beams;
       const int where = k % 3;
       line.abort_at = where == 0 ? 0 : (where == 1 ? stim->uniform(1, total - 2) : total - 1);
       Line& next = add_line(k % 4, kUnityGain, stim->uniform(10, 40), stim->uniform(1, 4));
@@ -446,7 +470,7 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
     for (int k = 0; k < 24; k++) {
       Line& line = add_line(k % 4, kUnityGain, stim->uniform(1, 12), stim->uniform(1, 4));
       stim->fill_random(&line, 20000 << 16);
-      if (k % 5 == 4) line.abort_at = stim->uniform(0, line.depth * line.beams - 1);
+      if (k % 5 == 4) line.abort_at = stim->uniform(0, line.inputs * line.beams - 1);
     }
   } else if (test == "mixed") {
     for (int k = 0; k < 30; k++) {
@@ -457,7 +481,7 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
       } else {
         stim->fill_random(&line, stim->uniform(1, Stimulus::amplitude_for(gain) >> 16) << 16);
       }
-      if (stim->uniform(0, 4) == 0) line.abort_at = stim->uniform(0, line.depth * line.beams - 1);
+      if (stim->uniform(0, 4) == 0) line.abort_at = stim->uniform(0, line.inputs * line.beams - 1);
     }
   } else {
     fail("unknown test " + test);
@@ -511,6 +535,7 @@ int main(int argc, char** argv) {
 
   size_t received = 0;
   int saturations = 0;
+  std::vector<std::vector<int>> centre_i(4), centre_q(4);
   const uint64_t end = last_token + 200;
   for (uint64_t cycle = 0; cycle < end; cycle++) {
     if (cycle > kWatchdog) fail("watchdog expired");
@@ -577,6 +602,10 @@ int main(int argc, char** argv) {
              std::to_string(seen - source_cycle[received]) + ", want " + std::to_string(latency));
       }
       saturations += got.sat;
+      if (got.kind == kOutSample && got.beam < 4) {
+        centre_i[got.beam].push_back(got.i);
+        centre_q[got.beam].push_back(got.q);
+      }
       received++;
       if (received % 200 == 0) std::printf("tb_post: %zu tokens checked\n", received);
     } else if (top->saturated) {
@@ -590,6 +619,49 @@ int main(int argc, char** argv) {
          " tokens");
   }
   if (g_test == "gain_saturation" && saturations == 0) fail("no saturation was exercised");
+  if (g_test.rfind("centre", 0) == 0) {
+    // The last beam of every line carries the impulses; its outputs arrive one line after the other
+    const int outputs = 64;
+    int lines_seen = 0;
+    for (int b = 0; b < 4; b++) {
+      for (size_t start = 0; start + outputs <= centre_i[b].size(); start += outputs) {
+        const int* i_part = &centre_i[b][start];
+        const int* q_part = &centre_q[b][start];
+        if (i_part[kCentreOutput] == 0 && q_part[0] == 0) continue;
+        int peak = 0;
+        for (int m = 0; m < outputs; m++) {
+          if (std::abs(i_part[m]) > std::abs(i_part[peak])) peak = m;
+        }
+        if (peak != kCentreOutput) fail("impulse on input D m shows its peak on output " + std::to_string(peak));
+        for (int k = 1; k < 8; k++) {
+          if (std::abs(i_part[kCentreOutput - k] - i_part[kCentreOutput + k]) > 1) {
+            fail("response around output " + std::to_string(kCentreOutput) + " is not symmetric at offset " +
+                 std::to_string(k));
+          }
+        }
+        int q_peak = 0;
+        for (int m = 0; m < kCentreOutput / 2; m++) {
+          if (std::abs(q_part[m]) > std::abs(q_part[q_peak])) q_peak = m;
+        }
+        if (q_peak != 0) fail("impulse on input 0 shows its peak on output " + std::to_string(q_peak));
+        // Halfway between outputs m and m + 1, the response must be mirrored about m + 1/2
+        if (g_test.back() != '0') {
+          if (q_part[kCentreOutput] == 0) fail("no response to the halfway impulse");
+          for (int k = 0; k < 8; k++) {
+            if (std::abs(q_part[kCentreOutput - k] - q_part[kCentreOutput + 1 + k]) > 1) {
+              fail("halfway response is not mirrored at offset " + std::to_string(k));
+            }
+          }
+          std::printf("tb_post: beam %d, halfway impulse gives %d and %d on outputs %d and %d\n", b,
+                      q_part[kCentreOutput], q_part[kCentreOutput + 1], kCentreOutput, kCentreOutput + 1);
+        }
+        std::printf("tb_post: beam %d, impulse on input %d peaks on output %d (%d, neighbours %d and %d)\n", b,
+                    kCentreOutput << (g_test.back() - '0'), peak, i_part[peak], i_part[peak - 1], i_part[peak + 1]);
+        lines_seen++;
+      }
+    }
+    if (lines_seen != 4) fail("centring checked on " + std::to_string(lines_seen) + " of 4 lines");
+  }
   if (g_test == "extremes") {
     // The three-stage cascade can reach 1.63 times the input range, and the stimulus must get there
     const int64_t input_range = int64_t{1} << (31 - kCutShift);
