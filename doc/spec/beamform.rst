@@ -51,13 +51,17 @@ Values are two's complement unless marked unsigned.
      - 14
      -
    * - Interpolated sample ``v``
-     - 16
-     - 0
+     - 30
+     - 14
      - ring LSB
    * - Cosine and sine
      - 16
      - 15 (amplitude 32767)
      -
+   * - Residual step ``E``
+     - 16
+     - 25
+     - rad
    * - Weight ``w``, unsigned
      - 16
      - 15
@@ -84,7 +88,7 @@ is live and 0 otherwise.
 
 Interpolation
   Tap ``t`` holds ring index ``window_index + t``. The interpolated point lies
-  ``mu = fraction / 256`` after tap 1. The kernel is the 4-tap least-squares
+  ``mu = fraction / 512`` after tap 1. The kernel is the 4-tap least-squares
   fit to an ideal fractional delay over the band of plus and minus 0.35 of the
   baseband rate. For each ``mu``, ``h(mu)`` solves ``G h = g`` with
   ``G[t][k] = 0.7 sinc(0.7 (t - k))``, ``g[t] = 0.7 sinc(0.7 (t - 1 - mu))`` and
@@ -92,21 +96,25 @@ Interpolation
   ``mu`` = 0 and is symmetric, ``h_t(mu) = h_(3-t)(1 - mu)``. Its worst error
   against an ideal delay inside the band is 0.19, at the band edge and
   ``mu`` = 0.5. The tables ``InterpTap0`` to ``InterpTap3`` in
-  ``rtl/jbf_interp_pkg.sv`` hold ``H[f][t] = round(2^14 h_t(f / 256))`` for
-  ``f`` = 0 to 255. The interpolated sample is, for I and Q separately::
+  ``rtl/jbf_interp_pkg.sv`` hold ``H[f][t] = round(2^14 h_t(f / 512))`` for
+  ``f`` = 0 to 511. The interpolated sample keeps every fraction bit of the
+  products and is clamped to 30 bits, for I and Q separately::
 
-    v = clamp(floor((sum over t of H[fraction][t] * x_t + 2^13) / 2^14),
-              -32768, 32767)
+    v = clamp(sum over t of H[fraction][t] * x_t, -2^29, 2^29 - 1)
+
+  The clamp is reached only by taps of alternating sign near full scale.
 
 Rotation
-  The rotation ``exp(+j theta)`` uses the top 12 bits of the phase,
-  ``p = floor(phase / 16)``, at ``theta = 2 pi (p + 0.5) / 4096``, so the
-  angle is within ``pi / 4096`` of ``2 pi phase / 65536``. The first octant is
+  The rotation ``exp(+j theta)`` uses all 16 bits of the phase. The top 12
+  bits, ``p = floor(phase / 16)``, select a table angle ``2 pi (p + 0.5) /
+  4096``, and the low 4 bits, ``e = phase mod 16``, correct it to first order
+  by the residual angle ``2 pi (e - 8) / 65536``. The first octant is
   tabulated at half-step angles, ``K[j] = round(32767 cos(2 pi (j + 0.5) /
   4096))`` and ``S[j] = round(32767 sin(2 pi (j + 0.5) / 4096))`` for ``j`` = 0
   to 511 (``CosTable0`` and ``SinTable0`` hold ``j`` below 256, ``CosTable1``
   and ``SinTable1`` the rest). With ``o = floor(p / 512)``, ``i = p mod 512``
-  and ``j = 511 - i`` for odd ``o`` (``j = i`` otherwise):
+  and ``j = 511 - i`` for odd ``o`` (``j = i`` otherwise), the table gives a
+  pair ``A``, ``B`` and three signs:
 
   .. list-table::
      :header-rows: 1
@@ -120,24 +128,64 @@ Rotation
        - 5
        - 6
        - 7
-     * - cosine
+     * - ``A``
        - ``K[j]``
        - ``S[j]``
-       - ``-S[j]``
-       - ``-K[j]``
-       - ``-K[j]``
-       - ``-S[j]``
-       - ``S[j]``
-       - ``K[j]``
-     * - sine
        - ``S[j]``
        - ``K[j]``
        - ``K[j]``
        - ``S[j]``
-       - ``-S[j]``
-       - ``-K[j]``
-       - ``-K[j]``
-       - ``-S[j]``
+       - ``S[j]``
+       - ``K[j]``
+     * - ``B``
+       - ``S[j]``
+       - ``K[j]``
+       - ``K[j]``
+       - ``S[j]``
+       - ``S[j]``
+       - ``K[j]``
+       - ``K[j]``
+       - ``S[j]``
+     * - ``sigma_c``
+       - +1
+       - +1
+       - -1
+       - -1
+       - -1
+       - -1
+       - +1
+       - +1
+     * - ``sigma_s``
+       - +1
+       - +1
+       - +1
+       - +1
+       - -1
+       - -1
+       - -1
+       - -1
+     * - ``sigma_e``
+       - +1
+       - +1
+       - -1
+       - -1
+       - +1
+       - +1
+       - -1
+       - -1
+
+  The residual step is ``E[e] = round(2^25 * 2 pi (e - 8) / 65536)`` (table
+  ``SinCosStep``, entries 0 to 15, and the same values negated in entries 16
+  to 31 for ``sigma_e`` = -1). With ``E' = sigma_e E[e]``::
+
+    A'     = floor((256 A - floor(B E' / 2^17) + 128) / 256)
+    B'     = floor((256 B + floor(A E' / 2^17) + 128) / 256)
+    cosine = sigma_c A'
+    sine   = sigma_s B'
+
+  ``A'`` and ``B'`` stay within 0 to 32767 for every phase. The cosine and
+  sine are within 1.3 LSB of ``32767 cos`` and ``32767 sin`` of ``2 pi phase /
+  65536``, with an rms error of -95 dB of full scale.
 
 Weighting
   The weight is folded into the rotation, and the rotated sample is rounded to
@@ -147,7 +195,9 @@ Weighting
     s   = floor((w * sine + 2^14) / 2^15)
     y_I = v_I c - v_Q s
     y_Q = v_I s + v_Q c
-    r   = floor((y + 64) / 128)              for I and Q
+    r   = floor((y + 2^20) / 2^21)           for I and Q
+
+  ``y`` is exact, with 29 fraction bits, and ``|r|`` stays below 2^24.
 
 Slot sum
 ~~~~~~~~
@@ -215,30 +265,38 @@ Accuracy
 ~~~~~~~~
 
 The widths above keep the arithmetic error well below the error of the
-quantized delay (``fraction`` in 1/256 of a sample) and phase. The unit test
-measures the beamformed IQ against a double-precision model of the same
-algorithm, which uses the unquantized delay, phase, weight, kernel and
-``all / live``. The echoes come from a 128-element linear array of 0.3 mm
-pitch at 5 MHz, with a Gaussian pulse, four beams 1,000 fine units apart and
-three dead elements in the aperture.
+quantized delay (``fraction`` in 1/512 of a sample). The unit test measures
+the beamformed IQ against a double-precision model of the same algorithm,
+which uses the unquantized delay, phase, weight, kernel and ``all / live``.
+The echoes come from a 128-element linear array of 0.3 mm pitch at 5 MHz,
+with a Gaussian pulse and four beams 1,000 fine units apart. The delay and
+phase of the pairs are rounded to nearest. Each scene runs with three dead
+elements in the aperture, so that every sample is renormalized, and with
+every element live.
 
 .. list-table::
    :header-rows: 1
 
    * - Input
      - Samples
-     - SNR
+     - SNR, three dead elements
+     - SNR, all live
    * - Six point targets
      - 1,600
-     - 75.2 dB
+     - 80.3 dB
+     - 84.5 dB
    * - Speckle, 6,000 random scatterers
      - 1,600
-     - 72.9 dB
+     - 78.9 dB
+     - 81.6 dB
 
-The requirement is 70 dB. Most of the error comes from the 1/256-sample delay
-of the pair and the 12-bit rotation angle. When the reference uses the
-quantized delay, the speckle figure is 75.9 dB, and when it also uses the
-quantized angle, 81.2 dB, which is the error of the arithmetic above.
+The requirement is 70 dB. With every element live, most of the error comes
+from the 1/512-sample delay of the pair. When the reference uses the quantized
+delay, phase and weight, the figures rise to 90.8 dB (point targets) and
+90.3 dB (speckle), which is the error of the arithmetic above. With dead
+elements, the renormalization gain ``g`` limits both scenes to 81.7 dB,
+because its error is the same for every sample with the same ``all`` and
+``live``.
 
 The unit test (``dv/unit/sum``) also checks every output bit-exactly against a
 C++ model of this section, on random taps, weights, flags and phases, on

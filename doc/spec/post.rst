@@ -50,20 +50,21 @@ significant bit of the 16-bit output.
 Filter
 ~~~~~~
 
-The samples of one beam in one line are numbered ``n`` = 0 to ``depth`` - 1 in
-the order they arrive, with ``n`` = 0 on the sample marked ``sample_first``. Each
-input component ``x[n]`` is first cut to the filter format by dropping four
-fraction bits::
+The samples of one beam in one line are numbered ``n`` = 0 to ``N_run`` - 1 in
+the order they arrive, with ``n`` = 0 on the sample marked ``sample_first``.
+Each input component ``x[n]`` is first rounded to the filter format::
 
-  u0[n] = floor(x[n] / 2^4)
+  u0[n] = floor((x[n] + 2^3) / 2^4)
 
-A half-band stage turns a sequence ``u`` into a sequence at half the rate::
+A half-band stage turns a sequence ``u`` into a sequence at half the rate,
+with output ``i`` centred on input ``2i``::
 
-  v[i] = floor((sum over k of h[k] * u[2i - k] + 2^14) / 2^15)
+  v[i] = floor((sum over k of h[k] * u[2i + 15 - k] + 2^14) / 2^15)
 
 The sum runs over the ``N`` = 31 taps of HB2 (``k`` = 0 to 30) and rounds half
-up. Samples before the start of the line are zero (``u[n]`` = 0 for ``n`` < 0).
-I and Q are filtered separately with the same coefficients.
+up. Samples before the start of the line are zero in every stage (``u[n]`` = 0
+for ``n`` < 0), and ``v[i]`` is formed for ``i`` >= 0 only. I and Q are
+filtered separately with the same coefficients.
 
 The filter has no clamp. Its range is four times the input range, which covers
 the product of the three stage gains (the sum of ``|h[k]|`` is 1.49 times
@@ -75,13 +76,13 @@ The stages form a cascade, ``u1`` = stage(``u0``), ``u2`` = stage(``u1``) and
 ``decim_log2``. With a decimation of 1 the filter is bypassed and ``y`` =
 ``u0``.
 
-The filter is causal. Output ``m`` is centred on input sample ``D * m - (D - 1)
-* 15``, which is ``2m - 15``, ``4m - 45`` or ``8m - 105`` for decimation 2, 4
-and 8. The output sequence is therefore delayed by ``(D - 1) * 15`` input
-samples against the line, and the first outputs of a line contain the zeros
-before its first sample. When you map output samples to range, use this
-centre. Programming a depth that is longer by ``(D - 1) * 15`` samples keeps
-the deepest part of the line in the output.
+Output ``m`` is centred on input sample ``D * m``, so it belongs to the depth
+of baseband sample ``D * m`` of the line. Because each stage looks 15 of its
+input samples ahead, the last outputs need input samples beyond the
+programmed depth ``N``. A line therefore delivers ``N_run = N + 15 (D - 1)``
+samples per beam, ``N`` + 15, ``N`` + 45 and ``N`` + 105 at decimation 2, 4
+and 8, and ``N + 15 (D - 1)`` must not exceed 4,095. The first outputs of a
+line contain the zeros before its first sample.
 
 Output gain
 ~~~~~~~~~~~
@@ -122,7 +123,9 @@ Output samples
 
 A line has ``M`` = ``depth >> decim_log2`` output samples per beam, ``m`` = 0 to
 ``M`` - 1. Output ``m`` of every beam is sent when input ``D * m + P`` of that
-beam arrives, with ``P`` given below. Outputs of a round leave in beam order, so
+beam arrives, with ``P`` given below. Stage 1 runs on odd inputs, stage 2 on
+the input after the stage 1 result it needs, and stage 3 on the next input
+that no other stage uses. Outputs of a round leave in beam order, so
 the output stream is interleaved by sample in the same way as the line packet.
 ``sample_first`` marks ``m`` = 0 and ``sample_last`` marks ``m`` = ``M`` - 1 of
 each beam. Input samples after the last kept output are used by no output.
@@ -135,16 +138,16 @@ each beam. Input samples after the last kept output are used by no output.
      - Output sent at input ``n``
    * - 0
      - none
-     - every ``n``
+     - every ``n`` (``P`` = 0)
    * - 1
-     - 1 when ``n`` mod 2 = 0
-     - ``n`` mod 2 = 0 (``P`` = 0)
+     - 1 when ``n`` is odd
+     - ``n`` odd and ``n`` >= 15 (``P`` = 15)
    * - 2
-     - 1 when ``n`` mod 2 = 0, 2 when ``n`` mod 4 = 1
-     - ``n`` mod 4 = 1 (``P`` = 1)
+     - 1 when ``n`` is odd, 2 when ``n`` mod 4 = 2
+     - ``n`` mod 4 = 2 and ``n`` >= 46 (``P`` = 46)
    * - 3
-     - 1 when ``n`` mod 2 = 0, 2 when ``n`` mod 4 = 1, 3 when ``n`` mod 8 = 3
-     - ``n`` mod 8 = 3 (``P`` = 3)
+     - 1 when ``n`` is odd, 2 when ``n`` mod 4 = 2, 3 when ``n`` mod 8 = 4
+     - ``n`` mod 8 = 4 and ``n`` >= 108 (``P`` = 108)
 
 Each input token computes at most one stage, so every token fits in the 16
 cycles that the shared datapath has for it. The stage outputs ``v[i]`` are the

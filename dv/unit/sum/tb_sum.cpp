@@ -314,6 +314,7 @@ struct Options {
   std::string test = "random";
   std::string name;
   uint64_t seed = 1;
+  bool dead = true;
 };
 
 struct Scene {
@@ -617,9 +618,9 @@ class Harness {
       }
     }
 
-    // A few dead elements so that renormalization is exercised
+    // A few dead elements so that renormalization is exercised, unless the run asks for none
     std::vector<bool> dead(kElements, false);
-    dead[60] = dead[75] = dead[90] = true;
+    if (options_.dead) dead[60] = dead[75] = dead[90] = true;
 
     // Beam lines and pairs
     std::printf("[%8ld] %s scene with %zu scatterers ready\n", cycle_, speckle ? "speckle" : "point",
@@ -706,6 +707,9 @@ int main(int argc, char** argv) {
   }
   if (const char* match = Verilated::commandArgsPlusMatch("seed=")) {
     if (std::strlen(match) > 6) options.seed = std::strtoull(match + 6, nullptr, 10);
+  }
+  if (const char* match = Verilated::commandArgsPlusMatch("dead=")) {
+    if (std::strlen(match) > 6) options.dead = std::strtoul(match + 6, nullptr, 10) != 0;
   }
   if (const char* match = Verilated::commandArgsPlusMatch("name=")) {
     if (std::strlen(match) > 6) options.name = std::string(match + 6);
