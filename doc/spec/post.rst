@@ -118,6 +118,17 @@ gain of 0 gives zero output.
 ``post_all_saturated_q`` is high with an output sample whose I or Q was
 clamped. It raises ``ERR.SATURATED`` and the trailer flag of the line.
 
+Accuracy
+~~~~~~~~
+
+The filter keeps 12 fraction bits of the output LSB, so its own rounding is
+far below the rounding of the output to 16 bits. The unit test
+(``dv/unit/post``, ``post_accuracy_d0`` to ``d3``) filters band-limited noise
+at an output level of about 3,000 LSB rms and unity gain, and compares the
+output with the same cascade in double precision. It measures 80.2 to 80.8 dB
+at every decimation, which is the error of the output rounding alone (0.29 LSB
+rms). At a lower output level the SNR falls by the same number of decibels.
+
 Output samples
 ~~~~~~~~~~~~~~
 

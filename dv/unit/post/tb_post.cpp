@@ -36,6 +36,8 @@ constexpr int64_t kDataLimit = int64_t{1} << 29;
 constexpr int32_t kInputMax = INT32_MAX;
 constexpr int32_t kInputMin = INT32_MIN;
 constexpr int kCentreOutput = 40;
+constexpr double kAccuracyRms = 3000.0;
+constexpr double kAccuracyTarget = 73.0;
 
 struct Line {
   int decim = 0;
@@ -131,6 +133,26 @@ class PostModel {
   }
 
   int64_t peak() const { return peak_; }
+
+  // Same cascade in double precision, in output LSB before the gain
+  std::vector<double> filter_double(const std::vector<int32_t>& x, int decim) const {
+    std::vector<double> u;
+    for (int32_t value : x) u.push_back(value / 65536.0);
+    const int64_t c = centre();
+    for (int s = 0; s < decim; s++) {
+      std::vector<double> v;
+      for (int64_t i = 0; 2 * i + c < static_cast<int64_t>(u.size()); i++) {
+        double acc = 0.0;
+        for (size_t k = 0; k < coeff_.size(); k++) {
+          const int64_t n = 2 * i + c - static_cast<int64_t>(k);
+          if (n >= 0) acc += static_cast<double>(coeff_[k]) * u[static_cast<size_t>(n)];
+        }
+        v.push_back(acc / static_cast<double>(int64_t{1} << frac_));
+      }
+      u = v;
+    }
+    return u;
+  }
 
   static int gain(int64_t y, int g, int* saturated) {
     const int64_t p = y * g;
@@ -366,6 +388,30 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
       line.xi[beams - 1][kCentreOutput << decim] = 8000 << 16;
       line.xq[beams - 1][0] = 8000 << 16;
       if (decim > 0) line.xq[beams - 1][(kCentreOutput << decim) + (1 << (decim - 1))] = 8000 << 16;
+    }
+  } else if (test.rfind("accuracy", 0) == 0) {
+    // Band-limited noise at an output level of about kAccuracyRms LSB, unity gain
+    const int decim = test.back() - '0';
+    Line& line = add_line(decim, kUnityGain, 1024, 4);
+    line.xi.assign(4, {});
+    line.xq.assign(4, {});
+    const double band = 0.3 / (1 << decim);
+    for (int b = 0; b < 4; b++) {
+      std::vector<double> re(line.inputs, 0.0), im(line.inputs, 0.0);
+      for (int tone = 0; tone < 40; tone++) {
+        const double f = band * (2.0 * stim->uniform(0, 10000) / 10000.0 - 1.0);
+        const double phase_re = 2.0 * M_PI * stim->uniform(0, 10000) / 10000.0;
+        const double phase_im = 2.0 * M_PI * stim->uniform(0, 10000) / 10000.0;
+        for (int n = 0; n < line.inputs; n++) {
+          re[n] += std::cos(2.0 * M_PI * f * n + phase_re);
+          im[n] += std::cos(2.0 * M_PI * f * n + phase_im);
+        }
+      }
+      const double scale = kAccuracyRms / std::sqrt(40.0 / 2.0) * 65536.0;
+      for (int n = 0; n < line.inputs; n++) {
+        line.xi[b].push_back(static_cast<int32_t>(std::lround(re[n] * scale)));
+        line.xq[b].push_back(static_cast<int32_t>(std::lround(im[n] * scale)));
+      }
     }
   } else if (test.rfind("random", 0) == 0) {
     const int decim = test.back() - '0';
@@ -619,6 +665,28 @@ int main(int argc, char** argv) {
          " tokens");
   }
   if (g_test == "gain_saturation" && saturations == 0) fail("no saturation was exercised");
+  if (g_test.rfind("accuracy", 0) == 0) {
+    // Output against the double-precision cascade, skipping the outputs that see the line start
+    const Line& line = lines.front();
+    const int skip = 16;
+    double signal = 0.0;
+    double error = 0.0;
+    for (int b = 0; b < line.beams; b++) {
+      const std::vector<double> ri = model.filter_double(line.xi[b], line.decim);
+      const std::vector<double> rq = model.filter_double(line.xq[b], line.decim);
+      const size_t outputs = static_cast<size_t>(line.depth >> line.decim);
+      if (centre_i[b].size() != outputs) fail("accuracy line lost outputs");
+      for (size_t m = skip; m < outputs; m++) {
+        const double gain = line.gain / 256.0;
+        signal += ri[m] * ri[m] * gain * gain + rq[m] * rq[m] * gain * gain;
+        error += std::pow(centre_i[b][m] - ri[m] * gain, 2) + std::pow(centre_q[b][m] - rq[m] * gain, 2);
+      }
+    }
+    const double snr = 10.0 * std::log10(signal / std::max(error, 1e-30));
+    std::printf("tb_post: output rms %.0f LSB, SNR against the double-precision filter %.1f dB, target %.0f dB\n",
+                std::sqrt(signal / (2.0 * line.beams * ((line.depth >> line.decim) - skip))), snr, kAccuracyTarget);
+    if (snr < kAccuracyTarget) fail("post filter SNR " + std::to_string(snr) + " dB below target");
+  }
   if (g_test.rfind("centre", 0) == 0) {
     // The last beam of every line carries the impulses; its outputs arrive one line after the other
     const int outputs = 64;
