@@ -35,13 +35,13 @@ module jbf_sum_lane
   localparam int unsigned RotateShift = SinCosW - 1;
   localparam int RotateHalf = 1 << (RotateShift - 1);
 
-  // Interpolated sample keeps every coefficient fraction bit, split for the 16-bit multipliers
+  // Full-width interpolated sample, split into high and low parts
   localparam int unsigned ValueLowW = InterpCoefFracW;
   localparam int unsigned ValueHighW = IqW;
   localparam int unsigned ValueW = ValueHighW + ValueLowW;
   localparam int ValueMax = (1 << (ValueW - 1)) - 1;
 
-  // Pair term, 8 fraction bits: floor((y + 2^20) / 2^21) taken as high + rounded low
+  // Pair term with 8 fraction bits
   localparam int unsigned TermFracW = 8;
   localparam int unsigned TermShift = SinCosW - 1 - TermFracW;
   localparam int TermHalf = 1 << (ValueLowW + TermShift - 1);
@@ -317,7 +317,8 @@ module jbf_sum_lane
     end
   end
 
-  // Round the low part to the high scale
+  // Round the low part to the high scale. Adding it to the high part and dropping the last
+  // TermShift bits then gives exactly the rounding of the full product sum.
   logic signed [ProductW-1:0] high_i_9_q;
   logic signed [ProductW-1:0] high_q_9_q;
   logic signed [ProductW-1:0] carry_i_9_q;
