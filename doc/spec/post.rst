@@ -79,10 +79,10 @@ The stages form a cascade, ``u1`` = stage(``u0``), ``u2`` = stage(``u1``) and
 Output ``m`` is centred on input sample ``D * m``, so it belongs to the depth
 of baseband sample ``D * m`` of the line. Because each stage looks 15 of its
 input samples ahead, the last outputs need input samples beyond the
-programmed depth ``N``. A line therefore delivers ``N_run = N + 15 (D - 1)``
-samples per beam, ``N`` + 15, ``N`` + 45 and ``N`` + 105 at decimation 2, 4
-and 8, and ``N + 15 (D - 1)`` must not exceed 4,095. The first outputs of a
-line contain the zeros before its first sample.
+programmed ``depth``. A line therefore delivers ``N_run = depth + 15 (D - 1)``
+samples per beam, which is 15, 45 and 105 samples more than ``depth`` at
+decimation 2, 4 and 8, and ``N_run`` must not exceed 4,095. The first outputs
+of a line contain the zeros before its first sample.
 
 Output gain
 ~~~~~~~~~~~
