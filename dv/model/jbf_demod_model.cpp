@@ -133,6 +133,7 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
         }
         Sample out;
         out.exact = {int(saturate((sum_i + (1 << 12)) >> 13, 16)), int(saturate((sum_q + (1 << 12)) >> 13, 16))};
+        out.unrounded = {double(sum_i) / 8192.0, double(sum_q) / 8192.0};
         out.ideal = ideal_sum / 8192.0;
         baseband_[slot].push_back(out);
       }

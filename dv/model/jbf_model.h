@@ -20,6 +20,25 @@ class FrameSource {
 };
 
 
+// Stages of the error budget, each switchable to its bit-exact arithmetic
+enum Stage : unsigned {
+  kStageDemod = 1u << 0,        // demodulator arithmetic up to the ring rounding
+  kStageRingRound = 1u << 1,    // rounding and clamp of the ring sample
+  kStageGeometry = 1u << 2,     // integer geometry of delay and phase, unquantized
+  kStageFraction = 1u << 3,     // delay fraction and 16-bit phase
+  kStageKernel = 1u << 4,       // Q14 interpolation coefficients
+  kStageRotation = 1u << 5,     // 12-bit angle and sine table
+  kStageWeight = 1u << 6,       // weights and the reciprocal of the renormalization
+  kStageSampleRound = 1u << 7,  // interpolated sample rounded before the rotation
+  kStageAccumulate = 1u << 8,   // weighted rotation, pair term and renormalization rounding
+  kStagePost = 1u << 9,         // post filter rounding
+  kStageOutput = 1u << 10,      // output gain rounding and clamp
+  kStageAll = (1u << 11) - 1,
+  // Diagnostics: the integer geometry error split into its mean over the aperture and the rest
+  kStageSharedDelay = 1u << 11,
+  kStageElementDelay = 1u << 12,
+};
+
 struct LineResult {
   std::vector<int16_t> i;  // bit-exact, beam-interleaved as in the packet
   std::vector<int16_t> q;
@@ -27,6 +46,8 @@ struct LineResult {
   std::vector<double> ideal_q;
   std::vector<double> reference_i;  // double precision with the delays of the Geometry section unquantized
   std::vector<double> reference_q;
+  std::vector<std::vector<double>> mixed_i;  // one per budget mask, same scale
+  std::vector<std::vector<double>> mixed_q;
   bool out_of_window = false;
   bool saturated = false;
   bool uncertain = false;  // a weighted tap sits where the ring timing is not specified
@@ -54,6 +75,7 @@ class ReceiveModel {
   // frame0 is the global frame released in slot 0 of the line's fire round
   LineResult line(const Config& config, const Line& line, int64_t frame0);
   int64_t acquired_frame() const { return acquired_frame_; }
+  std::vector<unsigned> budget_masks;  // stage masks to compute alongside, empty for none
 
  private:
   FrameSource& frames_;

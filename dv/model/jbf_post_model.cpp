@@ -47,6 +47,42 @@ int64_t apply_gain(int64_t y, unsigned gain, bool* saturated) {
 
 }  // namespace
 
+std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2, unsigned gain, bool round_filter,
+                               bool round_output) {
+  // Scale to the filter input
+  std::vector<double> u(x.size());
+  for (size_t n = 0; n < x.size(); n++) u[n] = round_filter ? std::floor(x[n] / 16.0) : x[n] / 16.0;
+
+  // Run the half-band cascade
+  const std::vector<int>& h = hb2_coefficients();
+  for (unsigned stage = 0; stage < decim_log2; stage++) {
+    std::vector<double> v((u.size() + 1) / 2);
+    for (size_t i = 0; i < v.size(); i++) {
+      double sum = 0;
+      for (size_t k = 0; k < h.size(); k++) {
+        int64_t index = int64_t(2 * i) - int64_t(k);
+        if (index >= 0 && index < int64_t(u.size())) sum += h[k] * u[index];
+      }
+      v[i] = round_filter ? std::floor((sum + 16384.0) / 32768.0) : sum / 32768.0;
+    }
+    u = v;
+  }
+
+  // Apply the gain
+  size_t kept = x.size() >> decim_log2;
+  std::vector<double> out(kept);
+  for (size_t m = 0; m < kept; m++) {
+    double p = u[m] * double(gain);
+    if (round_output) {
+      double magnitude = std::floor((std::fabs(p) + 524288.0) / 1048576.0);
+      out[m] = std::clamp(p < 0 ? -magnitude : magnitude, -32768.0, 32767.0);
+    } else {
+      out[m] = p / 1048576.0;
+    }
+  }
+  return out;
+}
+
 // One component of one beam through the filter cascade and the gain
 PostOutput post_component(const std::vector<int64_t>& x, const std::vector<double>& ideal, unsigned decim_log2,
                           unsigned gain, const std::vector<int>& hb2) {

@@ -23,7 +23,107 @@ void ReceiveModel::acquired(int64_t acquired_frame) {
 namespace {
 
 // Ideal interpolator: least-squares kernel at the exact fraction
-std::array<double, 4> ideal_kernel(double mu) { return interp_kernel(mu); }
+std::array<double, 4> ideal_kernel(double mu) { return interp_kernel_fast(mu); }
+
+// Kernel at a quantized fraction, from a cache
+const std::array<double, 4>& kernel_at_fraction(unsigned fraction) {
+  static std::vector<std::array<double, 4>> cache;
+  if (cache.empty())
+    for (unsigned f = 0; f < (1u << kFractionBits); f++) cache.push_back(interp_kernel(f / double(1 << kFractionBits)));
+  return cache[fraction];
+}
+
+// Ring sample of one tap in the arithmetic a budget mask selects
+std::complex<double> tap_value(unsigned mask, const Demodulator::Sample& sample) {
+  std::complex<double> value = (mask & kStageDemod) ? sample.unrounded : sample.ideal;
+  if (!(mask & kStageRingRound)) return value;
+  auto round16 = [](double v) { return std::clamp(std::floor(v + 0.5), -32768.0, 32767.0); };
+  return {round16(value.real()), round16(value.imag())};
+}
+
+// One pair term in sum units (256 per ring LSB at unit weight), with the stages of the mask bit-exact
+std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slot, const PairGeometry& pair,
+                                int64_t fire_round, double weight) {
+  // Select the delay and phase
+  const double steps = double(1 << kFractionBits);
+  const double turn = double(1 << kPhaseBits);
+  int64_t base;
+  double phase;
+  std::array<double, 4> h;
+  if ((mask & kStageGeometry) && (mask & kStageFraction)) {
+    base = pair.window_index + 1;
+    phase = double(pair.phase);
+    h = kernel_at_fraction(pair.fraction);
+  } else {
+    double position = (mask & kStageGeometry) ? pair.reference_position : pair.ideal_position;
+    double cycles = (mask & kStageGeometry) ? pair.reference_phase : pair.ideal_phase;
+    if (mask & kStageFraction) {
+      position = std::floor(position * steps + 0.5) / steps;
+      cycles = std::floor(cycles * turn + 0.5) / turn;
+    }
+    base = int64_t(std::floor(position));
+    phase = (cycles - std::floor(cycles)) * turn;
+    double mu = position - double(base);
+    h = (mask & kStageFraction) ? kernel_at_fraction(unsigned(std::lround(mu * steps))) : interp_kernel_fast(mu);
+  }
+  if (mask & kStageKernel)
+    for (double& coefficient : h) coefficient = double(std::lround(16384.0 * coefficient)) / 16384.0;
+
+  // Interpolate
+  std::complex<double> v = 0.0;
+  for (int t = 0; t < 4; t++) {
+    int64_t index = base - 1 + t;
+    if (index < fire_round) continue;
+    const Demodulator::Sample* sample = demod.sample(slot, index);
+    if (sample) v += h[t] * tap_value(mask, *sample);
+  }
+  if (mask & kStageSampleRound) {
+    auto round16 = [](double x) { return std::clamp(std::floor(x + 0.5), -32768.0, 32767.0); };
+    v = {round16(v.real()), round16(v.imag())};
+  }
+
+  // Rotate and weight
+  double cosine, sine;
+  if (mask & kStageRotation) {
+    int table_cosine = 0;
+    int table_sine = 0;
+    unsigned angle = unsigned(std::floor(phase / 16.0)) & 4095;
+    rotation(angle * 16, &table_cosine, &table_sine);
+    cosine = table_cosine / 32768.0;
+    sine = table_sine / 32768.0;
+  } else {
+    double angle = 2.0 * M_PI * phase / turn;
+    cosine = std::cos(angle);
+    sine = std::sin(angle);
+  }
+  double c = 32768.0 * weight * cosine;
+  double s = 32768.0 * weight * sine;
+  if (mask & kStageAccumulate) {
+    c = std::floor(c + 0.5);
+    s = std::floor(s + 0.5);
+  }
+  double y_i = (v.real() * c - v.imag() * s) / 128.0;
+  double y_q = (v.real() * s + v.imag() * c) / 128.0;
+  if (mask & kStageAccumulate) return {std::floor(y_i + 0.5), std::floor(y_q + 0.5)};
+  return {y_i, y_q};
+}
+
+// Beam sample from a slot sum, in sum units
+std::complex<double> mixed_renormalize(unsigned mask, std::complex<double> sum, int64_t all, int64_t live,
+                                       double ideal_all, double ideal_live) {
+  bool exact = mask & kStageWeight;
+  if (exact ? live == 0 : ideal_live <= 0.0) return 0.0;
+  if (exact ? all == live : ideal_all == ideal_live) return sum;
+  double factor = ideal_all / ideal_live;
+  if (exact) {
+    RenormalizeGain gain = renormalize_gain(all, live);
+    factor = std::ldexp(double(gain.g), gain.e - 15);
+  }
+  std::complex<double> value = sum * factor;
+  if (!(mask & kStageAccumulate)) return value;
+  auto round32 = [](double x) { return std::clamp(std::floor(x), -2147483648.0, 2147483647.0); };
+  return {round32(value.real()), round32(value.imag())};
+}
 
 }  // namespace
 
@@ -44,6 +144,9 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
 
   std::vector<std::vector<int64_t>> beam_i(beams), beam_q(beams);
   std::vector<std::vector<double>> ideal_i(beams), ideal_q(beams), reference_i(beams), reference_q(beams);
+  size_t masks = budget_masks.size();
+  std::vector<std::vector<std::vector<double>>> mixed_i(masks, std::vector<std::vector<double>>(beams));
+  std::vector<std::vector<std::vector<double>>> mixed_q = mixed_i;
 
   // Double-precision pair: interpolate at a position, rotate by a phase in cycles
   auto double_pair = [&](int slot, double position, double phase, double weight) {
@@ -72,12 +175,31 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
       int64_t live = 0;
       std::complex<double> ideal_sum = 0.0, reference_sum = 0.0;
       double ideal_all = 0.0, ideal_live = 0.0, reference_all = 0.0, reference_live = 0.0;
+      std::vector<std::complex<double>> mixed_sum(masks, 0.0);
 
+      // Weights of every pair, and the part of the integer delay error shared by the aperture
+      std::array<ApodResult, 128> apods;
+      double shared_weight = 0.0;
+      double shared_position = 0.0;
+      double shared_phase = 0.0;
       for (int slot = 0; slot < 128; slot++) {
         const PairGeometry& pair = geometry.pair(b, slot);
         int element = config.channel_map[slot] & 127;
-        ApodResult apod = apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x,
-                                  point.ideal_center_x);
+        apods[slot] = apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x,
+                              point.ideal_center_x);
+        if (!apods[slot].in_aperture) continue;
+        shared_weight += apods[slot].ideal_weight;
+        shared_position += apods[slot].ideal_weight * (pair.reference_position - pair.ideal_position);
+        shared_phase += apods[slot].ideal_weight * (pair.reference_phase - pair.ideal_phase);
+      }
+      if (shared_weight > 0.0) {
+        shared_position /= shared_weight;
+        shared_phase /= shared_weight;
+      }
+
+      for (int slot = 0; slot < 128; slot++) {
+        const PairGeometry& pair = geometry.pair(b, slot);
+        const ApodResult& apod = apods[slot];
         bool weighted = apod.in_aperture && !apod.dead && apod.weight != 0;
 
         // Window taps and their classification against the ring
@@ -110,6 +232,20 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
           reference_all += apod.reference_weight;
         }
         if (!is_live) continue;
+        for (size_t k = 0; k < masks; k++) {
+          double weight = (budget_masks[k] & kStageWeight) ? w / 32768.0 : apod.ideal_weight;
+          unsigned mask = budget_masks[k];
+          if (mask & (kStageSharedDelay | kStageElementDelay)) {
+            // Split the integer geometry error into its aperture mean and the rest
+            PairGeometry split = pair;
+            bool shared = mask & kStageSharedDelay;
+            split.ideal_position = shared ? pair.ideal_position + shared_position : pair.reference_position - shared_position;
+            split.ideal_phase = shared ? pair.ideal_phase + shared_phase : pair.reference_phase - shared_phase;
+            mixed_sum[k] += mixed_term(mask, *demod_, slot, split, fire_round, weight);
+            continue;
+          }
+          mixed_sum[k] += mixed_term(mask, *demod_, slot, pair, fire_round, weight);
+        }
         ideal_live += apod.ideal_weight;
         reference_live += apod.reference_weight;
         ideal_sum += double_pair(slot, pair.ideal_position, pair.ideal_phase, apod.ideal_weight);
@@ -127,6 +263,12 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
       ideal_q[b].push_back(ideal.imag());
       reference_i[b].push_back(reference.real());
       reference_q[b].push_back(reference.imag());
+      for (size_t k = 0; k < masks; k++) {
+        std::complex<double> value =
+            mixed_renormalize(budget_masks[k], mixed_sum[k], all, live, ideal_all, ideal_live);
+        mixed_i[k][b].push_back(value.real());
+        mixed_q[k][b].push_back(value.imag());
+      }
     }
   }
   demod_->forget_before(fire_round - 512);
@@ -141,6 +283,22 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
     ref_i[b] = post_component(beam_i[b], reference_i[b], config.decim_log2, config.out_gain, hb2);
     ref_q[b] = post_component(beam_q[b], reference_q[b], config.decim_log2, config.out_gain, hb2);
     result.saturated |= out_i[b].saturated || out_q[b].saturated;
+  }
+  result.mixed_i.assign(masks, {});
+  result.mixed_q.assign(masks, {});
+  for (size_t k = 0; k < masks; k++) {
+    bool round_filter = budget_masks[k] & kStagePost;
+    bool round_output = budget_masks[k] & kStageOutput;
+    std::vector<std::vector<double>> post_i(beams), post_q(beams);
+    for (unsigned b = 0; b < beams; b++) {
+      post_i[b] = post_mixed(mixed_i[k][b], config.decim_log2, config.out_gain, round_filter, round_output);
+      post_q[b] = post_mixed(mixed_q[k][b], config.decim_log2, config.out_gain, round_filter, round_output);
+    }
+    for (unsigned m = 0; m < kept; m++)
+      for (unsigned b = 0; b < beams; b++) {
+        result.mixed_i[k].push_back(post_i[b][m]);
+        result.mixed_q[k].push_back(post_q[b][m]);
+      }
   }
   for (unsigned m = 0; m < kept; m++)
     for (unsigned b = 0; b < beams; b++) {

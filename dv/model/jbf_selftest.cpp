@@ -56,6 +56,13 @@ void check_kernel() {
   for (int f = 1; f < 256; f++)
     for (int t = 0; t < 4; t++) asymmetry = std::max(asymmetry, std::abs(table[f][t] - table[256 - f][3 - t]));
   expect(asymmetry <= 1, "kernel symmetry h_t(mu) = h_3-t(1-mu), LSB", asymmetry);
+  double difference = 0.0;
+  for (int k = 0; k <= 1000; k++) {
+    std::array<double, 4> solved = interp_kernel(k / 1000.0);
+    std::array<double, 4> fast = interp_kernel_fast(k / 1000.0);
+    for (int t = 0; t < 4; t++) difference = std::max(difference, std::fabs(solved[t] - fast[t]));
+  }
+  expect(difference < 1e-12, "kernel from the inverse matches the solved kernel", difference);
 }
 
 void check_rotation() {

@@ -28,6 +28,7 @@ class Demodulator {
  public:
   struct Sample {
     std::complex<int> exact;
+    std::complex<double> unrounded;  // exact arithmetic before the ring rounding
     std::complex<double> ideal;
   };
 
@@ -79,11 +80,21 @@ ApodResult apodize(const Config& config, const ApodTerms& terms, int element, un
                    int64_t point_x, int64_t point_z, int64_t center_x, double ideal_center_x);
 
 std::array<double, 4> interp_kernel(double mu);
+std::array<double, 4> interp_kernel_fast(double mu);
 const std::array<std::array<int, 4>, 256>& interp_table();
 void rotation(unsigned phase, int* cosine, int* sine);
 std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
                                 unsigned weight);
+struct RenormalizeGain {
+  int64_t g;
+  int e;
+};
+RenormalizeGain renormalize_gain(int64_t all, int64_t live);
 std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_t live);
+
+// Widths of the delay fraction and of the pair phase
+constexpr int kFractionBits = 8;
+constexpr int kPhaseBits = 16;
 
 // Geometry of one line, stepped through its output samples in order
 struct PairGeometry {
@@ -128,6 +139,10 @@ class LineGeometry {
   std::array<std::array<PairGeometry, 128>, 4> pairs_{};
   std::shared_ptr<State> state_;
 };
+
+// Post filter and gain on a beam in sum units (256 per output LSB at unit gain), rounding only where asked
+std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2, unsigned gain, bool round_filter,
+                               bool round_output);
 
 PostOutput post_component(const std::vector<int64_t>& x, const std::vector<double>& ideal, unsigned decim_log2,
                           unsigned gain, const std::vector<int>& hb2);

@@ -41,6 +41,46 @@ std::array<double, 4> interp_kernel(double mu) {
   return h;
 }
 
+// Same kernel from the inverse of G, computed once, for the double-precision paths
+std::array<double, 4> interp_kernel_fast(double mu) {
+  static long double inverse[4][4];
+  static bool ready = false;
+  if (!ready) {
+    long double g[4][8];
+    for (int t = 0; t < 4; t++)
+      for (int k = 0; k < 4; k++) {
+        g[t][k] = 0.7L * sinc(0.7L * (t - k));
+        g[t][4 + k] = t == k ? 1.0L : 0.0L;
+      }
+    for (int col = 0; col < 4; col++) {
+      int pivot = col;
+      for (int row = col + 1; row < 4; row++)
+        if (std::fabs(double(g[row][col])) > std::fabs(double(g[pivot][col]))) pivot = row;
+      for (int k = 0; k < 8; k++) std::swap(g[col][k], g[pivot][k]);
+      for (int row = 0; row < 4; row++) {
+        if (row == col) continue;
+        long double factor = g[row][col] / g[col][col];
+        for (int k = col; k < 8; k++) g[row][k] -= factor * g[col][k];
+      }
+    }
+    for (int t = 0; t < 4; t++)
+      for (int k = 0; k < 4; k++) inverse[t][k] = g[t][4 + k] / g[t][t];
+    ready = true;
+  }
+  double right[4];
+  for (int k = 0; k < 4; k++) {
+    double x = 0.7 * (k - 1 - mu);
+    right[k] = std::fabs(x) < 1e-300 ? 0.7 : 0.7 * std::sin(M_PI * x) / (M_PI * x);
+  }
+  std::array<double, 4> h;
+  for (int t = 0; t < 4; t++) {
+    double sum = 0.0;
+    for (int k = 0; k < 4; k++) sum += double(inverse[t][k]) * right[k];
+    h[t] = sum;
+  }
+  return h;
+}
+
 const std::array<std::array<int, 4>, 256>& interp_table() {
   static std::array<std::array<int, 4>, 256> table;
   static bool ready = false;
@@ -101,14 +141,19 @@ std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, un
   return {floor_div(y_i + 64, 128), floor_div(y_q + 64, 128)};
 }
 
-std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_t live) {
-  if (live == 0) return {0, 0};
-  if (all == live) return sum;
+RenormalizeGain renormalize_gain(int64_t all, int64_t live) {
   Reciprocal r = reciprocal(uint64_t(live));
   int shift_all = 63 - __builtin_clzll(uint64_t(all));
   int64_t a = int64_t((uint64_t(all) << 15) >> shift_all);
-  int64_t g = floor_div(a * r.y, 1 << 15);
-  int e = std::min(shift_all - r.shift, 22);
+  return {floor_div(a * r.y, 1 << 15), std::min(shift_all - r.shift, 22)};
+}
+
+std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_t live) {
+  if (live == 0) return {0, 0};
+  if (all == live) return sum;
+  RenormalizeGain gain = renormalize_gain(all, live);
+  int64_t g = gain.g;
+  int e = gain.e;
   auto scale = [&](int64_t s) {
     __int128 product = __int128(s) * g;
     __int128 value;

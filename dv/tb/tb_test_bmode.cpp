@@ -5,6 +5,7 @@
 
 #include "../../sw/jbf_regs.h"
 #include "tb_bench.h"
+#include "tb_budget.h"
 #include "tb_program.h"
 
 namespace tb {
@@ -68,31 +69,38 @@ void test_bmode(Env& env, const Args& args) {
   UseCase use_case;
   use_case.beams = unsigned(args.number("beams", 1));
   use_case.lines = unsigned(args.number("lines", 4));
-  use_case.depth = unsigned(args.number("depth", 256));
+  use_case.depth = unsigned(args.number("depth", 560));
   std::string scene = args.text("scene", "point");
   double ready = args.number("ready", 100) / 100.0;
   jbf::Config config = use_case_config(use_case);
-  config.fnumber = unsigned(args.number("fnumber", 0x20));
+  config.fnumber = unsigned(args.number("fnumber", 0x10));
   config.window = unsigned(args.number("window", jbf::kHann));
   env.frontends.only_slot = int(args.number("only_slot", -1));
   std::printf("bmode: %u lines of %u beams, depth %u, %s, TREADY %.0f%%\n", use_case.lines, use_case.beams,
               use_case.depth, scene.c_str(), ready * 100);
-  setup_scene(env, config, scene, args.number("speckle", 20) / 100.0);
+
+  // Scene at the levels of the accuracy figure
+  setup_scene(env, config, scene, 0.0);
+  SceneSpec spec;
+  spec.kind = scene;
+  spec.depth_mm = use_case.depth * 256.0 / kFinePerMm;
+  spec.speckle_dbfs = double(args.number("speckle_dbfs", long(kSpeckleRmsDbfs)));
+  build_scene(env.frontends.scene, config, spec, env.rng);
 
   Bench bench(env);
   bench.first_release_slot = int(args.number("release_slot", 0));
   bench.release_slot_forced = args.number("release_slot", -1) >= 0;
   bench.dump_mismatches = args.number("dump", 0) != 0;
+  bench.verbose = args.number("verbose", 1) != 0;
   bool compare = args.number("compare", 1) != 0;
   bool snr_check = args.number("snr_check", 1) != 0;
   bench.acquire_residue = int(args.number("residue", -1));
   bench.start(config);
   config.sys_offset = bench.calibrate(config);
 
-  // Output gain from the calibration echo, leaving headroom for overlapping targets
-  double gain = config.out_gain * 12000.0 / std::max(1.0, bench.calibration_peak);
-  config.out_gain = uint16_t(std::clamp(std::lround(gain), 1L, 0xFFFFL));
-  std::printf("bmode: output gain 0x%04X from a calibration peak of %.0f\n", config.out_gain, bench.calibration_peak);
+  // Output gain that puts the frame's strongest echo at -1 dBFS in the double-precision model
+  config.out_gain = compare ? output_gain_for(config, env.frontends.scene) : uint16_t(0x0100);
+  std::printf("bmode: output gain 0x%04X\n", config.out_gain);
   config.scan[0].pri = longest_line(config) + 2;
   std::printf("bmode: PRI %u rounds\n", config.scan[0].pri);
   bench.apply(config);
@@ -106,11 +114,14 @@ void test_bmode(Env& env, const Args& args) {
   env.ready_probability = 1.0;
   env.cycle(200);
 
-  // Nothing dropped, nothing truncated
+  // Nothing dropped, nothing truncated, every sample present
   size_t first = env.parser.packets.size() - use_case.lines;
   for (size_t k = first; k < env.parser.packets.size(); k++) {
     const jbf::Packet& packet = env.parser.packets[k];
     env.expect(!packet.trailer.truncated && packet.header.dropped == 0, "packet %zu truncated or after a drop", k);
+    size_t expected = size_t(jbf::samples_per_beam(config, bench.lines[k])) * use_case.beams;
+    env.expect(packet.i.size() == expected && packet.q.size() == expected, "packet %zu has %zu samples, expected %zu",
+               k, packet.i.size(), expected);
   }
   env.expect(env.read(JBF_DROP_COUNT) == 0, "DROP_COUNT not zero");
   env.expect(env.read(JBF_TRUNC_COUNT) == 0, "TRUNC_COUNT not zero");
@@ -118,18 +129,41 @@ void test_bmode(Env& env, const Args& args) {
   env.expect((err & ~(JBF_ERR_ACQUIRED_MASK)) == 0, "ERR 0x%03X after a clean frame", err);
   if (!compare) return;
   env.expect(bench.samples_compared > 0, "no samples compared");
-
-  double snr = bench.snr_db();
   std::printf("bmode: %llu samples compared, %llu bit-exact mismatches, peak %.0f\n",
               static_cast<unsigned long long>(bench.samples_compared),
               static_cast<unsigned long long>(bench.exact_mismatches), bench.peak_magnitude);
-  std::printf("bmode: SNR %.1f dB against the double-precision model (%u beams)\n", snr, use_case.beams);
-  std::printf("bmode: SNR %.1f dB against exact geometry, for information\n", bench.exact_geometry_snr_db());
-  std::printf("bmode: bit-exact model alone reaches %.1f dB against the double-precision model\n",
-              bench.model_noise > 0 ? 10.0 * std::log10(bench.signal_power / bench.model_noise) : 999.0);
   env.expect(bench.exact_mismatches == 0, "%llu samples differ from the bit-exact model",
              static_cast<unsigned long long>(bench.exact_mismatches));
-  if (snr_check) env.expect(snr >= 70.0, "SNR %.1f dB below 70 dB", snr);
+
+  // Worst line and beam against the double-precision model
+  jbf::ReceiveModel model(bench.frames);
+  model.acquired(bench.acquired_frame - bench.first_release_slot);
+  double worst = 999.0;
+  double worst_model = 999.0;
+  std::string worst_where;
+  for (size_t k = first; k < env.parser.packets.size() && k < bench.line_frame0.size(); k++) {
+    const jbf::Packet& packet = env.parser.packets[k];
+    jbf::LineResult result = model.line(config, bench.lines[k], bench.line_frame0[k]);
+    std::vector<double> i(packet.i.begin(), packet.i.end());
+    std::vector<double> q(packet.q.begin(), packet.q.end());
+    std::vector<double> model_i(result.i.begin(), result.i.end());
+    std::vector<double> model_q(result.q.begin(), result.q.end());
+    std::vector<LineSnr> design = beam_line_snr(result, use_case.beams, i, q);
+    std::vector<LineSnr> exact = beam_line_snr(result, use_case.beams, model_i, model_q);
+    for (unsigned b = 0; b < use_case.beams; b++) {
+      if (design[b].db() < worst) {
+        worst = design[b].db();
+        worst_where = "line " + std::to_string(k - first) + " beam " + std::to_string(b);
+      }
+      worst_model = std::min(worst_model, exact[b].db());
+    }
+  }
+  std::printf("bmode: SNR %.1f dB on the worst line (%s) against the double-precision model\n", worst,
+              worst_where.c_str());
+  std::printf("bmode: bit-exact model alone reaches %.1f dB on its worst line\n", worst_model);
+  std::printf("bmode: %.1f dB over the frame against the unquantized integer delays, for information\n",
+              bench.snr_db());
+  if (snr_check) env.expect(worst >= 70.0, "SNR %.1f dB on %s, below 70 dB", worst, worst_where.c_str());
   if (bench.acquire_residue >= 0) {
     env.expect((bench.acquired_frame & 3) == bench.acquire_residue, "acquired at residue %lld, asked for %d",
                static_cast<long long>(bench.acquired_frame & 3), bench.acquire_residue);

@@ -1,0 +1,198 @@
+// Use case 1 scenes and the model-only frame
+
+#include "tb_budget.h"
+
+#include <algorithm>
+#include <cmath>
+
+#include "../model/jbf_stages.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
+constexpr double kFullScale = 8192.0;
+
+// First edge of every element and the first pulse sign of a line fired at a core cycle
+void line_edges(const jbf::Config& config, const jbf::Line& line, int64_t fire_cycle, std::vector<int64_t>* edges,
+                std::vector<int>* sign) {
+  jbf::TxPlan plan = jbf::transmit_plan(config, line);
+  const jbf::Pattern& pattern = config.pattern[line.scan.pattern];
+  unsigned first_on = 0;
+  while (first_on < pattern.length && (pattern.level[first_on] == 0 || pattern.level[first_on] == 3)) first_on++;
+  int level = first_on < pattern.length ? pattern.level[first_on] : 1;
+  edges->assign(128, -1);
+  sign->assign(128, level == 2 ? -1 : 1);
+  for (int e = 0; e < 128; e++)
+    if (plan.delay[e] >= 0)
+      (*edges)[e] = fire_cycle + plan.fire_to_edge + int64_t(first_on * pattern.half_cycle) + plan.delay[e];
+}
+
+jbf::Line line_of(const jbf::Config& config, unsigned firing) {
+  jbf::Line line;
+  line.firing_index = firing;
+  line.firing = config.firing[firing];
+  line.scan = config.scan[line.firing.scan_index];
+  return line;
+}
+
+// Echo field of the central line for a set of scatterers, fired at cycle 0
+struct Probe {
+  double peak = 0.0;
+  double rms = 0.0;
+};
+
+Probe probe_scene(const jbf::Config& config, const EchoScene& model, const std::vector<Scatterer>& scatterers,
+                  double near_mm, double far_mm) {
+  EchoScene scene;
+  scene.element_x = model.element_x;
+  scene.element_z = model.element_z;
+  scene.cycles_per_fine = model.cycles_per_fine;
+  scene.sigma_fine = model.sigma_fine;
+  scene.amplitude_scale = 1.0;
+  scene.scatterers = scatterers;
+  std::vector<int64_t> edges;
+  std::vector<int> sign;
+  line_edges(config, line_of(config, config.firing_count / 2), 0, &edges, &sign);
+  scene.add_firing(edges, sign, config.pattern[config.scan[0].pattern].centroid);
+  int64_t first = int64_t(2.0 * near_mm * kFinePerMm / 128.0);
+  int64_t last = int64_t(2.0 * far_mm * kFinePerMm / 128.0);
+  Probe probe;
+  double sum = 0.0;
+  for (int64_t frame = first; frame <= last; frame++)
+    for (int e = 0; e < 128; e++) {
+      double value = scene.value(frame, e);
+      probe.peak = std::max(probe.peak, std::fabs(value));
+      sum += value * value;
+    }
+  probe.rms = std::sqrt(sum / double(128 * (last - first + 1)));
+  return probe;
+}
+
+}  // namespace
+
+void build_scene(EchoScene& scene, const jbf::Config& config, const SceneSpec& spec, std::mt19937_64& rng) {
+  scene.scatterers.clear();
+  double unit = scene.amplitude_scale;
+  bool points = spec.kind.find("point") != std::string::npos;
+  bool speckle = spec.kind.find("speckle") != std::string::npos;
+
+  // Place point targets on the axis of every line, down to the deepest sample
+  if (points) {
+    const double depths[] = {8.0, 16.0, 24.0, 32.0, 40.0, 44.0};
+    std::vector<Scatterer> targets;
+    for (unsigned f = 0; f < config.firing_count; f++)
+      for (size_t k = 0; k < std::size(depths); k++) {
+        double depth = depths[k] + 0.9 * double(f % 4);
+        if (depth < spec.depth_mm - 1.0) targets.push_back({256.0 * config.firing[f].origin, depth * kFinePerMm, 1.0});
+      }
+    Probe probe = probe_scene(config, scene, targets, 2.0, spec.depth_mm + 4.0);
+    double amplitude = kFullScale * std::pow(10.0, spec.point_dbfs / 20.0) / std::max(probe.peak, 1e-9) / unit;
+    for (Scatterer& target : targets) target.amplitude = amplitude;
+    scene.scatterers.insert(scene.scatterers.end(), targets.begin(), targets.end());
+    std::printf("scene: %zu point targets, peak %.0f LSB at the front end (%.1f dBFS)\n", targets.size(),
+                probe.peak * amplitude * unit, spec.point_dbfs);
+  }
+
+  // Fill the region under every line with speckle, about 8 scatterers per square millimetre
+  if (speckle) {
+    int lowest = INT32_MAX;
+    int highest = INT32_MIN;
+    for (unsigned f = 0; f < config.firing_count; f++) {
+      lowest = std::min(lowest, config.firing[f].origin);
+      highest = std::max(highest, config.firing[f].origin);
+    }
+    double left = lowest * 256.0 / kFinePerMm - 3.0;
+    double right = highest * 256.0 / kFinePerMm + 3.0;
+    double near = 3.0;
+    double far = spec.depth_mm + 2.0;
+    unsigned count = unsigned(8.0 * (right - left) * (far - near));
+    std::uniform_real_distribution<double> lateral(left, right);
+    std::uniform_real_distribution<double> axial(near, far);
+    std::normal_distribution<double> amplitude(0.0, 1.0);
+    std::vector<Scatterer> cloud;
+    for (unsigned k = 0; k < count; k++)
+      cloud.push_back({lateral(rng) * kFinePerMm, axial(rng) * kFinePerMm, amplitude(rng)});
+    Probe probe = probe_scene(config, scene, cloud, 5.0, spec.depth_mm);
+    double scale = kFullScale * std::pow(10.0, spec.speckle_dbfs / 20.0) / std::max(probe.rms, 1e-9) / unit;
+    for (Scatterer& scatterer : cloud) scatterer.amplitude *= scale;
+    scene.scatterers.insert(scene.scatterers.end(), cloud.begin(), cloud.end());
+    std::printf("scene: %u speckle scatterers over %.1f to %.1f mm, RMS %.0f LSB at the front end (%.1f dBFS)\n",
+                count, left, right, probe.rms * scale * unit, spec.speckle_dbfs);
+  }
+}
+
+ModelFrame::ModelFrame(const jbf::Config& config, const EchoScene& scene, uint64_t noise_seed) : config_(config) {
+  config_.sys_offset = 0;
+
+  // Copy the scene without the echoes it already holds
+  EchoScene& own = frontends_.scene;
+  own.element_x = scene.element_x;
+  own.element_z = scene.element_z;
+  own.scatterers = scene.scatterers;
+  own.cycles_per_fine = scene.cycles_per_fine;
+  own.sigma_fine = scene.sigma_fine;
+  own.amplitude_scale = scene.amplitude_scale;
+  frontends_.noise_seed = noise_seed;
+
+  // Fire the lines back to back and place their echoes
+  unsigned pri = longest_line(config_) + 2;
+  unsigned first_beam = 0;
+  for (unsigned f = 0; f < config_.firing_count; f++) {
+    jbf::Line line = line_of(config_, f);
+    line.first_beam = first_beam;
+    first_beam += line.scan.beams;
+    int64_t round = 8 + int64_t(f) * pri;
+    std::vector<int64_t> edges;
+    std::vector<int> sign;
+    line_edges(config_, line, 64 * round, &edges, &sign);
+    frontends_.scene.add_firing(edges, sign, config_.pattern[line.scan.pattern].centroid);
+    lines.push_back(line);
+    frame0_.push_back(4 * round);
+  }
+}
+
+std::vector<jbf::LineResult> ModelFrame::run(const std::vector<unsigned>& masks) {
+  FrameAdapter frames(frontends_);
+  jbf::ReceiveModel model(frames);
+  model.acquired(0);
+  model.budget_masks = masks;
+  std::vector<jbf::LineResult> results;
+  for (size_t k = 0; k < lines.size(); k++) results.push_back(model.line(config_, lines[k], frame0_[k]));
+  return results;
+}
+
+double ideal_peak(const std::vector<jbf::LineResult>& results) {
+  double peak = 0.0;
+  for (const jbf::LineResult& result : results)
+    for (size_t k = 0; k < result.ideal_i.size(); k++)
+      peak = std::max(peak, std::hypot(result.ideal_i[k], result.ideal_q[k]));
+  return peak;
+}
+
+uint16_t output_gain_for(const jbf::Config& config, const EchoScene& scene) {
+  jbf::Config unit = config;
+  unit.out_gain = 0x0100;
+  ModelFrame frame(unit, scene, 1);
+  double peak = ideal_peak(frame.run({}));
+  long gain = std::lround(256.0 * kOutputPeak * 32768.0 / std::max(peak, 1e-9));
+  return uint16_t(std::clamp(gain, 1L, 0xFFFFL));
+}
+
+double LineSnr::db() const { return noise > 0.0 ? 10.0 * std::log10(signal / noise) : 999.0; }
+
+std::vector<LineSnr> beam_line_snr(const jbf::LineResult& result, unsigned beams, const std::vector<double>& i,
+                                   const std::vector<double>& q) {
+  std::vector<LineSnr> out(beams);
+  for (size_t k = 0; k < result.ideal_i.size() && k < i.size(); k++) {
+    LineSnr& beam = out[k % beams];
+    double error_i = i[k] - result.ideal_i[k];
+    double error_q = q[k] - result.ideal_q[k];
+    beam.signal += result.ideal_i[k] * result.ideal_i[k] + result.ideal_q[k] * result.ideal_q[k];
+    beam.noise += error_i * error_i + error_q * error_q;
+  }
+  return out;
+}
+
+}  // namespace tb
