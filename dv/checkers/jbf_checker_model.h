@@ -15,6 +15,7 @@ void pair_term(int fraction, int phase, int weight, const int tap_i[4], const in
 int64_t renormalize(int64_t sum, uint32_t all, uint32_t live);
 
 // Geometry
+constexpr int kFirstCheckedSample = 61;  // 5 mm
 enum { kArrayLinear = 0, kArrayCurved = 1, kArrayPhased = 2 };
 enum { kModeFocused = 0, kModePlane = 1, kModeDiverging = 2 };
 enum { kWindowRect = 0, kWindowHann = 1, kWindowTukey = 2 };
@@ -46,6 +47,7 @@ struct Line {
   int window = 0;
   int tukey_taper = 0;
   int cos_limit = 0;
+  int fraction_bits = 8;
   int channel_map[128] = {};
   int element_x[128] = {};
   int element_z[128] = {};
@@ -90,5 +92,18 @@ Line* line_get(int handle);
 DelayResult check_delay(const Line& line, const PairInput& pair);
 WeightResult check_weight(const Line& line, const PairInput& pair, int in_aperture, int weight);
 double exact_delay(const Line& line, int lane, int channel, int beam, int sample);
+
+// Delay totals since the last clear, for the tests that read them
+struct DelaySummary {
+  uint64_t checked = 0;
+  uint64_t near = 0;
+  uint64_t outside = 0;
+  double worst = 0.0;
+  double worst_near = 0.0;
+  int worst_beam = 0;
+  int worst_sample = 0;
+  int worst_slot = 0;
+};
+DelaySummary& delay_summary();
 
 }  // namespace jbf_checker

@@ -66,6 +66,11 @@ module jbf_geometry_checker
     input int cos_limit
   );
 
+  import "DPI-C" function void jbf_geometry_line_fraction(
+    input int handle,
+    input int fraction_bits
+  );
+
   import "DPI-C" function void jbf_geometry_line_phase(
     input int handle,
     input int nco_step,
@@ -205,6 +210,7 @@ module jbf_geometry_checker
     end
     jbf_geometry_line_apod(handle, int'(regs_all_cfg_q.fnumber), int'(regs_all_cfg_q.window),
                            int'(regs_all_cfg_q.tukey_taper), int'(regs_all_cfg_q.cos_limit));
+    jbf_geometry_line_fraction(handle, int'(FracW));
     entry = '{handle: handle, fire_cycle: cycle_count};
     delay_pending.push_back(entry);
     apod_pending.push_back(entry);

@@ -134,8 +134,9 @@ DelayResult check_delay(const Line& line, const PairInput& pair) {
 
   // Recover the delay the pair carries
   int whole = wrap16(static_cast<int64_t>(pair.window_index) - line.fire_round + 1);
-  double position = 256.0 * whole + pair.fraction;
-  double used = 2.0 * position - kDemodDelayFine + 128.0 * (pair.channel % 4);
+  double steps = std::ldexp(1.0, line.fraction_bits);
+  double position = steps * whole + pair.fraction;
+  double used = position * 512.0 / steps - kDemodDelayFine + 128.0 * (pair.channel % 4);
 
   // Compare it with the exact delay, taking the nearer branch at the focal plane
   double base = line.t0 + line.sys_offset + receive;
@@ -233,6 +234,11 @@ WeightResult check_weight(const Line& line, const PairInput& pair, int in_apertu
   return result;
 }
 
+DelaySummary& delay_summary() {
+  static DelaySummary summary;
+  return summary;
+}
+
 double exact_delay(const Line& line, int lane, int channel, int beam, int sample) {
   int element = line.channel_map[(16 * lane + channel) & 127];
   Point point = line.point(beam, sample);
@@ -286,6 +292,12 @@ void jbf_geometry_line_apod(int handle, int fnumber, int window, int tukey_taper
   line->cos_limit = cos_limit;
 }
 
+void jbf_geometry_line_fraction(int handle, int fraction_bits) {
+  jbf_checker::Line* line = jbf_checker::line_get(handle);
+  if (line == nullptr) return;
+  line->fraction_bits = fraction_bits;
+}
+
 void jbf_geometry_line_phase(int handle, int nco_step, int nco_phase) {
   jbf_checker::Line* line = jbf_checker::line_get(handle);
   if (line == nullptr) return;
@@ -305,6 +317,24 @@ int jbf_geometry_check_delay(int handle, int lane, int channel, int beam, int sa
   *phase_error = result.phase_error;
   *phase_tolerance = result.phase_tolerance;
   *range_error = range - result.range_exact;
+
+  // Keep the totals that the tests print
+  jbf_checker::DelaySummary& summary = jbf_checker::delay_summary();
+  double error = std::fabs(result.delay_error);
+  if (!result.in_limits) {
+    summary.outside++;
+  } else if (sample < jbf_checker::kFirstCheckedSample) {
+    summary.near++;
+    summary.worst_near = std::max(summary.worst_near, error);
+  } else {
+    summary.checked++;
+    if (error > summary.worst) {
+      summary.worst = error;
+      summary.worst_beam = beam;
+      summary.worst_sample = sample;
+      summary.worst_slot = 16 * lane + channel;
+    }
+  }
   return result.in_limits ? 1 : 0;
 }
 

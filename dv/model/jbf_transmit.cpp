@@ -19,8 +19,10 @@ TxPlan transmit_plan(const Config& config, const Line& line) {
   plan.delay.fill(-1);
   plan.fire_to_edge = 3;
 
-  // Direction and arc angles in 1/128 degree
+  // Direction and arc angles in 1/128 degree; a focused firing on a curved array points along its central beam
   int direction_angle = 32 * (line.firing.mode == kFocused ? line.firing.angle : line.scan.tx_angle);
+  if (line.firing.mode == kFocused && config.array_type == kCurved)
+    direction_angle = int(int16_t(uint16_t((16 * line.firing.origin + direction_angle) & 0xFFFF)));
   SinCos direction = sincos_unit(direction_angle);
   int64_t origin_x = 256 * int64_t(line.firing.origin);
   int64_t origin_z = 0;
