@@ -131,7 +131,7 @@ struct LineForecast {
   uint64_t weighted = 0;
   uint64_t before_start = 0;     // weighted pairs with a tap before the firing's first sample
   uint64_t out_of_window = 0;    // weighted pairs with a tap the ring does not hold
-  uint64_t boundary = 0;         // weighted pairs with a tap on R - 257, R - 256, R - 1 or R
+  uint64_t disputed = 0;         // weighted pairs with a tap where the ring rule of the bench model differs
   uint64_t entered = 0;          // pairs whose element enters the aperture after sample 0
   unsigned first_out_of_window = UINT32_MAX;
   unsigned read_lag = 0;
@@ -177,19 +177,20 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
         if (!apod.in_aperture || apod.dead || apod.weight == 0) continue;
         forecast.weighted++;
         int64_t newest = newest_seen(round, b, slot % 16);
-        bool before = false, outside = false, boundary = false;
+        bool before = false, outside = false, disputed = false;
         for (int t = 0; t < 4; t++) {
           if ((pair.tap_before_start >> t) & 1) {
             before = true;
             continue;
           }
           int64_t index = pair.window_index + t;
-          outside |= index > newest || index < newest - 255;
-          boundary |= index == round - 257 || index == round - 256 || index == round - 1 || index == round;
+          bool held = index <= newest && index >= newest - 255;
+          outside |= !held;
+          disputed |= held != (index >= round - 255 && index <= round - 2);
           forecast.worst_excess_rounds = std::max(forecast.worst_excess_rounds, double(index - newest));
         }
         forecast.before_start += before;
-        forecast.boundary += boundary;
+        forecast.disputed += disputed;
         if (outside) {
           forecast.out_of_window++;
           forecast.first_out_of_window = std::min(forecast.first_out_of_window, n);
@@ -254,27 +255,27 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
               config.sys_offset, config.out_gain, config.read_lag);
 
   // Forecast of every line from the model alone
-  uint64_t before_start = 0, entered = 0, predicted_oow = 0, boundary = 0;
+  uint64_t before_start = 0, entered = 0, predicted_oow = 0, disputed = 0;
   for (unsigned f = 0; f < config.firing_count; f++) {
     jbf::Line line;
     line.firing = config.firing[f];
     line.scan = config.scan[line.firing.scan_index];
     LineForecast forecast = forecast_line(config, line);
     std::printf("%s: line %u: mode %u origin %d angle %d tx angle %d focus %u, read lag %u, outer beam %.3f deg, "
-                "%llu weighted pairs, %llu before the start, %llu out of window (first at sample %d), %llu on the "
-                "ring boundary, %llu aperture entries, latest tap %+.0f rounds from the newest sample\n",
+                "%llu weighted pairs, %llu before the start, %llu out of window (first at sample %d), %llu where "
+                "the bench model's ring rule differs, %llu aperture entries, latest tap %+.0f rounds from the newest sample\n",
                 scenario.name.c_str(), f, line.firing.mode, line.firing.origin, line.firing.angle, line.scan.tx_angle,
                 line.firing.focus, forecast.read_lag, forecast.edge_angle / 128.0,
                 static_cast<unsigned long long>(forecast.weighted),
                 static_cast<unsigned long long>(forecast.before_start),
                 static_cast<unsigned long long>(forecast.out_of_window),
                 forecast.first_out_of_window == UINT32_MAX ? -1 : int(forecast.first_out_of_window),
-                static_cast<unsigned long long>(forecast.boundary), static_cast<unsigned long long>(forecast.entered),
+                static_cast<unsigned long long>(forecast.disputed), static_cast<unsigned long long>(forecast.entered),
                 forecast.worst_excess_rounds);
     before_start += forecast.before_start;
     entered += forecast.entered;
     predicted_oow += forecast.out_of_window;
-    boundary += forecast.boundary;
+    disputed += forecast.disputed;
     outcome.forecasts.push_back(forecast);
   }
 
@@ -308,14 +309,15 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   env.expect((err & ~allowed) == 0, "ERR 0x%03X after the frame", err);
 
   // Out-of-window events against the forecast
-  std::printf("%s: OOW_COUNT %u, forecast %llu weighted pairs out of window (%llu on the ring boundary)\n",
-              scenario.name.c_str(), outcome.oow_count, static_cast<unsigned long long>(predicted_oow),
-              static_cast<unsigned long long>(boundary));
+  std::printf("%s: OOW_COUNT %u, forecast %llu weighted pairs out of window\n", scenario.name.c_str(),
+              outcome.oow_count, static_cast<unsigned long long>(predicted_oow));
+  env.expect(disputed == 0, "%llu weighted pairs read a tap that the bench model classifies differently from Echo ring",
+             static_cast<unsigned long long>(disputed));
   if (scenario.expect_out_of_window) {
     env.expect(predicted_oow > 0, "the geometry was meant to leave the ring, but the model forecasts no loss");
     env.expect(outcome.oow_count > 0, "OOW_COUNT is zero");
-    env.expect(outcome.oow_count <= predicted_oow + boundary, "OOW_COUNT %u above the %llu pairs that can be lost",
-               outcome.oow_count, static_cast<unsigned long long>(predicted_oow + boundary));
+    env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,
+               static_cast<unsigned long long>(predicted_oow));
     env.expect((err & JBF_ERR_OUT_OF_WINDOW_MASK) != 0, "ERR.OUT_OF_WINDOW not raised");
     env.expect(outcome.any_trailer_oow, "no trailer marked out of window");
   } else {
@@ -456,23 +458,25 @@ void test_diverging(Env& env, const Args& args) {
 void test_wide_mla(Env& env, const Args& args) {
   Scenario scenario;
   scenario.name = "wide_mla";
-  unsigned depth = unsigned(args.number("depth", 700));
-  double focus_mm = double(args.number("focus_mm", 21));
+  unsigned depth = unsigned(args.number("depth", 1900));
+  double focus_mm = double(args.number("focus_mm", 150));
+  unsigned lines = unsigned(args.number("lines", 1));
   jbf::Config probe = phased_probe(2.5);
   scenario.calibration = calibration_for(probe, 15.0);
   jbf::Config& config = scenario.imaging;
   config = probe;
   config.scan[0] = scan_entry(4, 255, depth);
   config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, 0, focus_units(focus_mm)));
-  config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, quarter_degrees(30.0), focus_units(focus_mm)));
-  config.firing_count = 2;
+  if (lines > 1) config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, quarter_degrees(30.0), focus_units(focus_mm)));
+  config.firing_count = unsigned(config.firing.size());
   double outer = 3.0 * 255.0 / 128.0 * M_PI / 180.0;
   double margin = focus_units(focus_mm) * kFocusStep * (1.0 - std::cos(outer));
   config.read_lag = unsigned(std::ceil(margin / 512.0));
   if (args.number("read_lag", -1) >= 0) config.read_lag = unsigned(args.number("read_lag", 0));
   std::printf("wide_mla: outer beams %.2f deg off the firing direction, stated margin %.0f fine units\n",
               outer * 180.0 / M_PI, margin);
-  add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 30.0, 50.0}, depth);
+  add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 60.0, 140.0, 160.0, 250.0},
+                   depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
   run_scenario(env, args, scenario);
 }
@@ -501,13 +505,13 @@ void test_linear_ends(Env& env, const Args& args) {
 }
 
 // MLA beams that start before the firing's own time zero: a single element fires at the origin with a
-// focus 2.6 mm away at 45 degrees, and the beams on the far side see delays before the fire
+// focus 2.6 mm away at 60 degrees, and the beams on the far side see delays before the fire
 void test_before_start(Env& env, const Args& args) {
   Scenario scenario;
   scenario.name = "before_start";
   unsigned depth = unsigned(args.number("depth", 128));
-  jbf::Config probe = linear_probe(1024.0, 5.0);
-  for (int e = 0; e < 128; e++) probe.element_x[e] = (e - 64) * 1024;
+  jbf::Config probe = linear_probe(256.0, 5.0);
+  for (int e = 0; e < 128; e++) probe.element_x[e] = (e - 64) * 256;
   scenario.calibration = calibration_for(probe, 15.0);
   jbf::Config& config = scenario.imaging;
   config = probe;
@@ -516,10 +520,12 @@ void test_before_start(Env& env, const Args& args) {
   config.tx_aperture = 1;
   config.pattern[0].centroid = 0;
   config.scan[0] = scan_entry(4, 255, depth);
-  config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, quarter_degrees(45.0), 1));
+  config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, quarter_degrees(60.0), 1));
   config.firing_count = 1;
+  config.read_lag = 2;
   scenario.keep_sys_offset_zero = true;
-  scenario.tone = 1500.0;
+  scenario.tone = 300.0;
+  scenario.gain_peak = 3000.0;
   scenario.snr_check = false;
   scenario.min_before_start = 1;
   add_polar_points(scenario.scatterers, 0.0, {0.0}, {6.0}, depth);
@@ -543,7 +549,11 @@ void test_past_ring(Env& env, const Args& args) {
   config.firing.push_back(firing_entry(jbf::kFocused, 0, origin, 0, focus_units(8.0)));
   config.firing_count = 1;
   config.tx_aperture = uint32_t(fine(4.0));
-  scenario.tone = 1500.0;
+
+  // Keep weights on channels 0, 4, 8 and 12 only, where the newest sample a pair sees is its own round
+  for (int e = 0; e < 128; e++) config.dead[e] = e % 4 != 0;
+  scenario.tone = 300.0;
+  scenario.gain_peak = 3000.0;
   scenario.snr_check = false;
   scenario.expect_out_of_window = true;
   add_polar_points(scenario.scatterers, origin * 256.0 / kFinePerMm, {0.0}, {6.0, 8.0}, depth);
