@@ -9,10 +9,13 @@ namespace jbf_checker {
 
 namespace {
 
+constexpr int kFractionSteps = 512;
+
 struct Tables {
-  int interp[256][4];
+  int interp[kFractionSteps][4];
   int cosine[512];
   int sine[512];
+  int64_t step[16];
   Tables();
 };
 
@@ -45,8 +48,8 @@ void solve4(double matrix[4][4], double rhs[4], double out[4]) {
 
 Tables::Tables() {
   // Build the least-squares kernel from its definition
-  for (int f = 0; f < 256; f++) {
-    double mu = f / 256.0;
+  for (int f = 0; f < kFractionSteps; f++) {
+    double mu = f / double(kFractionSteps);
     double gram[4][4];
     double target[4];
     double taps[4];
@@ -64,6 +67,9 @@ Tables::Tables() {
     cosine[j] = static_cast<int>(std::lround(32767.0 * std::cos(angle)));
     sine[j] = static_cast<int>(std::lround(32767.0 * std::sin(angle)));
   }
+
+  // Build the residual steps of the low phase bits
+  for (int e = 0; e < 16; e++) step[e] = std::llround(33554432.0 * 2.0 * M_PI * (e - 8) / 65536.0);
 }
 
 const Tables& tables() {
@@ -86,21 +92,30 @@ int bit_length(uint64_t value) {
 
 }  // namespace
 
-int interp_coef(int fraction, int tap) { return tables().interp[fraction & 255][tap & 3]; }
+int interp_coef(int fraction, int tap) { return tables().interp[fraction & (kFractionSteps - 1)][tap & 3]; }
 
 void rotation(int phase, int* cosine, int* sine) {
   const Tables& table = tables();
   int p = (phase & 0xFFFF) >> 4;
+  int residual_index = phase & 15;
   int octant = p >> 9;
   int index = p & 511;
   int j = (octant & 1) ? 511 - index : index;
   int k = table.cosine[j];
   int s = table.sine[j];
-  static const int kCosSel[8] = {0, 1, 1, 0, 0, 1, 1, 0};
+  static const int kSwap[8] = {0, 1, 1, 0, 0, 1, 1, 0};
   static const int kCosSign[8] = {1, 1, -1, -1, -1, -1, 1, 1};
   static const int kSinSign[8] = {1, 1, 1, 1, -1, -1, -1, -1};
-  *cosine = kCosSign[octant] * (kCosSel[octant] ? s : k);
-  *sine = kSinSign[octant] * (kCosSel[octant] ? k : s);
+  static const int kStepSign[8] = {1, 1, -1, -1, 1, 1, -1, -1};
+  int64_t a = kSwap[octant] ? s : k;
+  int64_t b = kSwap[octant] ? k : s;
+  int64_t e = kStepSign[octant] * table.step[residual_index];
+
+  // Correct the table angle by the residual, to first order
+  int64_t a_corrected = floor_shift(256 * a - floor_shift(b * e, 17) + 128, 8);
+  int64_t b_corrected = floor_shift(256 * b + floor_shift(a * e, 17) + 128, 8);
+  *cosine = static_cast<int>(kCosSign[octant] * a_corrected);
+  *sine = static_cast<int>(kSinSign[octant] * b_corrected);
 }
 
 void recip(uint32_t operand, int64_t* y, int* shift) {
@@ -127,8 +142,8 @@ void pair_term(int fraction, int phase, int weight, const int tap_i[4], const in
     acc_i += int64_t{interp_coef(fraction, t)} * tap_i[t];
     acc_q += int64_t{interp_coef(fraction, t)} * tap_q[t];
   }
-  int64_t v_i = clamp(floor_shift(acc_i + 8192, 14), -32768, 32767);
-  int64_t v_q = clamp(floor_shift(acc_q + 8192, 14), -32768, 32767);
+  int64_t v_i = clamp(acc_i, -(int64_t{1} << 29), (int64_t{1} << 29) - 1);
+  int64_t v_q = clamp(acc_q, -(int64_t{1} << 29), (int64_t{1} << 29) - 1);
 
   // Fold the weight into the rotation
   int cosine = 0;
@@ -140,8 +155,8 @@ void pair_term(int fraction, int phase, int weight, const int tap_i[4], const in
   // Rotate and round to 8 fraction bits
   int64_t y_i = v_i * c - v_q * s;
   int64_t y_q = v_i * s + v_q * c;
-  *r_i = floor_shift(y_i + 64, 7);
-  *r_q = floor_shift(y_q + 64, 7);
+  *r_i = floor_shift(y_i + (int64_t{1} << 20), 21);
+  *r_q = floor_shift(y_q + (int64_t{1} << 20), 21);
 }
 
 int64_t renormalize(int64_t sum, uint32_t all, uint32_t live) {

@@ -10,12 +10,13 @@ namespace jbf {
 
 namespace {
 
+// One half-band stage, output i centred on input 2i
 std::vector<int64_t> halfband_exact(const std::vector<int64_t>& u, const std::vector<int>& h) {
   std::vector<int64_t> v((u.size() + 1) / 2);
   for (size_t i = 0; i < v.size(); i++) {
     int64_t sum = 0;
     for (size_t k = 0; k < h.size(); k++) {
-      int64_t index = int64_t(2 * i) - int64_t(k);
+      int64_t index = int64_t(2 * i) + 15 - int64_t(k);
       if (index >= 0 && index < int64_t(u.size())) sum += int64_t(h[k]) * u[index];
     }
     v[i] = floor_div(sum + (1 << 14), 1 << 15);
@@ -28,7 +29,7 @@ std::vector<double> halfband_ideal(const std::vector<double>& u, const std::vect
   for (size_t i = 0; i < v.size(); i++) {
     double sum = 0;
     for (size_t k = 0; k < h.size(); k++) {
-      int64_t index = int64_t(2 * i) - int64_t(k);
+      int64_t index = int64_t(2 * i) + 15 - int64_t(k);
       if (index >= 0 && index < int64_t(u.size())) sum += h[k] * u[index];
     }
     v[i] = sum / 32768.0;
@@ -47,11 +48,15 @@ int64_t apply_gain(int64_t y, unsigned gain, bool* saturated) {
 
 }  // namespace
 
+size_t run_length(unsigned depth, unsigned decim_log2) { return depth + 15 * ((1u << decim_log2) - 1); }
+
+size_t kept_outputs(size_t run, unsigned decim_log2) { return (run - 15 * ((size_t{1} << decim_log2) - 1)) >> decim_log2; }
+
 std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2, unsigned gain, bool round_filter,
                                bool round_output) {
   // Scale to the filter input
   std::vector<double> u(x.size());
-  for (size_t n = 0; n < x.size(); n++) u[n] = round_filter ? std::floor(x[n] / 16.0) : x[n] / 16.0;
+  for (size_t n = 0; n < x.size(); n++) u[n] = round_filter ? std::floor((x[n] + 8.0) / 16.0) : x[n] / 16.0;
 
   // Run the half-band cascade
   const std::vector<int>& h = hb2_coefficients();
@@ -60,7 +65,7 @@ std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2
     for (size_t i = 0; i < v.size(); i++) {
       double sum = 0;
       for (size_t k = 0; k < h.size(); k++) {
-        int64_t index = int64_t(2 * i) - int64_t(k);
+        int64_t index = int64_t(2 * i) + 15 - int64_t(k);
         if (index >= 0 && index < int64_t(u.size())) sum += h[k] * u[index];
       }
       v[i] = round_filter ? std::floor((sum + 16384.0) / 32768.0) : sum / 32768.0;
@@ -69,7 +74,7 @@ std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2
   }
 
   // Apply the gain
-  size_t kept = x.size() >> decim_log2;
+  size_t kept = kept_outputs(x.size(), decim_log2);
   std::vector<double> out(kept);
   for (size_t m = 0; m < kept; m++) {
     double p = u[m] * double(gain);
@@ -88,14 +93,14 @@ PostOutput post_component(const std::vector<int64_t>& x, const std::vector<doubl
                           unsigned gain, const std::vector<int>& hb2) {
   PostOutput out;
   std::vector<int64_t> u(x.size());
-  for (size_t n = 0; n < x.size(); n++) u[n] = floor_div(x[n], 1 << 4);
+  for (size_t n = 0; n < x.size(); n++) u[n] = floor_div(x[n] + (1 << 3), 1 << 4);
   std::vector<double> w(ideal.size());
   for (size_t n = 0; n < ideal.size(); n++) w[n] = ideal[n] * 4096.0;
   for (unsigned stage = 0; stage < decim_log2; stage++) {
     u = halfband_exact(u, hb2);
     w = halfband_ideal(w, hb2);
   }
-  size_t kept = x.size() >> decim_log2;
+  size_t kept = kept_outputs(x.size(), decim_log2);
   out.exact.resize(kept);
   out.ideal.resize(kept);
   for (size_t m = 0; m < kept; m++) {

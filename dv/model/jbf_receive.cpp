@@ -29,7 +29,7 @@ std::array<double, 4> ideal_kernel(double mu) { return interp_kernel_fast(mu); }
 const std::array<double, 4>& kernel_at_fraction(unsigned fraction) {
   static std::vector<std::array<double, 4>> cache;
   if (cache.empty())
-    for (unsigned f = 0; f < (1u << kFractionBits); f++) cache.push_back(interp_kernel(f / double(1 << kFractionBits)));
+    for (int f = 0; f < kFractionSteps; f++) cache.push_back(interp_kernel(f / double(kFractionSteps)));
   return cache[fraction];
 }
 
@@ -45,7 +45,7 @@ std::complex<double> tap_value(unsigned mask, const Demodulator::Sample& sample)
 std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slot, const PairGeometry& pair,
                                 int64_t fire_round, double weight) {
   // Select the delay and phase
-  const double steps = double(1 << kFractionBits);
+  const double steps = double(kFractionSteps);
   const double turn = double(1 << kPhaseBits);
   int64_t base;
   double phase;
@@ -78,19 +78,22 @@ std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slo
     if (sample) v += h[t] * tap_value(mask, *sample);
   }
   if (mask & kStageSampleRound) {
-    auto round16 = [](double x) { return std::clamp(std::floor(x + 0.5), -32768.0, 32767.0); };
-    v = {round16(v.real()), round16(v.imag())};
+    auto clamp30 = [](double x) { return std::clamp(x, -32768.0, 32768.0 - 1.0 / 16384.0); };
+    v = {clamp30(v.real()), clamp30(v.imag())};
   }
 
   // Rotate and weight
   double cosine, sine;
   if (mask & kStageRotation) {
+    // Take the table's error at the nearest whole phase, so that the phase itself stays exact
+    double whole = std::floor(phase + 0.5);
     int table_cosine = 0;
     int table_sine = 0;
-    unsigned angle = unsigned(std::floor(phase / 16.0)) & 4095;
-    rotation(angle * 16, &table_cosine, &table_sine);
-    cosine = table_cosine / 32768.0;
-    sine = table_sine / 32768.0;
+    rotation(unsigned(int64_t(whole)) & 0xFFFF, &table_cosine, &table_sine);
+    std::complex<double> table(table_cosine / 32768.0, table_sine / 32768.0);
+    if (whole != phase) table *= std::polar(1.0, 2.0 * M_PI * (phase - whole) / turn);
+    cosine = table.real();
+    sine = table.imag();
   } else {
     double angle = 2.0 * M_PI * phase / turn;
     cosine = std::cos(angle);
@@ -140,7 +143,7 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
   result.read_lag = geometry.read_lag();
   ApodTerms terms = apod_terms(config);
   unsigned beams = line.scan.beams;
-  unsigned depth = line.scan.depth;
+  unsigned depth = unsigned(run_length(line.scan.depth, config.decim_log2));
 
   std::vector<std::vector<int64_t>> beam_i(beams), beam_q(beams);
   std::vector<std::vector<double>> ideal_i(beams), ideal_q(beams), reference_i(beams), reference_q(beams);

@@ -53,8 +53,9 @@ void check_kernel() {
   expect(table[0][0] == 0 && table[0][1] == 16384 && table[0][2] == 0 && table[0][3] == 0,
          "kernel passes tap 1 at mu 0", table[0][1]);
   int asymmetry = 0;
-  for (int f = 1; f < 256; f++)
-    for (int t = 0; t < 4; t++) asymmetry = std::max(asymmetry, std::abs(table[f][t] - table[256 - f][3 - t]));
+  for (int f = 1; f < kFractionSteps; f++)
+    for (int t = 0; t < 4; t++)
+      asymmetry = std::max(asymmetry, std::abs(table[f][t] - table[kFractionSteps - f][3 - t]));
   expect(asymmetry <= 1, "kernel symmetry h_t(mu) = h_3-t(1-mu), LSB", asymmetry);
   double difference = 0.0;
   for (int k = 0; k <= 1000; k++) {
@@ -67,13 +68,22 @@ void check_kernel() {
 
 void check_rotation() {
   double worst = 0.0;
-  for (unsigned phase = 0; phase < 65536; phase += 7) {
+  double power = 0.0;
+  bool in_range = true;
+  for (unsigned phase = 0; phase < 65536; phase++) {
     int c, s;
     rotation(phase, &c, &s);
     double angle = 2.0 * M_PI * phase / 65536.0;
-    worst = std::max(worst, std::hypot(c / 32767.0 - std::cos(angle), s / 32767.0 - std::sin(angle)));
+    double error_c = c - 32767.0 * std::cos(angle);
+    double error_s = s - 32767.0 * std::sin(angle);
+    worst = std::max(worst, std::max(std::fabs(error_c), std::fabs(error_s)));
+    power += error_c * error_c + error_s * error_s;
+    in_range = in_range && std::abs(c) <= 32767 && std::abs(s) <= 32767;
   }
-  expect(worst < M_PI / 4096 * 1.01 + 1e-4, "rotation error against exp(j 2 pi phase / 65536)", worst);
+  double rms_db = 10.0 * std::log10(power / 2.0 / 65536.0 / (32767.0 * 32767.0));
+  expect(worst <= 1.3, "rotation error against 32767 exp(j 2 pi phase / 65536), LSB", worst);
+  expect(rms_db <= -95.0 + 0.5, "rotation rms error, dB of full scale (spec -95)", rms_db);
+  expect(in_range, "rotation stays within 32767", in_range);
 }
 
 void check_demod() {
@@ -135,11 +145,11 @@ void check_pair() {
   for (int k = 0; k < 20000; k++) {
     std::array<std::complex<int>, 4> taps;
     for (auto& t : taps) t = {tap(rng), tap(rng)};
-    unsigned fraction = unsigned(rng() % 256);
+    unsigned fraction = unsigned(rng() % kFractionSteps);
     unsigned phase = unsigned(rng() % 65536);
     unsigned weight = unsigned(rng() % 32769);
     std::complex<int64_t> r = pair_term(taps, fraction, phase, weight);
-    std::array<double, 4> h = interp_kernel(fraction / 256.0);
+    std::array<double, 4> h = interp_kernel(fraction / double(kFractionSteps));
     std::complex<double> v = 0;
     for (int t = 0; t < 4; t++) v += h[t] * std::complex<double>(taps[t].real(), taps[t].imag());
     double angle = 2.0 * M_PI * phase / 65536.0;

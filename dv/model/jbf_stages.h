@@ -13,6 +13,11 @@
 
 namespace jbf {
 
+// Widths of the delay fraction and of the pair phase
+constexpr int kFractionBits = 9;
+constexpr int kFractionSteps = 1 << kFractionBits;
+constexpr int kPhaseBits = 16;
+
 struct PostOutput {
   std::vector<int16_t> exact;
   std::vector<double> ideal;  // output LSB, no rounding or saturation
@@ -81,7 +86,7 @@ ApodResult apodize(const Config& config, const ApodTerms& terms, int element, un
 
 std::array<double, 4> interp_kernel(double mu);
 std::array<double, 4> interp_kernel_fast(double mu);
-const std::array<std::array<int, 4>, 256>& interp_table();
+const std::array<std::array<int, 4>, kFractionSteps>& interp_table();
 void rotation(unsigned phase, int* cosine, int* sine);
 std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
                                 unsigned weight);
@@ -92,9 +97,7 @@ struct RenormalizeGain {
 RenormalizeGain renormalize_gain(int64_t all, int64_t live);
 std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_t live);
 
-// Widths of the delay fraction and of the pair phase
-constexpr int kFractionBits = 8;
-constexpr int kPhaseBits = 16;
+
 
 // Geometry of one line, stepped through its output samples in order
 struct PairGeometry {
@@ -139,6 +142,10 @@ class LineGeometry {
   std::array<std::array<PairGeometry, 128>, 4> pairs_{};
   std::shared_ptr<State> state_;
 };
+
+// Samples a line delivers per beam for a depth, so that every kept output has its filter input, and back
+size_t run_length(unsigned depth, unsigned decim_log2);
+size_t kept_outputs(size_t run, unsigned decim_log2);
 
 // Post filter and gain on a beam in sum units (256 per output LSB at unit gain), rounding only where asked
 std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2, unsigned gain, bool round_filter,

@@ -81,12 +81,12 @@ std::array<double, 4> interp_kernel_fast(double mu) {
   return h;
 }
 
-const std::array<std::array<int, 4>, 256>& interp_table() {
-  static std::array<std::array<int, 4>, 256> table;
+const std::array<std::array<int, 4>, kFractionSteps>& interp_table() {
+  static std::array<std::array<int, 4>, kFractionSteps> table;
   static bool ready = false;
   if (!ready) {
-    for (int f = 0; f < 256; f++) {
-      std::array<double, 4> h = interp_kernel(f / 256.0);
+    for (int f = 0; f < kFractionSteps; f++) {
+      std::array<double, 4> h = interp_kernel(f / double(kFractionSteps));
       for (int t = 0; t < 4; t++) table[f][t] = int(std::lround(16384.0 * h[t]));
     }
     ready = true;
@@ -94,43 +94,57 @@ const std::array<std::array<int, 4>, 256>& interp_table() {
   return table;
 }
 
-// Rotation by the top 12 phase bits from a first-octant table
+// Rotation from the first-octant table at the top 12 phase bits, corrected by the low 4 bits
 void rotation(unsigned phase, int* cosine, int* sine) {
   static int k_table[512];
   static int s_table[512];
+  static int64_t step[16];
   static bool ready = false;
   if (!ready) {
     for (int j = 0; j < 512; j++) {
       k_table[j] = int(std::lround(32767.0 * std::cos(2.0 * M_PI * (j + 0.5) / 4096.0)));
       s_table[j] = int(std::lround(32767.0 * std::sin(2.0 * M_PI * (j + 0.5) / 4096.0)));
     }
+    for (int e = 0; e < 16; e++) step[e] = std::llround(33554432.0 * 2.0 * M_PI * (e - 8) / 65536.0);
     ready = true;
   }
-  unsigned p = (phase & 0xFFFF) / 16;
+  unsigned p = (phase & 0xFFFF) >> 4;
+  unsigned e = phase & 15;
   unsigned octant = p / 512;
   unsigned i = p % 512;
   unsigned j = (octant & 1) ? 511 - i : i;
-  int k = k_table[j];
-  int s = s_table[j];
-  static const int cos_sel[8] = {0, 1, 1, 0, 0, 1, 1, 0};  // 0 uses K, 1 uses S
-  static const int cos_sign[8] = {1, 1, -1, -1, -1, -1, 1, 1};
-  static const int sin_sel[8] = {1, 0, 0, 1, 1, 0, 0, 1};
-  static const int sin_sign[8] = {1, 1, 1, 1, -1, -1, -1, -1};
-  *cosine = cos_sign[octant] * (cos_sel[octant] ? s : k);
-  *sine = sin_sign[octant] * (sin_sel[octant] ? s : k);
+
+  // Table pair and signs by octant
+  static const int a_uses_s[8] = {0, 1, 1, 0, 0, 1, 1, 0};
+  static const int sign_c[8] = {1, 1, -1, -1, -1, -1, 1, 1};
+  static const int sign_s[8] = {1, 1, 1, 1, -1, -1, -1, -1};
+  static const int sign_e[8] = {1, 1, -1, -1, 1, 1, -1, -1};
+  int64_t a = a_uses_s[octant] ? s_table[j] : k_table[j];
+  int64_t b = a_uses_s[octant] ? k_table[j] : s_table[j];
+  int64_t residual = sign_e[octant] * step[e];
+
+  // First-order correction by the residual angle
+  int64_t a_corrected = floor_div(256 * a - floor_div(b * residual, 1 << 17) + 128, 256);
+  int64_t b_corrected = floor_div(256 * b + floor_div(a * residual, 1 << 17) + 128, 256);
+  *cosine = int(sign_c[octant] * a_corrected);
+  *sine = int(sign_s[octant] * b_corrected);
 }
 
 std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
                                 unsigned weight) {
-  const std::array<int, 4>& h = interp_table()[fraction & 0xFF];
+  // Interpolate at full width
+  const std::array<int, 4>& h = interp_table()[fraction % kFractionSteps];
   int64_t sum_i = 0;
   int64_t sum_q = 0;
   for (int t = 0; t < 4; t++) {
     sum_i += int64_t(h[t]) * taps[t].real();
     sum_q += int64_t(h[t]) * taps[t].imag();
   }
-  int64_t v_i = std::clamp<int64_t>(floor_div(sum_i + (1 << 13), 1 << 14), -32768, 32767);
-  int64_t v_q = std::clamp<int64_t>(floor_div(sum_q + (1 << 13), 1 << 14), -32768, 32767);
+  const int64_t limit = int64_t{1} << 29;
+  int64_t v_i = std::clamp<int64_t>(sum_i, -limit, limit - 1);
+  int64_t v_q = std::clamp<int64_t>(sum_q, -limit, limit - 1);
+
+  // Rotate with the weight folded in, then round to 8 fraction bits
   int cosine = 0;
   int sine = 0;
   rotation(phase, &cosine, &sine);
@@ -138,7 +152,7 @@ std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, un
   int64_t s = floor_div(int64_t(weight) * sine + (1 << 14), 1 << 15);
   int64_t y_i = v_i * c - v_q * s;
   int64_t y_q = v_i * s + v_q * c;
-  return {floor_div(y_i + 64, 128), floor_div(y_q + 64, 128)};
+  return {floor_div(y_i + (1 << 20), 1 << 21), floor_div(y_q + (1 << 20), 1 << 21)};
 }
 
 RenormalizeGain renormalize_gain(int64_t all, int64_t live) {
