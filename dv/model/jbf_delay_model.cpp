@@ -26,10 +26,12 @@ int64_t bound(int64_t dx, int64_t dz) {
   return std::max(a, b) + (std::min(a, b) >> 1);
 }
 
-int64_t wrap28(int64_t value) {
-  int64_t v = value & ((int64_t{1} << 28) - 1);
-  return v >= (int64_t{1} << 27) ? v - (int64_t{1} << 28) : v;
+int64_t wrap_signed(int64_t value, int bits) {
+  int64_t v = value & ((int64_t{1} << bits) - 1);
+  return v >= (int64_t{1} << (bits - 1)) ? v - (int64_t{1} << bits) : v;
 }
+
+int64_t wrap28(int64_t value) { return wrap_signed(value, 28); }
 
 int64_t round_q14(int64_t value) { return (value + (1 << 13)) >> 14; }
 
@@ -136,6 +138,8 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   int64_t vz = oz + sigma * 32 * int64_t(line.firing.focus) * direction.cos;
 
   int64_t spread = 0;
+  int64_t reach_past_focus = 0;
+  bool focused = line.firing.mode == kFocused;
   for (unsigned b = 0; b < st.beams; b++) {
     int m = 2 * int(b) - (int(st.beams) - 1);
     origin_of(m, &st.origin_x[b], &st.origin_z[b]);
@@ -148,8 +152,17 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     int64_t obx = round_q14(st.origin_x[b]);
     int64_t obz = round_q14(st.origin_z[b]);
     st.projection0[b] = ((obx - st.origin_ix) * direction.sin + (obz - st.origin_iz) * direction.cos) >> 8;
-    st.projection_step[b] = sincos_unit(wrap16(theta - beta)).cos;
+    SinCos relative = sincos_unit(wrap16(theta - beta));
+    st.projection_step[b] = relative.cos;
     spread = std::max(spread, bound(obx - st.origin_ix, obz - st.origin_iz));
+
+    // Reach of the beam past the focal plane
+    int64_t along = st.projection0[b] >> 14;
+    int64_t across = std::llabs(((obx - st.origin_ix) * direction.cos - (obz - st.origin_iz) * direction.sin) >> 22);
+    int64_t gap = std::max<int64_t>(st.focus - along, 0);
+    int64_t side = gap * std::llabs(relative.sin);
+    int64_t reach_b = along + across + (side >> 22) + (side >> 28);
+    if (focused) reach_past_focus = b == 0 ? reach_b : std::max(reach_past_focus, reach_b);
 
     // Exact beam for the double-precision path
     double phi = curved ? double(wrap16(16 * o + m * sp)) : 0.0;
@@ -166,7 +179,10 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   int64_t elx = config.element_x[config.element_last & 127], elz = config.element_z[config.element_last & 127];
   int64_t reach = std::max(bound(st.origin_ix - e0x, st.origin_iz - e0z), bound(st.origin_ix - elx, st.origin_iz - elz));
   int64_t lag = int64_t(config.read_lag) +
-                ((t0 + int64_t(config.sys_offset) + reach + 2 * spread + kDemodDelayFine + 511) >> 9) + 4;
+                ((t0 + int64_t(config.sys_offset) + reach + spread + std::max(spread, reach_past_focus) +
+                  kDemodDelayFine + 511) >>
+                 9) +
+                4;
   read_lag_ = unsigned(std::clamp<int64_t>(lag, 16, 4095));
 
   st.cb_base = 2 * (t0 + int64_t(config.sys_offset));
@@ -195,7 +211,9 @@ void LineGeometry::step(unsigned n) {
     } else {
       int64_t w2x = (px - st.source_x[b] + (1 << 12)) >> 13;
       int64_t w2z = (pz - st.source_z[b] + (1 << 12)) >> 13;
-      int64_t r = isqrt64(uint64_t(std::min(w2x * w2x + w2z * w2z, (int64_t{1} << 44) - 1)));
+      int64_t q = std::min(w2x * w2x + w2z * w2z, (int64_t{1} << 44) - 1);
+      int64_t r = isqrt64(uint64_t(q));
+      if (q - r * r > r) r++;
       if (line_.firing.mode == kFocused)
         t2 = (projection >> 14) < st.focus ? 2 * st.focus - r : 2 * st.focus + r;
       else
@@ -257,18 +275,20 @@ void LineGeometry::step(unsigned n) {
       }
 
       int c = slot % 16;
-      int64_t tau2 = cb + 2 * range + 1;
-      int64_t z = wrap28(tau2 + 2 * kDemodDelayFine + 2 - 256 * (c % 4));
+      int64_t half_bit = remainder > range ? 1 : 0;
+      int64_t tau4 = 2 * cb + 4 * range + 2 * half_bit + 1;
+      int64_t z = wrap_signed(tau4 + 4 * kDemodDelayFine + 2 - 512 * (c % 4), 29);
       int64_t k = z >> 2;
-      int64_t kf = z >> 10;
+      int64_t kf = z >> 11;
       PairGeometry& pair = pairs_[b][slot];
       pair.window_index = fire_round_ + kf - 1;
-      pair.fraction = unsigned(k & 255);
+      pair.fraction = unsigned(k & (kFractionSteps - 1));
       pair.tap_before_start = 0;
       for (int t = 0; t < 4; t++)
         if (kf - 1 + t < 0) pair.tap_before_start |= 1u << t;
-      int64_t residual = tau2 - 1024 * int64_t(n);
-      pair.phase = unsigned((st.nco_phase + ((int64_t(config.nco_step) * residual + 128) >> 8)) & 0xFFFF);
+      int64_t residual = tau4 - 2048 * int64_t(n);
+      pair.phase =
+          unsigned(((st.nco_phase * 1024 + int64_t(config.nco_step) * residual + 512) >> 10) & 0xFFFF);
       pair.range = range;
 
       // Exact delay, window position and phase
@@ -277,8 +297,9 @@ void LineGeometry::step(unsigned n) {
       pair.ideal_position = double(fire_round_) + position;
       pair.ideal_phase = double(st.nco_phase) / 65536.0 +
                          double(config.nco_step) * (tau - 512.0 * n) / 128.0 / 65536.0;
-      pair.reference_position = double(fire_round_) + double(z - 2) / 1024.0;
-      pair.reference_phase = double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 256.0 / 65536.0;
+      pair.reference_position = double(fire_round_) + double(z - 2) / 2048.0;
+      pair.reference_phase =
+          double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 1024.0 / 65536.0;
     }
     st.last_px[b] = pix;
     st.last_pz[b] = piz;

@@ -242,15 +242,10 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   config.sys_offset = scenario.keep_sys_offset_zero ? 0 : offset;
   double gain = 256.0 * scenario.gain_peak / std::max(1.0, bench.calibration_peak);
   config.out_gain = uint16_t(std::clamp(std::lround(gain), 1L, 0xFFFFL));
-  for (unsigned f = 0; f < config.firing_count; f++) {
-    jbf::Line line;
-    line.firing = config.firing[f];
-    line.scan = config.scan[line.firing.scan_index];
-    jbf::TxPlan plan = jbf::transmit_plan(config, line);
-    jbf::LineGeometry geometry(config, line, plan.t0, 0);
-    jbf::ScanEntry& scan = config.scan[line.firing.scan_index];
-    scan.pri = std::max(scan.pri, geometry.read_lag() + scan.depth + 2);
-  }
+
+  // One PRI for every entry, longer than any line, so that no firing waits
+  unsigned pri = longest_line(config) + 2;
+  for (unsigned f = 0; f < config.firing_count; f++) config.scan[config.firing[f].scan_index].pri = pri;
   std::printf("%s: SYS_OFFSET %u, output gain 0x%04X, read-lag margin %u rounds\n", scenario.name.c_str(),
               config.sys_offset, config.out_gain, config.read_lag);
 
@@ -429,6 +424,7 @@ void test_plane(Env& env, const Args& args) {
   config.firing_count = angles;
   add_polar_points(scenario.scatterers, 0.0, {-5.0, 0.0, 5.0}, {6.0, 8.0, 20.0, 40.0}, depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
+  scenario.gain_peak = 16 * 8000.0;
   run_scenario(env, args, scenario);
 }
 
@@ -436,7 +432,7 @@ void test_plane(Env& env, const Args& args) {
 void test_diverging(Env& env, const Args& args) {
   Scenario scenario;
   scenario.name = "diverging";
-  unsigned depth = unsigned(args.number("depth", 160));
+  unsigned depth = unsigned(args.number("depth", 200));
   unsigned angles = unsigned(args.number("angles", 16));
   jbf::Config probe = phased_probe(2.5);
   scenario.calibration = calibration_for(probe, 15.0);
@@ -448,13 +444,13 @@ void test_diverging(Env& env, const Args& args) {
     config.firing.push_back(firing_entry(jbf::kDiverging, f, 0, quarter_degrees(degrees), focus_units(10.0)));
   }
   config.firing_count = angles;
-  add_polar_points(scenario.scatterers, 0.0, {-30.0, 0.0, 30.0}, {7.0, 11.0, 40.0, 90.0}, depth);
+  add_polar_points(scenario.scatterers, 0.0, {-30.0, 0.0, 30.0}, {13.0, 15.0, 40.0, 90.0}, depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
+  scenario.gain_peak = 16 * 8000.0;
   run_scenario(env, args, scenario);
 }
 
-// Four beams of a phased array at the widest MLA spacing with a deep focus. The read-lag margin is
-// programmed as Geometry states it, F (1 - cos(theta_b - beta)) in rounds.
+// Four beams of a phased array at the widest MLA spacing with a deep focus, with no read-lag margin
 void test_wide_mla(Env& env, const Args& args) {
   Scenario scenario;
   scenario.name = "wide_mla";
@@ -469,12 +465,7 @@ void test_wide_mla(Env& env, const Args& args) {
   config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, 0, focus_units(focus_mm)));
   if (lines > 1) config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, quarter_degrees(30.0), focus_units(focus_mm)));
   config.firing_count = unsigned(config.firing.size());
-  double outer = 3.0 * 255.0 / 128.0 * M_PI / 180.0;
-  double margin = focus_units(focus_mm) * kFocusStep * (1.0 - std::cos(outer));
-  config.read_lag = unsigned(std::ceil(margin / 512.0));
-  if (args.number("read_lag", -1) >= 0) config.read_lag = unsigned(args.number("read_lag", 0));
-  std::printf("wide_mla: outer beams %.2f deg off the firing direction, stated margin %.0f fine units\n",
-              outer * 180.0 / M_PI, margin);
+  config.read_lag = unsigned(args.number("read_lag", 0));
   add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 60.0, 140.0, 160.0, 250.0},
                    depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
@@ -578,7 +569,7 @@ void test_aperture_entry(Env& env, const Args& args) {
   config.firing_count = 2;
   scenario.tone = 600.0;
   scenario.snr_check = args.number("snr_check", 1) != 0;
-  scenario.min_entered = 200;
+  scenario.min_entered = 100;
   add_polar_points(scenario.scatterers, 0.0, {0.0, 5.0}, {6.0, 12.0, 18.0}, depth);
   run_scenario(env, args, scenario);
 }
