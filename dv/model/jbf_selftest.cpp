@@ -247,8 +247,9 @@ void check_line() {
     // The fixed-point chain of the specification lands in the mid 60s here, so this only guards the model
     std::snprintf(label, sizeof(label), "line bit-exact against double, point, D=%u, dB", 1u << decim);
     expect(snr(signal, noise) > 60.0, label, snr(signal, noise));
-    std::snprintf(label, sizeof(label), "line against exact geometry (reported), D=%u, dB", 1u << decim);
-    expect(true, label, snr(signal, exact_noise));
+    // A guard against gross faults only; the 70 dB figure is measured through the top
+    std::snprintf(label, sizeof(label), "line bit-exact against exact geometry, D=%u, dB", 1u << decim);
+    expect(snr(signal, exact_noise) > 40.0, label, snr(signal, exact_noise));
     std::snprintf(label, sizeof(label), "line peak magnitude, read lag %u", result.read_lag);
     expect(peak > 10000 && !result.saturated && !result.out_of_window, label, peak);
   }

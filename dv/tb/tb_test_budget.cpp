@@ -19,14 +19,16 @@ const BudgetRow kRows[] = {
     {"Demodulator arithmetic", jbf::kStageDemod},
     {"Ring sample rounding", jbf::kStageRingRound},
     {"Integer delay and phase geometry", jbf::kStageGeometry},
-    {"  its mean over the aperture", jbf::kStageSharedDelay},
-    {"  the rest, per element", jbf::kStageElementDelay},
-    {"Delay fraction and 16-bit phase", jbf::kStageFraction},
+    {"  same delay, phase at the NCO scale", jbf::kStageGeometry | jbf::kStageNcoPhase},
+    {"  its delay error shared by the aperture", jbf::kStageSharedDelay},
+    {"  its delay error per element", jbf::kStageElementDelay},
+    {"Window fraction and 16-bit phase", jbf::kStageFraction},
     {"Geometry, fraction and phase together", jbf::kStageGeometry | jbf::kStageFraction},
+    {"  same, phase at the NCO scale", jbf::kStageGeometry | jbf::kStageFraction | jbf::kStageNcoPhase},
     {"Interpolation coefficients", jbf::kStageKernel},
     {"Rotation angle and sine table", jbf::kStageRotation},
     {"Weights and renormalization gain", jbf::kStageWeight},
-    {"Interpolated sample rounding", jbf::kStageSampleRound},
+    {"Interpolated sample width", jbf::kStageSampleRound},
     {"Pair term and renormalization rounding", jbf::kStageAccumulate},
     {"Post filter rounding", jbf::kStagePost},
     {"Output gain rounding", jbf::kStageOutput},
@@ -116,7 +118,12 @@ void test_bmode_budget(Env& env, const Args& args) {
   std::printf("\n");
   for (size_t row = 0; row < std::size(kRows); row++) {
     std::printf("budget: %-42s", kRows[row].stage);
-    for (double value : table[row]) std::printf(" %18.1f", value);
+    for (double value : table[row]) {
+      if (value > 200.0)
+        std::printf(" %18s", "exact");
+      else
+        std::printf(" %18.1f", value);
+    }
     std::printf("\n");
   }
 }
