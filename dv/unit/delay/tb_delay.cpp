@@ -22,8 +22,8 @@ constexpr int kChannels = 16;
 constexpr int kElements = 128;
 constexpr int kPairLatency = 21;
 constexpr int kGeomOffset = 38;
-constexpr int kTxSqrtLatency = 24;
-constexpr int kSqrtPipeline = 23;
+constexpr int kTxSqrtLatency = 28;
+constexpr int kSqrtPipeline = 27;
 constexpr uint64_t kLoadStart = 140;
 constexpr uint64_t kLoadStopDelay = 1;
 constexpr uint64_t kBeamRequestCycle = 12;
@@ -58,7 +58,7 @@ int64_t Wrap(int64_t value, int bits) {
 
 uint64_t IntegerSqrt(uint64_t value) {
   uint64_t root = 0;
-  for (int bit = 22; bit >= 0; --bit) {
+  for (int bit = 26; bit >= 0; --bit) {
     uint64_t trial = root | (uint64_t{1} << bit);
     if (trial * trial <= value) root = trial;
   }
@@ -190,26 +190,37 @@ class BitModel {
     return g;
   }
 
-  // Transmit time of beam b at sample n, half fine units
-  int64_t TransmitHalf(int n, int b) const {
+  // Rounding error of the point projected on the beam, 1/32 fine units
+  int64_t Nudge(int n, int b) const {
+    int64_t px = point_x_[b] + n * step_x_[b];
+    int64_t pz = point_z_[b] + n * step_z_[b];
+    int64_t error_x = px - (RoundFix(px) << 14);
+    int64_t error_z = pz - (RoundFix(pz) << 14);
+    return FloorShift(FloorShift(error_x * step_x_[b], 16) + FloorShift(error_z * step_z_[b], 16) +
+                          (1 << 14),
+                      15);
+  }
+
+  // Transmit time of beam b at sample n, 1/32 fine units
+  int64_t Transmit(int n, int b) const {
     int64_t wx = source_x_[b] + n * step_x_[b];
     int64_t wz = source_z_[b] + n * step_z_[b];
     int64_t d = project_[b] + n * gain_[b];
-    int64_t half_x = FloorShift(wx + 4096, 13);
-    int64_t half_z = FloorShift(wz + 4096, 13);
-    uint64_t q = static_cast<uint64_t>(half_x * half_x + half_z * half_z);
-    if (q >= (uint64_t{1} << 44)) q = (uint64_t{1} << 44) - 1;
+    int64_t fine_x = FloorShift(wx + 256, 9);
+    int64_t fine_z = FloorShift(wz + 256, 9);
+    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
+    if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
     int64_t root = static_cast<int64_t>(IntegerSqrt(q));
     // Round the root to nearest from its remainder
     if (static_cast<int64_t>(q) - root * root > root) ++root;
-    int64_t focus_fine = static_cast<int64_t>(line_.focus) << 13;
+    int64_t focus = static_cast<int64_t>(line_.focus) << 18;
     switch (line_.mode) {
       case kFocused:
-        return (FloorShift(d, 14) < focus_fine) ? 2 * focus_fine - root : 2 * focus_fine + root;
+        return (FloorShift(d, 14) < (focus >> 5)) ? focus - root : focus + root;
       case kDiverging:
-        return root - 2 * focus_fine;
+        return root - focus;
       default:
-        return FloorShift(d + 4096, 13);
+        return FloorShift(d + 256, 9);
     }
   }
 
@@ -221,23 +232,22 @@ class BitModel {
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
     int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
-    // Half-unit bit of the root, so that 4 range + 2 half + 1 centres the root in quarter units
-    int64_t half = (squared - range * range > range) ? 1 : 0;
-    int64_t delay = Wrap(2 * (line_.t0 + array_.sys_offset) + TransmitHalf(n, b), 28);
-    int64_t quarter = 2 * delay + 4 * range + 2 * half + 1;
-    int64_t window_sum =
-        Wrap(quarter + 4 * g_demod_delay_fine + 2 - 512 * (channel % 4), 29);
-    int64_t floor_k = FloorShift(window_sum, 11);
+    // Root in quarter units, floor(4 sqrt(Q)), centred by half a quarter unit
+    int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
+    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b), 32);
+    int64_t tau = delay + 8 * quarter + 4;
+    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
+    int64_t floor_k = FloorShift(window_sum, 14);
     PairFields f{};
     f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
-    f.fraction = static_cast<int>((window_sum >> 2) & 0x1ff);
+    f.fraction = static_cast<int>((window_sum >> 5) & 0x1ff);
     f.before = 0;
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = quarter - 2048 * static_cast<int64_t>(n);
+    int64_t residual = tau - 16384 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
-    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 10) + product + 512, 10);
+    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 12) + product + 2048, 12);
     f.phase = static_cast<int>(rounded & 0xffff);
     f.range = static_cast<int>(range & 0x1fffff);
     return f;
@@ -494,6 +504,11 @@ struct Stats {
   uint64_t pairs_5mm = 0;
   double window_sum = 0.0;
   double phase_sum = 0.0;
+  double window_square = 0.0;
+  double coherent_square = 0.0;
+  double plain_square = 0.0;
+  uint64_t coherent_samples = 0;
+  double phase_square = 0.0;
   double worst_phase = 0.0;
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
@@ -883,12 +898,22 @@ class Bench {
 
       // Signed window and phase errors against the exact delay, in fine units
       double turns = record.line.nco_phase +
-                     record.array.nco_step * (exact - 512.0 * n) / 256.0;
+                     record.array.nco_step * (exact - 512.0 * n) / 128.0;
       double phase_error = std::remainder(got.phase - turns, 65536.0);
-      double phase_fine = phase_error * 256.0 / record.array.nco_step;
+      double phase_fine = phase_error * 128.0 / record.array.nco_step;
       if (256.0 * n >= fine_per_5mm) {
+        int64_t key = (static_cast<int64_t>(record.fire_cycle) << 20) + (n << 2) + b;
+        if (key != coherent_key_) {
+          FinishCoherent();
+          coherent_key_ = key;
+        }
+        coherent_sum_ += phase_fine;
+        plain_sum_ += phase_fine - record.model->Nudge(n, b) / 32.0;
+        ++coherent_count_;
         stats_.window_sum += used - exact;
         stats_.phase_sum += phase_fine;
+        stats_.window_square += (used - exact) * (used - exact);
+        stats_.phase_square += phase_fine * phase_fine;
         ++stats_.pairs_5mm;
       }
       stats_.worst_phase = std::max(stats_.worst_phase, std::fabs(phase_fine) / 128.0);
@@ -905,6 +930,28 @@ class Bench {
     }
   }
 
+  // Mean phase error over the channels of one beam sample
+  void FinishCoherent() {
+    if (coherent_count_ > 0) {
+      double mean = coherent_sum_ / coherent_count_;
+      stats_.coherent_square += mean * mean;
+      double plain = plain_sum_ / coherent_count_;
+      stats_.plain_square += plain * plain;
+      ++stats_.coherent_samples;
+    }
+    plain_sum_ = 0;
+    coherent_sum_ = 0;
+    coherent_count_ = 0;
+  }
+
+ public:
+  void Finish() { FinishCoherent(); }
+
+ private:
+  int64_t coherent_key_ = -1;
+  double coherent_sum_ = 0;
+  double plain_sum_ = 0;
+  uint64_t coherent_count_ = 0;
   std::unique_ptr<Vtb_delay> top_;
   std::mt19937_64 &rng_;
   bool small_ = false;
@@ -1132,6 +1179,7 @@ int main(int argc, char **argv) {
     Fail("unknown test");
   }
   bench.Drain();
+  bench.Finish();
 
   Stats &stats = bench.stats();
   std::printf("  %llu lines, %llu pairs checked bit-exactly and against the exact geometry\n",
@@ -1146,7 +1194,16 @@ int main(int argc, char **argv) {
               "%+.4f fine units (limit 0.1 from %llu pairs)\n",
               static_cast<unsigned long long>(stats.pairs_5mm), window_bias, phase_bias,
               static_cast<unsigned long long>(kBiasPairs));
-  std::printf("  worst phase error %.4f RF samples\n", stats.worst_phase);
+  std::printf("  rms window error %.4f, rms phase error %.4f fine units from 5 mm; worst phase "
+              "error %.4f RF samples\n",
+              std::sqrt(stats.window_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
+              std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
+              stats.worst_phase);
+  std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
+              "units over %llu beam samples (%.4f without the point correction)\n",
+              std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
+              static_cast<unsigned long long>(stats.coherent_samples),
+              std::sqrt(stats.plain_square / std::max<uint64_t>(stats.coherent_samples, 1)));
   std::printf("  read lag slack: last tap stored %d rounds early at least, first tap %d rounds "
               "inside the ring at least\n",
               stats.late_slack, stats.early_slack);
