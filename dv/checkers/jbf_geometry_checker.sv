@@ -130,6 +130,8 @@ module jbf_geometry_checker
   int unsigned failures_weight;
   int unsigned failures_dead;
   int unsigned failures_stream;
+  int unsigned phase_misses_ignored;
+  bit phase_check;
   int unsigned lines_fired;
   int unsigned delays_checked;
   int unsigned delays_near;
@@ -291,7 +293,9 @@ module jbf_geometry_checker
                error
                ));
         end
-        if (magnitude(phase_error) > phase_tolerance) begin
+        if (magnitude(phase_error) > phase_tolerance && !phase_check) begin
+          phase_misses_ignored++;
+        end else if (magnitude(phase_error) > phase_tolerance) begin
           fail("phase", $sformatf(
                "%s: phase %0d off by %.1f, tolerance %.1f",
                locate(
@@ -435,6 +439,10 @@ module jbf_geometry_checker
     failures_weight = 0;
     failures_dead = 0;
     failures_stream = 0;
+    phase_misses_ignored = 0;
+
+    // Diagnostic runs can set +geometry_phase_off to count phase misses instead of failing on them
+    phase_check = !$test$plusargs("geometry_phase_off");
     lines_fired = 0;
     delays_checked = 0;
     delays_near = 0;
@@ -463,6 +471,10 @@ module jbf_geometry_checker
     $display(
         "jbf_geometry_checker %m: %0d weights checked, %0d at the aperture edge, worst weight error from 5 mm %.1f LSB at %s",
         weights_checked, weights_edge, worst_weight, worst_weight_where);
+    if (!phase_check) begin
+      $display("jbf_geometry_checker %m: phase check off, %0d phase misses counted and not failed",
+               phase_misses_ignored);
+    end
     $display("jbf_geometry_checker %m: %0d failures", failures);
   end
 
