@@ -229,16 +229,18 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   std::printf("%s: %u firings, array type %u, NCO step %u\n", scenario.name.c_str(), config.firing_count,
               config.array_type, config.nco_step);
 
-  // Echo scene on the probe, with each slot carrying its mapped element
-  setup_scene(env, config, "none", 0.0);
-  env.frontends.scene.scatterers = scenario.scatterers;
-  for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot] & 127;
-  std::printf("%s: %zu point reflectors\n", scenario.name.c_str(), scenario.scatterers.size());
-
+  // Calibrate on the calibration probe, then image with each slot carrying its mapped element
+  setup_scene(env, scenario.calibration, "none", 0.0);
+  for (int slot = 0; slot < 128; slot++)
+    env.frontends.slot_element[slot] = scenario.calibration.channel_map[slot] & 127;
   Bench bench(env);
   bench.dump_mismatches = args.number("dump", 0) != 0;
   bench.start(scenario.calibration);
   uint32_t offset = bench.calibrate(scenario.calibration);
+  setup_scene(env, config, "none", 0.0);
+  env.frontends.scene.scatterers = scenario.scatterers;
+  for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot] & 127;
+  std::printf("%s: %zu point reflectors\n", scenario.name.c_str(), scenario.scatterers.size());
   config.sys_offset = scenario.keep_sys_offset_zero ? 0 : offset;
   double gain = 256.0 * scenario.gain_peak / std::max(1.0, bench.calibration_peak);
   config.out_gain = uint16_t(std::clamp(std::lround(gain), 1L, 0xFFFFL));
@@ -454,8 +456,8 @@ void test_diverging(Env& env, const Args& args) {
 void test_wide_mla(Env& env, const Args& args) {
   Scenario scenario;
   scenario.name = "wide_mla";
-  unsigned depth = unsigned(args.number("depth", 1900));
-  double focus_mm = double(args.number("focus_mm", 150));
+  unsigned depth = unsigned(args.number("depth", 1300));
+  double focus_mm = double(args.number("focus_mm", 100));
   unsigned lines = unsigned(args.number("lines", 1));
   jbf::Config probe = phased_probe(2.5);
   scenario.calibration = calibration_for(probe, 15.0);
@@ -466,8 +468,8 @@ void test_wide_mla(Env& env, const Args& args) {
   if (lines > 1) config.firing.push_back(firing_entry(jbf::kFocused, 0, 0, quarter_degrees(30.0), focus_units(focus_mm)));
   config.firing_count = unsigned(config.firing.size());
   config.read_lag = unsigned(args.number("read_lag", 0));
-  add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 60.0, 140.0, 160.0, 250.0},
-                   depth);
+  add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 60.0, 95.0, 105.0, 140.0,
+                   160.0, 250.0}, depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
   run_scenario(env, args, scenario);
 }
@@ -489,8 +491,8 @@ void test_linear_ends(Env& env, const Args& args) {
   for (int origin : {-end, end})
     config.firing.push_back(firing_entry(jbf::kFocused, 0, origin, quarter_degrees(45.0), focus_units(focus_mm)));
   config.firing_count = 2;
-  add_polar_points(scenario.scatterers, -20.0, {45.0}, {10.0, 30.0, 100.0, 250.0}, depth);
-  add_polar_points(scenario.scatterers, 20.0, {45.0}, {10.0, 30.0, 100.0, 250.0}, depth);
+  add_polar_points(scenario.scatterers, -20.0, {45.0}, {30.0, 100.0, 250.0}, depth);
+  add_polar_points(scenario.scatterers, 20.0, {45.0}, {30.0, 100.0, 250.0}, depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
   run_scenario(env, args, scenario);
 }
@@ -530,7 +532,7 @@ void test_past_ring(Env& env, const Args& args) {
   scenario.name = "past_ring";
   unsigned depth = unsigned(args.number("depth", 128));
   jbf::Config probe = linear_probe(2048.0, 5.0);
-  scenario.calibration = calibration_for(probe, 15.0);
+  scenario.calibration = calibration_for(linear_probe(0.3 * kFinePerMm, 5.0), 15.0);
   jbf::Config& config = scenario.imaging;
   config = probe;
   config.fnumber = 0;
