@@ -57,7 +57,7 @@ module jbf_delay_setup
 
     // Line results
     output logic [          19:0] focus_fine,
-    output logic [HalfDelayW-1:0] twice_offset,
+    output logic [     TimeW-1:0] time_offset,
     output logic [      LagW-1:0] lag,
     output logic                  done
 );
@@ -433,7 +433,7 @@ module jbf_delay_setup
 
   always_ff @(posedge clk) begin
     if (running_q && product_valid) begin
-      // The cross products reuse the projection registers, the lean products the arc registers
+      // The cross products reuse the projection registers, the slant products the arc registers
       if (product_count_q < CountW'(SetupProducts)) begin
         arc_x_q[product_count_q[2:0]] <= product_x;
         arc_z_q[product_count_q[2:0]] <= product_z;
@@ -667,7 +667,7 @@ module jbf_delay_setup
         StepLagOffset: lag_sum_q <= LagSumW'(t0) + LagSumW'(sys_offset);
         StepLagArray: begin
           lag_sum_q <= lag_sum_q + LagSumW'(array_span_q);
-          twice_offset <= HalfDelayW'(lag_sum_q) << 1;
+          time_offset <= TimeW'(lag_sum_q) << TimeFracW;
         end
         StepLagBeams: begin
           lag_sum_q <= lag_sum_q + LagSumW'(beam_span_q);
