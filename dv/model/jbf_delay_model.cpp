@@ -31,7 +31,7 @@ int64_t wrap_signed(int64_t value, int bits) {
   return v >= (int64_t{1} << (bits - 1)) ? v - (int64_t{1} << bits) : v;
 }
 
-int64_t wrap28(int64_t value) { return wrap_signed(value, 28); }
+int64_t wrap32(int64_t value) { return wrap_signed(value, 32); }
 
 int64_t round_q14(int64_t value) { return (value + (1 << 13)) >> 14; }
 
@@ -79,7 +79,7 @@ SinCos sincos_unit(int angle_in) {
 
 struct LineGeometry::State {
   unsigned beams = 1;
-  int64_t cb_base = 0;  // 2 (t0 + sys_offset)
+  int64_t cb_base = 0;  // 32 (t0 + sys_offset)
   int64_t focus = 0;    // F, fine units
   int64_t origin_ix = 0, origin_iz = 0;
   int64_t nco_phase = 0;
@@ -185,7 +185,7 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
                 4;
   read_lag_ = unsigned(std::clamp<int64_t>(lag, 16, 4095));
 
-  st.cb_base = 2 * (t0 + int64_t(config.sys_offset));
+  st.cb_base = 32 * (t0 + int64_t(config.sys_offset));
   st.nco_phase = int64_t((uint64_t(config.nco_step) * uint64_t(4 * fire_round)) & 0xFFFF);
   st.center_low = std::min(e0x, elx);
   st.center_high = std::max(e0x, elx);
@@ -203,23 +203,28 @@ void LineGeometry::step(unsigned n) {
     int64_t pix = round_q14(px);
     int64_t piz = round_q14(pz);
 
-    // Transmit time in half fine units
-    int64_t t2 = 0;
+    // Transmit time in 1/32 fine unit
+    int64_t t32 = 0;
     int64_t projection = st.projection0[b] + int64_t(n) * st.projection_step[b];
     if (line_.firing.mode == kPlane) {
-      t2 = (projection + (1 << 12)) >> 13;
+      t32 = (projection + (1 << 8)) >> 9;
     } else {
-      int64_t w2x = (px - st.source_x[b] + (1 << 12)) >> 13;
-      int64_t w2z = (pz - st.source_z[b] + (1 << 12)) >> 13;
-      int64_t q = std::min(w2x * w2x + w2z * w2z, (int64_t{1} << 44) - 1);
+      int64_t w32x = (px - st.source_x[b] + (1 << 8)) >> 9;
+      int64_t w32z = (pz - st.source_z[b] + (1 << 8)) >> 9;
+      int64_t q = std::min(w32x * w32x + w32z * w32z, (int64_t{1} << 52) - 1);
       int64_t r = isqrt64(uint64_t(q));
       if (q - r * r > r) r++;
       if (line_.firing.mode == kFocused)
-        t2 = (projection >> 14) < st.focus ? 2 * st.focus - r : 2 * st.focus + r;
+        t32 = (projection >> 14) < st.focus ? 32 * st.focus - r : 32 * st.focus + r;
       else
-        t2 = r - 2 * st.focus;
+        t32 = r - 32 * st.focus;
     }
-    int64_t cb = wrap28(st.cb_base + t2);
+
+    // Projection of the point rounding on the beam, common to its channels
+    int64_t error_x = px - (pix << 14);
+    int64_t error_z = pz - (piz << 14);
+    int64_t rounding = (((error_x * st.step_x[b]) >> 16) + ((error_z * st.step_z[b]) >> 16) + (1 << 14)) >> 15;
+    int64_t cb = wrap32(st.cb_base + rounding + t32);
 
     BeamPoint& point = beams_[b];
     point.x = pix;
@@ -275,20 +280,28 @@ void LineGeometry::step(unsigned n) {
       }
 
       int c = slot % 16;
-      int64_t half_bit = remainder > range ? 1 : 0;
-      int64_t tau4 = 2 * cb + 4 * range + 2 * half_bit + 1;
-      int64_t z = wrap_signed(tau4 + 4 * kDemodDelayFine + 2 - 512 * (c % 4), 29);
-      int64_t k = z >> 2;
-      int64_t kf = z >> 11;
+
+      // Three more root bits from the remainder
+      int64_t bit1 = remainder > range ? 1 : 0;
+      int64_t rest1 = 4 * remainder - bit1 * (4 * range + 1);
+      int64_t bit2 = rest1 > 2 * range + bit1 ? 1 : 0;
+      int64_t rest2 = 4 * rest1 - bit2 * (4 * (2 * range + bit1) + 1);
+      int64_t bit3 = rest2 > 4 * range + 2 * bit1 + bit2 ? 1 : 0;
+      int64_t tau_window = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4;
+      int64_t tau32 = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4 * bit3 + 2;
+
+      int64_t z = wrap32(tau_window + 32 * kDemodDelayFine + 16 - 4096 * (c % 4));
+      int64_t k = z >> 5;
+      int64_t kf = z >> 14;
       PairGeometry& pair = pairs_[b][slot];
       pair.window_index = fire_round_ + kf - 1;
       pair.fraction = unsigned(k & (kFractionSteps - 1));
       pair.tap_before_start = 0;
       for (int t = 0; t < 4; t++)
         if (kf - 1 + t < 0) pair.tap_before_start |= 1u << t;
-      int64_t residual = tau4 - 2048 * int64_t(n);
+      int64_t residual = tau32 - 16384 * int64_t(n);
       pair.phase =
-          unsigned(((st.nco_phase * 1024 + int64_t(config.nco_step) * residual + 512) >> 10) & 0xFFFF);
+          unsigned(((st.nco_phase * 4096 + int64_t(config.nco_step) * residual + 2048) >> 12) & 0xFFFF);
       pair.range = range;
 
       // Exact delay, window position and phase
@@ -297,9 +310,9 @@ void LineGeometry::step(unsigned n) {
       pair.ideal_position = double(fire_round_) + position;
       pair.ideal_phase = double(st.nco_phase) / 65536.0 +
                          double(config.nco_step) * (tau - 512.0 * n) / 128.0 / 65536.0;
-      pair.reference_position = double(fire_round_) + double(z - 2) / 2048.0;
+      pair.reference_position = double(fire_round_) + double(z - 16) / 16384.0;
       pair.reference_phase =
-          double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 1024.0 / 65536.0;
+          double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 4096.0 / 65536.0;
     }
     st.last_px[b] = pix;
     st.last_pz[b] = piz;
