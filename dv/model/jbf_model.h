@@ -34,11 +34,9 @@ enum Stage : unsigned {
   kStagePost = 1u << 9,         // post filter rounding
   kStageOutput = 1u << 10,      // output gain rounding and clamp
   kStageAll = (1u << 11) - 1,
-  // Diagnostics: the integer delay error split into its mean over the aperture and the rest, and the
-  // pair phase formed from the integer delay at the NCO's own scale (nco_step / 128 per fine unit)
+  // Diagnostics: the integer delay error split into its mean over the aperture and the rest
   kStageSharedDelay = 1u << 11,
   kStageElementDelay = 1u << 12,
-  kStageNcoPhase = 1u << 13,
 };
 
 struct LineResult {

@@ -184,6 +184,7 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
       std::array<ApodResult, 128> apods;
       double shared_weight = 0.0;
       double shared_position = 0.0;
+      double shared_phase = 0.0;
       for (int slot = 0; slot < 128; slot++) {
         const PairGeometry& pair = geometry.pair(b, slot);
         int element = config.channel_map[slot] & 127;
@@ -192,14 +193,12 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
         if (!apods[slot].in_aperture) continue;
         shared_weight += apods[slot].ideal_weight;
         shared_position += apods[slot].ideal_weight * (pair.reference_position - pair.ideal_position);
+        shared_phase += apods[slot].ideal_weight * (pair.reference_phase - pair.ideal_phase);
       }
-      if (shared_weight > 0.0) shared_position /= shared_weight;
-
-      // Phase of a window position at the NCO scale, nco_step / 128 per fine unit, 512 fine units a sample
-      double cycles_per_position = 4.0 * config.nco_step / 65536.0;
-      auto nco_phase_at = [&](const PairGeometry& pair, double position) {
-        return pair.ideal_phase + cycles_per_position * (position - pair.ideal_position);
-      };
+      if (shared_weight > 0.0) {
+        shared_position /= shared_weight;
+        shared_phase /= shared_weight;
+      }
 
       for (int slot = 0; slot < 128; slot++) {
         const PairGeometry& pair = geometry.pair(b, slot);
@@ -245,16 +244,8 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
             bool shared = mask & kStageSharedDelay;
             split.ideal_position =
                 shared ? pair.ideal_position + shared_position : pair.reference_position - shared_position;
-            split.ideal_phase = nco_phase_at(pair, split.ideal_position);
+            split.ideal_phase = shared ? pair.ideal_phase + shared_phase : pair.reference_phase - shared_phase;
             mixed_sum[k] += mixed_term(mask, *demod_, slot, split, fire_round, weight);
-            continue;
-          }
-          if (mask & kStageNcoPhase) {
-            // Replace the pair phase by the phase of its own integer delay
-            PairGeometry rescaled = pair;
-            rescaled.reference_phase = nco_phase_at(pair, pair.reference_position);
-            rescaled.phase = unsigned(int64_t(std::floor(rescaled.reference_phase * 65536.0 + 0.5)) & 0xFFFF);
-            mixed_sum[k] += mixed_term(mask, *demod_, slot, rescaled, fire_round, weight);
             continue;
           }
           mixed_sum[k] += mixed_term(mask, *demod_, slot, pair, fire_round, weight);
