@@ -66,6 +66,11 @@ module jbf_geometry_checker
     input int cos_limit
   );
 
+  import "DPI-C" function void jbf_geometry_line_fraction(
+    input int handle,
+    input int fraction_bits
+  );
+
   import "DPI-C" function void jbf_geometry_line_phase(
     input int handle,
     input int nco_step,
@@ -125,6 +130,8 @@ module jbf_geometry_checker
   int unsigned failures_weight;
   int unsigned failures_dead;
   int unsigned failures_stream;
+  int unsigned phase_misses_ignored;
+  bit phase_check;
   int unsigned lines_fired;
   int unsigned delays_checked;
   int unsigned delays_near;
@@ -205,6 +212,7 @@ module jbf_geometry_checker
     end
     jbf_geometry_line_apod(handle, int'(regs_all_cfg_q.fnumber), int'(regs_all_cfg_q.window),
                            int'(regs_all_cfg_q.tukey_taper), int'(regs_all_cfg_q.cos_limit));
+    jbf_geometry_line_fraction(handle, int'(FracW));
     entry = '{handle: handle, fire_cycle: cycle_count};
     delay_pending.push_back(entry);
     apod_pending.push_back(entry);
@@ -285,7 +293,9 @@ module jbf_geometry_checker
                error
                ));
         end
-        if (magnitude(phase_error) > phase_tolerance) begin
+        if (magnitude(phase_error) > phase_tolerance && !phase_check) begin
+          phase_misses_ignored++;
+        end else if (magnitude(phase_error) > phase_tolerance) begin
           fail("phase", $sformatf(
                "%s: phase %0d off by %.1f, tolerance %.1f",
                locate(
@@ -429,6 +439,10 @@ module jbf_geometry_checker
     failures_weight = 0;
     failures_dead = 0;
     failures_stream = 0;
+    phase_misses_ignored = 0;
+
+    // Diagnostic runs can set +geometry_phase_off to count phase misses instead of failing on them
+    phase_check = !$test$plusargs("geometry_phase_off");
     lines_fired = 0;
     delays_checked = 0;
     delays_near = 0;
@@ -457,6 +471,10 @@ module jbf_geometry_checker
     $display(
         "jbf_geometry_checker %m: %0d weights checked, %0d at the aperture edge, worst weight error from 5 mm %.1f LSB at %s",
         weights_checked, weights_edge, worst_weight, worst_weight_where);
+    if (!phase_check) begin
+      $display("jbf_geometry_checker %m: phase check off, %0d phase misses counted and not failed",
+               phase_misses_ignored);
+    end
     $display("jbf_geometry_checker %m: %0d failures", failures);
   end
 
