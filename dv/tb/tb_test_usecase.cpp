@@ -214,6 +214,7 @@ struct Scenario {
   uint64_t min_before_start = 0;
   uint64_t min_entered = 0;
   double gain_peak = 8000.0;
+  double echo_scale = 1.0;  // echo level relative to the focused calibration scene
 };
 
 struct Outcome {
@@ -239,6 +240,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   uint32_t offset = bench.calibrate(scenario.calibration);
   setup_scene(env, config, "none", 0.0);
   env.frontends.scene.scatterers = scenario.scatterers;
+  env.frontends.scene.amplitude_scale *= scenario.echo_scale;
   for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot] & 127;
   std::printf("%s: %zu point reflectors\n", scenario.name.c_str(), scenario.scatterers.size());
   config.sys_offset = scenario.keep_sys_offset_zero ? 0 : offset;
@@ -426,7 +428,8 @@ void test_plane(Env& env, const Args& args) {
   config.firing_count = angles;
   add_polar_points(scenario.scatterers, 0.0, {-5.0, 0.0, 5.0}, {6.0, 8.0, 20.0, 40.0}, depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
-  scenario.gain_peak = 16 * 8000.0;
+  scenario.echo_scale = 8.0;
+  scenario.gain_peak = 2 * 8000.0;
   run_scenario(env, args, scenario);
 }
 
@@ -448,7 +451,8 @@ void test_diverging(Env& env, const Args& args) {
   config.firing_count = angles;
   add_polar_points(scenario.scatterers, 0.0, {-30.0, 0.0, 30.0}, {13.0, 15.0, 40.0, 90.0}, depth);
   scenario.snr_check = args.number("snr_check", 1) != 0;
-  scenario.gain_peak = 16 * 8000.0;
+  scenario.echo_scale = 8.0;
+  scenario.gain_peak = 2 * 8000.0;
   run_scenario(env, args, scenario);
 }
 
