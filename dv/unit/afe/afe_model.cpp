@@ -2,389 +2,440 @@
 
 #include "afe_model.h"
 
+#include <algorithm>
+
 namespace afe {
 
 namespace {
 
-// Signed distance a - b between two frame indices, modulo 256
-int index_distance(uint8_t a, uint8_t b) { return int(int8_t(uint8_t(a - b))); }
+// Index difference modulo 256, read as a signed number
+int index_difference(uint8_t a, uint8_t b) { return int(int8_t(uint8_t(a - b))); }
+
+bool inside(int value, int low, int high) { return value >= low && value <= high; }
 
 }  // namespace
 
-void Model::reset_core() {
-  phase_ = Phase::Init;
-  reacquire_q_ = idle_q_ = false;
-  timer_ = 0;
-  target_ = 0;
-  target_valid_ = target_hold_ = false;
-  start_count_ = 0;
-  expected_ = 0;
-  run_ = false;
-  cycle_ = round_ = 0;
-  decide_ = first_decide_ = false;
-  channel_ = 0;
-  sample_valid_ = false;
-  acquired_q_ = false;
-  event_q_ = out_events_ = Events{};
-  lane_up_q_ = out_lane_up_ = 0;
-  sched_d1_ = sched_d2_ = out_sched_ = Sched{};
-  for (Lane &lane : lanes_) {
-    // The held frame and the selected sample have no reset
-    uint32_t seq = lane.frame_seq;
-    lane = Lane{};
-    lane.frame_seq = seq;
+Model::Model(const Inputs &in) : in_(in) {
+  clear_core();
+  for (int i = 0; i < kLanes; i++) clear_fifo(i);
+}
+
+bool Model::fifo_up(int i, int64_t cycle) const {
+  const Fifo &f = fifos_[i];
+  return f.pins_high && f.write_out && f.read_release_edge >= 0 && cycle >= f.read_release_edge &&
+         f.up_edge >= 0 && cycle >= f.up_edge;
+}
+
+int Model::visible_count(int i, int64_t cycle) const {
+  if (!fifo_up(i, cycle)) return 0;
+  int count = 0;
+  for (const Entry &entry : fifos_[i].entries) {
+    if (entry.visible > cycle) break;
+    count++;
+  }
+  return count;
+}
+
+void Model::pop(int i, bool released) {
+  fifos_[i].entries.pop_front();
+  fifos_[i].read_count++;
+  if (released) {
+    stats.released[i]++;
+  } else {
+    stats.dropped[i]++;
   }
 }
 
+void Model::clear_fifo(int i) {
+  Fifo &f = fifos_[i];
+  f.frame_edges_since_pins = 0;
+  f.write_out = false;
+  f.read_release_edge = -1;
+  f.frame_edges_since_release = 0;
+  f.up_edge = -1;
+  f.write_count = 0;
+  f.read_count = 0;
+  f.read_seen[0] = f.read_seen[1] = 0;
+  f.entries.clear();
+  lanes_[i].presented = false;
+}
+
+void Model::clear_core() {
+  phase_ = Phase::Reset;
+  lane_set_ = 0;
+  reacquire_q_ = false;
+  idle_q_ = false;
+  restart_q_ = false;
+  wait_first_ = 0;
+  target_valid_ = false;
+  target_ = 0;
+  target_written_q_ = false;
+  first_decision_ = 0;
+  expected_ = 0;
+  lane_up_ = 0;
+  frame_zero_.fill(true);
+  frame_seq_.fill(0);
+  for (LaneState &lane : lanes_) {
+    bool presented = lane.presented;
+    lane = LaneState{};
+    lane.presented = presented;
+  }
+  stages_.clear();
+  element_q_.fill(0);
+  overflow_due_.clear();
+  out_lanes_.fill(Lane{});
+  out_events_ = Events{};
+  out_sched_ = Sched{};
+  out_lane_up_ = 0;
+}
+
 void Model::apply_resets() {
+  // Core domain: asserted at once, released on the second core edge
+  if (!in_.rst_n) {
+    clear_core();
+    core_pin_high_ = false;
+    core_release_edge_ = -1;
+  } else if (!core_pin_high_) {
+    core_pin_high_ = true;
+    core_release_edge_ = edge_ + 2;
+  }
+
+  // Each FIFO is in reset while either pin is low
   for (int i = 0; i < kLanes; i++) {
     Fifo &f = fifos_[i];
-    bool both_up = in_.rst_n && in_.afe_rst_n[i];
-    if (!both_up) {
-      f.wr_meta = f.wr_ready = false;
-      f.rd_meta = f.rd_ready = false;
+    bool high = in_.rst_n && in_.afe_rst_n[i];
+    if (!high) {
+      clear_fifo(i);
+      f.pins_high = false;
+    } else if (!f.pins_high) {
+      f.pins_high = true;
+      f.read_release_edge = edge_ + 2;
     }
-    if (!f.wr_ready) {
-      f.wr_far_meta = f.wr_far_up = false;
-      f.wr_ptr = f.wr_rd_meta = f.wr_rd_ptr = 0;
-      f.overflow_toggle = false;
-    }
-    if (!f.rd_ready) {
-      f.rd_far_meta = f.rd_up = false;
-      f.rd_ptr = f.rd_wr_meta = f.rd_wr_ptr = 0;
-      f.overflow_meta = f.overflow_sync = f.overflow_seen = f.overflow_pulse = false;
-    }
-  }
-  if (!in_.rst_n) {
-    reset_core();
   }
 }
 
 void Model::frame_edge(int i) {
   Fifo &f = fifos_[i];
-  Fifo next = f;
-  bool both_up = in_.rst_n && in_.afe_rst_n[i];
-
-  // Write side: frames count only once both sides are out of reset
-  if (f.wr_ready) {
-    next.wr_far_meta = f.rd_ready;
-    next.wr_far_up = f.wr_far_meta;
-    next.wr_rd_meta = f.rd_ptr;
-    next.wr_rd_ptr = f.wr_rd_meta;
-    if (in_.frame_valid[i]) {
-      int fill = (f.wr_ptr - f.wr_rd_ptr) & kPtrMask;
-      if (f.wr_far_up && fill > stats.write_fill[i]) stats.write_fill[i] = fill;
-      if (!f.wr_far_up) {
-        stats.discarded[i]++;
-      } else if (((f.wr_ptr - f.wr_rd_ptr) & kPtrMask) == kFifoFrames) {
-        next.overflow_toggle = !f.overflow_toggle;
-        stats.refused[i]++;
-      } else {
-        next.mem[f.wr_ptr & (kFifoFrames - 1)] = Frame{in_.frame_index[i], in_.frame_seq[i]};
-        next.wr_ptr = (f.wr_ptr + 1) & kPtrMask;
-        stats.written[i]++;
-      }
-    }
-  } else if (in_.frame_valid[i]) {
-    stats.discarded[i]++;
-  }
-  next.wr_meta = both_up;
-  next.wr_ready = both_up && f.wr_meta;
-  f = next;
-  apply_resets();
-}
-
-void Model::core_edge() {
-  if (!in_.rst_n) {
-    apply_resets();
+  bool valid = in_.frame_valid[i];
+  if (!f.pins_high) {
+    if (valid) stats.discarded[i]++;
     return;
   }
 
-  // Look at every lane before the edge
-  std::array<bool, kLanes> valid{}, acq{}, presented{};
-  bool any_acq = false, all_presented = true, any_presented = false, all_at_target = true;
-  bool all_settled = true;
-  bool any_up = false;
-  int ahead_lane = -1;
+  // Release the write side on the second edge. The core side's release crosses over only
+  // once the write side is out of reset, so frames are taken from the third edge after both.
+  bool write_released = false;
+  if (!f.write_out && ++f.frame_edges_since_pins >= 2) {
+    write_released = true;
+    f.write_out = true;
+    f.up_edge = edge_ + 2;
+  }
+  bool read_out = f.read_release_edge >= 0 && edge_ >= f.read_release_edge;
+  if (read_out && f.write_out && !write_released) f.frame_edges_since_release++;
+  bool accept = f.frame_edges_since_release >= 3;
+
+  // Judge fullness by the read position of two edges ago
+  int64_t seen = f.read_seen[1];
+  f.read_seen[1] = f.read_seen[0];
+  f.read_seen[0] = f.read_count;
+  if (!valid) return;
+  if (!accept) {
+    stats.discarded[i]++;
+    return;
+  }
+  int64_t outstanding = f.write_count - seen;
+  stats.write_fill[i] = std::max(stats.write_fill[i], int(outstanding));
+  if (outstanding >= kFifoFrames) {
+    stats.refused[i]++;
+    stats.overflow[i]++;
+    overflow_due_.push_back({edge_ + kOverflowDelay, uint8_t(1u << i)});
+    return;
+  }
+  f.entries.push_back({in_.frame_index[i], in_.frame_seq[i], edge_ + 2});
+  f.write_count++;
+  stats.written[i]++;
+}
+
+void Model::start_wait(uint8_t lanes) {
+  phase_ = Phase::Wait;
+  lane_set_ = lanes;
+  wait_first_ = edge_;
+  target_valid_ = false;
+  target_written_q_ = false;
+  lane_up_ = 0;
+  frame_zero_.fill(true);
   for (int i = 0; i < kLanes; i++) {
-    const Lane &lane = lanes_[i];
-    valid[i] = fifos_[i].valid();
-    acq[i] = lane.state == LaneState::Acq;
-    presented[i] = lane.seen || valid[i];
-    if (acq[i]) {
-      any_acq = true;
-      all_presented = all_presented && presented[i];
-      all_settled = all_settled && (lane.settled || fifos_[i].count() <= kAcqKeep);
-      any_presented = any_presented || presented[i];
-      all_at_target = all_at_target && lane.at_target;
-      if (lane.ahead && ahead_lane < 0) {
-        ahead_lane = i;
-      }
-    }
-    any_up = any_up || lane.state == LaneState::Up;
+    LaneState &lane = lanes_[i];
+    lane.role = ((lanes >> i) & 1) ? Role::Acquire : Role::Off;
+    lane.presented = false;
+    lane.settled = false;
+    lane.slip_pending = false;
   }
+}
 
-  bool timeout = (phase_ == Phase::Wait || phase_ == Phase::Search) && timer_ == kTimeoutCycles - 1;
-  bool acq_start = phase_ == Phase::Init || reacquire_q_ || (phase_ == Phase::Run && !any_up) ||
-                   (timeout && !any_presented);
-  bool match = phase_ == Phase::Search && target_valid_ && !target_hold_ && any_acq && all_at_target;
-  bool expected_valid = phase_ == Phase::Start || phase_ == Phase::Run;
-
-  // Lanes
-  std::array<Lane, kLanes> next = lanes_;
-  std::array<bool, kLanes> pop{};
-  uint8_t up_mask = 0;
+void Model::timeout(int64_t cycle, Stage &stage) {
+  bool any = false;
+  for (int i = 0; i < kLanes; i++) any = any || (lanes_[i].role == Role::Acquire && lanes_[i].presented);
+  if (!any) {
+    start_wait(in_.lane_enable);
+    return;
+  }
   for (int i = 0; i < kLanes; i++) {
-    const Lane &lane = lanes_[i];
-    Lane &n = next[i];
-    const Fifo &f = fifos_[i];
-    const Frame &head = f.head();
-    int d = index_distance(head.index, expected_);
-    bool behind = d >= -kWindow && d <= -1;
-    bool forward = d >= 0 && d <= kWindow;
-    int t = index_distance(head.index, target_);
-    bool silent_now = acq[i] && timeout && !presented[i];
-    bool release = false, slip = false, missing = false, lost = false;
-
-    if (acq_start) {
-      n.state = (in_.lane_enable >> i) & 1 ? LaneState::Acq : LaneState::Off;
-      n.slip_pending = false;
-    } else {
-      switch (lane.state) {
-        case LaneState::Off:
-          pop[i] = valid[i];
-          break;
-        case LaneState::Acq:
-          if (silent_now) n.state = LaneState::Lost;
-          if (phase_ == Phase::Wait) {
-            pop[i] = valid[i] && f.count() > kAcqKeep;
-          } else if (phase_ == Phase::Search) {
-            pop[i] = valid[i] && target_valid_ && t < 0;
-          } else if (expected_valid) {
-            n.state = LaneState::Up;
-          }
-          break;
-        case LaneState::Up:
-          if (decide_) {
-            n.slip_pending = false;
-            if (!f.rd_up) {
-              lost = true;
-              n.state = LaneState::Lost;
-            } else if (valid[i] && !behind && !forward) {
-              lost = true;
-              pop[i] = true;
-              n.state = LaneState::Lost;
-            } else if (valid[i] && d == 0) {
-              release = true;
-              pop[i] = true;
-              slip = lane.slip_pending;
-            } else if (valid[i] && behind) {
-              slip = true;
-              pop[i] = true;
-            } else if (lane.slip_pending) {
-              slip = true;
-            } else {
-              missing = true;
-            }
-          } else if (valid[i] && behind) {
-            pop[i] = true;
-            n.slip_pending = true;
-          }
-          break;
-        case LaneState::Lost:
-          if (decide_ && valid[i] && forward && idle_q_) {
-            n.state = LaneState::Up;
-            release = d == 0;
-            pop[i] = d == 0;
-            missing = d != 0;
-          } else {
-            pop[i] = valid[i] && !(expected_valid && forward);
-          }
-          break;
-      }
-    }
-
-    if (acq_start || !f.rd_up) {
-      n.settled = false;
-    } else if (acq[i] && phase_ == Phase::Wait && f.count() <= kAcqKeep) {
-      n.settled = true;
-    }
-    if (acq_start || !f.rd_up) {
-      n.seen = false;
-    } else if (acq[i] && valid[i]) {
-      n.seen = true;
-    }
-    n.ahead = valid[i] && (!target_valid_ || t > 0);
-    n.at_target = valid[i] && target_valid_ && t == 0;
-    n.head = head.index;
-
-    n.ev_slip = slip;
-    n.ev_missing = missing;
-    n.ev_lost = lost;
-    n.ev_overflow = f.overflow_pulse && lane.state != LaneState::Off;
-    n.ev_silent = silent_now;
-
-    if (release) {
-      n.frame_seq = head.seq;
-      stats.released[i]++;
-    } else if (pop[i]) {
-      stats.dropped[i]++;
-    }
-    if (decide_) {
-      n.frame_zero = !release;
-    }
-    stats.slip[i] += slip;
-    stats.missing[i] += missing;
-    stats.lost[i] += lost;
-    stats.silent[i] += silent_now;
-    stats.overflow[i] += n.ev_overflow;
-
-    // Output pipeline: channel select and map lookup, then zeroing
-    n.s1_valid = sample_valid_;
-    n.s1_zero = lane.frame_zero;
-    n.s1_channel = channel_;
-    n.s1_element = in_.channel_map[i * kMapLaneStride + channel_] & 0x7F;
-    n.s1_sample = frame_sample(i, lane.frame_seq, channel_);
-    bool dead = in_.dead_mask[lane.s1_element];
-    n.out_valid = lane.s1_valid;
-    n.out_zeroed = lane.s1_valid && (lane.s1_zero || dead);
-    n.out_dead = lane.s1_valid && !lane.s1_zero && dead;
-    n.out_channel = lane.s1_valid ? lane.s1_channel : 0;
-    n.out_sample = (lane.s1_valid && !lane.s1_zero && !dead) ? lane.s1_sample : 0;
-
-    if (lane.state == LaneState::Up) {
-      up_mask |= uint8_t(1u << i);
-    }
+    if (lanes_[i].role != Role::Acquire || lanes_[i].presented) continue;
+    lanes_[i].role = Role::Lost;
+    stage.events.silent |= uint8_t(1u << i);
+    stats.silent[i]++;
   }
-  if (decide_) {
-    stats.decisions++;
-  }
+  (void)cycle;
+}
 
-  // Core side of every FIFO
+void Model::drop_between(int64_t cycle) {
   for (int i = 0; i < kLanes; i++) {
-    Fifo &f = fifos_[i];
-    Fifo n = f;
-    bool both_up = in_.rst_n && in_.afe_rst_n[i];
-    if (f.rd_ready) {
-      n.rd_far_meta = f.wr_ready;
-      n.rd_up = f.rd_far_meta;
-      n.rd_wr_meta = f.wr_ptr;
-      n.rd_wr_ptr = f.rd_wr_meta;
-      n.overflow_meta = f.overflow_toggle;
-      n.overflow_sync = f.overflow_meta;
-      n.overflow_seen = f.overflow_sync;
-      n.overflow_pulse = f.overflow_sync != f.overflow_seen;
-      if (pop[i] && f.valid()) {
-        n.rd_ptr = (f.rd_ptr + 1) & kPtrMask;
-      }
+    int count = visible_count(i, cycle);
+    if (count == 0) continue;
+    int d = index_difference(fifos_[i].entries.front().index, expected_);
+    LaneState &lane = lanes_[i];
+    if (lane.role == Role::Up && inside(d, -kWindow, -1)) {
+      pop(i, false);
+      lane.slip_pending = true;
+    } else if (lane.role == Role::Lost && (d < 0 || d > kWindow)) {
+      pop(i, false);
+    } else if (lane.role == Role::Off) {
+      pop(i, false);
     }
-    n.rd_meta = both_up;
-    n.rd_ready = both_up && f.rd_meta;
-    f = n;
+  }
+}
+
+void Model::decide(int64_t cycle, Stage &stage) {
+  stats.decisions++;
+  uint8_t up = 0;
+  for (int i = 0; i < kLanes; i++) {
+    LaneState &lane = lanes_[i];
+    uint8_t bit = uint8_t(1u << i);
+    bool live = fifo_up(i, cycle);
+    int count = visible_count(i, cycle);
+    int d = count > 0 ? index_difference(fifos_[i].entries.front().index, expected_) : 0;
+    bool zero = true;
+
+    // Rejoin a lost lane whose head is inside the window with no line in flight
+    if (lane.role == Role::Lost && live && count > 0 && inside(d, 0, kWindow) && idle_q_) {
+      lane.role = Role::Up;
+      lane.slip_pending = false;
+    }
+
+    if (lane.role == Role::Up) {
+      enum { kNone, kSlip, kMissing, kLost } event = kNone;
+      if (!live) {
+        event = kLost;
+      } else if (count == 0) {
+        event = kMissing;
+      } else if (d == 0) {
+        zero = false;
+        frame_seq_[i] = fifos_[i].entries.front().seq;
+        pop(i, true);
+      } else if (inside(d, -kWindow, -1)) {
+        pop(i, false);
+        event = kSlip;
+      } else if (inside(d, 1, kWindow)) {
+        event = kMissing;
+      } else {
+        pop(i, false);
+        event = kLost;
+      }
+      if (lane.slip_pending && event != kLost) event = kSlip;
+      lane.slip_pending = false;
+      if (event == kSlip) {
+        stage.events.slip |= bit;
+        stats.slip[i]++;
+      } else if (event == kMissing) {
+        stage.events.missing |= bit;
+        stats.missing[i]++;
+      } else if (event == kLost) {
+        stage.events.lost |= bit;
+        stats.lost[i]++;
+        lane.role = Role::Lost;
+      }
+    } else if (lane.role == Role::Lost) {
+      if (count > 0 && (d < 0 || d > kWindow)) pop(i, false);
+    } else if (count > 0) {
+      pop(i, false);
+    }
+    frame_zero_[i] = zero;
+    if (lane.role == Role::Up) up |= bit;
+  }
+  lane_up_ = up;
+  expected_ = uint8_t(expected_ + 1);
+  if (up == 0) restart_q_ = true;
+}
+
+void Model::core_edge() {
+  edge_++;
+  if (!core_pin_high_ || edge_ < core_release_edge_) return;
+  if (edge_ == core_release_edge_) {
+    // Cycle 0 after the reset: the first acquisition starts
+    clear_core();
+    phase_ = Phase::Start;
+    return;
   }
 
-  // Acquisition and cadence
-  Phase phase = phase_;
-  int timer = timer_;
-  uint8_t target = target_;
-  bool target_valid = target_valid_, target_hold = target_hold_;
-  int start_count = start_count_;
-  if (acq_start) {
-    phase = Phase::Wait;
-    timer = 0;
-    target_valid = false;
-    target_hold = false;
-  } else {
-    switch (phase_) {
-      case Phase::Wait:
-        timer = (timer_ + 1) % kTimeoutCycles;
-        if (any_acq && all_presented && all_settled) phase = Phase::Search;
-        break;
-      case Phase::Search:
-        timer = (timer_ + 1) % kTimeoutCycles;
-        if (match) {
-          phase = Phase::Start;
-          start_count = kStartCycles - 2;
-          target_hold = false;
-        } else if (!target_hold_ && ahead_lane >= 0) {
-          target = lanes_[ahead_lane].head;
-          target_valid = true;
-          target_hold = true;
-        } else {
-          target_hold = false;
+  // Evaluate the cycle that this edge ends
+  int64_t n = edge_ - 1;
+  Stage stage;
+  bool restart = reacquire_q_ || restart_q_;
+  restart_q_ = false;
+
+  // Register every lane's head against the target
+  std::array<bool, kLanes> head_valid{};
+  std::array<uint8_t, kLanes> head{};
+  std::array<int, kLanes> count{};
+  for (int i = 0; i < kLanes; i++) {
+    count[i] = visible_count(i, n);
+    head_valid[i] = count[i] > 0;
+    head[i] = head_valid[i] ? fifos_[i].entries.front().index : 0;
+  }
+
+  bool target_write = false;
+  uint8_t target_next = target_;
+  switch (phase_) {
+    case Phase::Reset:
+      break;
+
+    case Phase::Start:
+      start_wait(in_.lane_enable);
+      break;
+
+    case Phase::Wait:
+    case Phase::Search: {
+      // Keep the newest frame while waiting, chase the target while searching
+      bool searching = phase_ == Phase::Search;
+      bool all_equal = true;
+      bool any_lane = false;
+      for (int i = 0; i < kLanes; i++) {
+        LaneState &lane = lanes_[i];
+        if (lane.role == Role::Acquire) {
+          any_lane = true;
+          all_equal = all_equal && lane.equal_q;
+          if (count[i] >= 1) lane.presented = true;
+          if (!searching && count[i] <= 1) lane.settled = true;
+          if (!searching && count[i] > 1) pop(i, false);
+          if (searching && head_valid[i] && target_valid_ && index_difference(head[i], target_) < 0) pop(i, false);
+        } else if (lane.role == Role::Off) {
+          if (count[i] > 0) pop(i, false);
+        } else if (count[i] > 1) {
+          pop(i, false);
         }
+      }
+
+      if (searching && target_valid_ && !target_written_q_ && any_lane && all_equal) {
+        expected_ = target_;
+        phase_ = Phase::Slack;
+        first_decision_ = n + kStartCycles;
+        for (LaneState &lane : lanes_)
+          if (lane.role == Role::Acquire) lane.role = Role::Up;
         break;
-      case Phase::Start:
-        start_count = start_count_ - 1;
-        if (start_count_ == 0) phase = Phase::Run;
-        break;
-      default:
-        break;
+      }
+      if (searching && !target_written_q_) {
+        for (int i = 0; i < kLanes; i++) {
+          if (lanes_[i].role == Role::Acquire && lanes_[i].ahead_q) {
+            target_next = lanes_[i].head_q;
+            target_write = true;
+            break;
+          }
+        }
+      }
+
+      // Leave out the lanes that stay silent
+      if ((n - wait_first_ + 1) % kTimeoutCycles == 0) {
+        timeout(n, stage);
+        if (phase_ == Phase::Wait && wait_first_ == edge_) break;
+      }
+      if (!searching) {
+        bool done = true;
+        for (const LaneState &lane : lanes_)
+          if (lane.role == Role::Acquire) done = done && lane.presented && lane.settled;
+        if (done) phase_ = Phase::Search;
+      }
+      break;
+    }
+
+    case Phase::Slack:
+      drop_between(n);
+      if (n + 1 == first_decision_) phase_ = Phase::Run;
+      break;
+
+    case Phase::Run: {
+      int64_t since = n - first_decision_;
+      stage.run = true;
+      stage.cycle = int(since % kRoundCycles);
+      stage.round = int((since / kRoundCycles) & 0xFFFF);
+      if (since == 0) {
+        stage.events.acquired = true;
+        stats.acquired++;
+      }
+      if (reacquire_q_) {
+        // The command takes every lane down at once, so a release now carries zero frames
+        lane_up_ = 0;
+        if (since % kSlotCycles == 0) frame_zero_.fill(true);
+      } else if (since % kSlotCycles == 0) {
+        decide(n, stage);
+      } else {
+        drop_between(n);
+      }
+      break;
     }
   }
+  stage.zero = frame_zero_;
+  stage.seq = frame_seq_;
+  stage.lane_up = lane_up_;
 
-  bool run = run_, decide = decide_, first_decide = first_decide_;
-  int cycle = cycle_, round = round_;
-  if (acq_start) {
-    run = decide = first_decide = false;
-    cycle = round = 0;
-  } else if (phase_ == Phase::Start && start_count_ == 0) {
-    run = decide = first_decide = true;
-  } else if (run_) {
-    bool wrap = cycle_ == kRoundCycles - 1;
-    cycle = wrap ? 0 : cycle_ + 1;
-    round = wrap ? (round_ + 1) & 0xFFFF : round_;
-    decide = cycle_ % kSlotCycles == kSlotCycles - 1;
-    first_decide = false;
-  }
-
-  uint8_t expected = expected_;
-  if (match) {
-    expected = target_;
-  } else if (decide_) {
-    expected = uint8_t(expected_ + 1);
-  }
-
-  // Output alignment pipelines
-  Events events{};
+  // Registered heads and comparisons for the next cycle
   for (int i = 0; i < kLanes; i++) {
-    events.slip |= uint8_t(lanes_[i].ev_slip << i);
-    events.missing |= uint8_t(lanes_[i].ev_missing << i);
-    events.lost |= uint8_t(lanes_[i].ev_lost << i);
-    events.overflow |= uint8_t(lanes_[i].ev_overflow << i);
-    events.silent |= uint8_t(lanes_[i].ev_silent << i);
+    LaneState &lane = lanes_[i];
+    lane.head_valid_q = head_valid[i];
+    lane.head_q = head[i];
+    lane.ahead_q = head_valid[i] && (!target_valid_ || index_difference(head[i], target_) > 0);
+    lane.equal_q = head_valid[i] && target_valid_ && head[i] == target_;
   }
-  events.acquired = acquired_q_;
-  if (first_decide_) stats.acquired++;
+  if (phase_ == Phase::Search || phase_ == Phase::Wait) {
+    if (target_write) {
+      target_ = target_next;
+      target_valid_ = true;
+    }
+    target_written_q_ = target_write;
+  }
 
-  out_events_ = event_q_;
-  event_q_ = events;
-  acquired_q_ = first_decide_;
-  out_lane_up_ = lane_up_q_;
-  lane_up_q_ = up_mask;
-  out_sched_ = sched_d2_;
-  sched_d2_ = sched_d1_;
-  sched_d1_ = Sched{run_, cycle_, round_};
-  channel_ = run_ ? cycle_ % kSlotCycles : 0;
-  sample_valid_ = run_;
-
+  // A new acquisition begins in the next cycle
+  if (restart) start_wait(in_.lane_enable);
   reacquire_q_ = in_.reacquire;
   idle_q_ = in_.idle;
-  phase_ = phase;
-  timer_ = timer;
-  target_ = target;
-  target_valid_ = target_valid;
-  target_hold_ = target_hold;
-  start_count_ = start_count;
-  run_ = run;
-  decide_ = decide;
-  first_decide_ = first_decide;
-  cycle_ = cycle;
-  round_ = round;
-  expected_ = expected;
-  lanes_ = next;
 
-  apply_resets();
+  // Three output registers, with the map and dead mask read on the way
+  stages_.push_front(stage);
+  while (stages_.size() > size_t(kOutputDelay)) stages_.pop_back();
+  Stage idle_stage;
+  const Stage &out = stages_.size() >= 3 ? stages_[2] : idle_stage;
+  const Stage &next = stages_.size() >= 2 ? stages_[1] : idle_stage;
+  for (int i = 0; i < kLanes; i++) {
+    Lane &lane = out_lanes_[i];
+    int channel = out.cycle % kChannels;
+    bool dead = in_.dead_mask[element_q_[i]];
+    lane.out_valid = out.run;
+    lane.out_channel = out.run ? channel : 0;
+    lane.out_dead = out.run && dead;
+    lane.out_zeroed = out.run && (out.zero[i] || dead);
+    lane.out_sample = (out.run && !lane.out_zeroed) ? frame_sample(i, out.seq[i], channel) : 0;
+    element_q_[i] = in_.channel_map[i * kMapLaneStride + next.cycle % kChannels] & (kElements - 1);
+  }
+  out_events_ = out.events;
+  out_events_.overflow = 0;
+  while (!overflow_due_.empty() && overflow_due_.front().first <= edge_) {
+    if (overflow_due_.front().first == edge_) out_events_.overflow |= overflow_due_.front().second;
+    overflow_due_.pop_front();
+  }
+  out_sched_.run = out.run;
+  out_sched_.cycle = out.run ? out.cycle : 0;
+  out_sched_.round = out.run ? out.round : 0;
+  out_lane_up_ = out.lane_up;
 }
 
 }  // namespace afe

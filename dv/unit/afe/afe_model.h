@@ -4,6 +4,8 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
+#include <utility>
 
 namespace afe {
 
@@ -18,18 +20,16 @@ namespace afe {
 constexpr int kLanes = AFE_LANES;
 constexpr int kChannels = AFE_CHANNELS;
 constexpr uint8_t kAllLanes = uint8_t((1u << kLanes) - 1);
-// Lane-channel slots of the channel map are numbered lane x 16 + channel
 constexpr int kMapLaneStride = 16;
 constexpr int kElements = 128;
-// Builds with fewer than 16 channels double the FIFO
 constexpr int kFifoFrames = kChannels < 16 ? 16 : 8;
-constexpr int kPtrMask = 2 * kFifoFrames - 1;
 constexpr int kWindow = 8;
-constexpr int kAcqKeep = 1;
 constexpr int kSlotCycles = kChannels;
 constexpr int kRoundCycles = 4 * kSlotCycles;
 constexpr int kTimeoutCycles = 64 * kSlotCycles;
 constexpr int kStartCycles = 2 * kSlotCycles;
+constexpr int kOutputDelay = 3;
+constexpr int kOverflowDelay = 6;
 
 // Sample value of channel c of the frame presented as number seq on a lane
 inline uint16_t frame_sample(int lane, uint32_t seq, int channel) {
@@ -54,49 +54,11 @@ struct Inputs {
   bool idle = true;
 };
 
-struct Frame {
-  uint8_t index = 0;
-  uint32_t seq = 0;
-};
-
-// One lane's FIFO across its two clock domains
-struct Fifo {
-  // Write side
-  bool wr_meta = false, wr_ready = false;      // write side leaving reset
-  bool wr_far_meta = false, wr_far_up = false; // core side seen out of reset
-  int wr_ptr = 0, wr_rd_meta = 0, wr_rd_ptr = 0;
-  bool overflow_toggle = false;
-  std::array<Frame, kFifoFrames> mem{};
-  // Core side
-  bool rd_meta = false, rd_ready = false;
-  bool rd_far_meta = false, rd_up = false;
-  int rd_ptr = 0, rd_wr_meta = 0, rd_wr_ptr = 0;
-  bool overflow_meta = false, overflow_sync = false, overflow_seen = false, overflow_pulse = false;
-
-  bool valid() const { return rd_up && rd_ptr != rd_wr_ptr; }
-  int count() const { return rd_up ? ((rd_wr_ptr - rd_ptr) & kPtrMask) : 0; }
-  const Frame &head() const { return mem[rd_ptr & (kFifoFrames - 1)]; }
-};
-
-enum class Phase { Init, Wait, Search, Start, Run };
-enum class LaneState { Off, Acq, Up, Lost };
-
+// Registered outputs of one lane
 struct Lane {
-  LaneState state = LaneState::Off;
-  bool seen = false;
-  bool settled = false;
-  bool slip_pending = false;
-  bool ahead = false, at_target = false;
-  uint8_t head = 0;
-  bool ev_slip = false, ev_missing = false, ev_lost = false, ev_overflow = false, ev_silent = false;
-  uint32_t frame_seq = 0;
-  bool frame_zero = true;
-  bool s1_valid = false, s1_zero = true;
-  int s1_channel = 0;
-  int s1_element = 0;
-  uint16_t s1_sample = 0;
-  // Output register
-  bool out_valid = false, out_zeroed = false, out_dead = false;
+  bool out_valid = false;
+  bool out_zeroed = false;
+  bool out_dead = false;
   int out_channel = 0;
   uint16_t out_sample = 0;
 };
@@ -120,25 +82,25 @@ struct Sched {
 struct Stats {
   std::array<int, kLanes> written{}, refused{}, discarded{}, released{}, dropped{};
   std::array<int, kLanes> slip{}, missing{}, lost{}, overflow{}, silent{};
-  // Largest fill the write side saw when a frame arrived
   std::array<int, kLanes> write_fill{};
   int acquired = 0;
   int decisions = 0;
 };
 
+enum class Phase { Reset, Start, Wait, Search, Slack, Run };
+
 class Model {
  public:
-  explicit Model(const Inputs &in) : in_(in) { reset_core(); }
+  explicit Model(const Inputs &in);
 
-  // Clear whatever the current reset levels hold in reset
+  // Follow the reset pins; call after any of them may have changed
   void apply_resets();
   // Rising edge of a frame clock
   void frame_edge(int lane);
   // Rising edge of the core clock
   void core_edge();
 
-  const Lane &lane(int i) const { return lanes_[i]; }
-  const Fifo &fifo(int i) const { return fifos_[i]; }
+  const Lane &lane(int i) const { return out_lanes_[i]; }
   const Events &events() const { return out_events_; }
   const Sched &sched() const { return out_sched_; }
   uint8_t lane_up() const { return out_lane_up_; }
@@ -147,29 +109,91 @@ class Model {
   Stats stats;
 
  private:
-  void reset_core();
+  struct Entry {
+    uint8_t index;
+    uint32_t seq;
+    int64_t visible;  // first core cycle in which the core side sees it
+  };
+
+  // One lane's FIFO, tracked by the edges of both clocks
+  struct Fifo {
+    bool pins_high = false;
+    int frame_edges_since_pins = 0;
+    bool write_out = false;
+    int64_t read_release_edge = -1;
+    int frame_edges_since_release = 0;
+    int64_t up_edge = -1;
+    int64_t write_count = 0;
+    int64_t read_count = 0;
+    int64_t read_seen[2] = {0, 0};
+    std::deque<Entry> entries;
+  };
+
+  enum class Role { Off, Acquire, Up, Lost };
+
+  struct LaneState {
+    Role role = Role::Off;
+    bool presented = false;
+    bool settled = false;
+    bool slip_pending = false;
+    bool head_valid_q = false;
+    uint8_t head_q = 0;
+    bool ahead_q = false;
+    bool equal_q = false;
+  };
+
+  // Internal view of one cycle, before the three output registers
+  struct Stage {
+    bool run = false;
+    int cycle = 0;
+    int round = 0;
+    std::array<bool, kLanes> zero{};
+    std::array<uint32_t, kLanes> seq{};
+    Events events{};
+    uint8_t lane_up = 0;
+  };
+
+  bool fifo_up(int i, int64_t cycle) const;
+  int visible_count(int i, int64_t cycle) const;
+  void pop(int i, bool released);
+  void clear_fifo(int i);
+  void clear_core();
+  void start_wait(uint8_t lanes);
+  void decide(int64_t cycle, Stage &stage);
+  void drop_between(int64_t cycle);
+  void timeout(int64_t cycle, Stage &stage);
 
   const Inputs &in_;
   std::array<Fifo, kLanes> fifos_{};
-  std::array<Lane, kLanes> lanes_{};
+  std::array<LaneState, kLanes> lanes_{};
 
-  Phase phase_ = Phase::Init;
-  bool reacquire_q_ = false, idle_q_ = false;
-  int timer_ = 0;
+  // Core domain
+  int64_t edge_ = 0;
+  bool core_pin_high_ = false;
+  int64_t core_release_edge_ = -1;
+  Phase phase_ = Phase::Reset;
+  uint8_t lane_set_ = 0;
+  bool reacquire_q_ = false;
+  bool idle_q_ = false;
+  bool restart_q_ = false;
+  int64_t wait_first_ = 0;
+  bool target_valid_ = false;
   uint8_t target_ = 0;
-  bool target_valid_ = false, target_hold_ = false;
-  int start_count_ = 0;
+  bool target_written_q_ = false;
+  int64_t first_decision_ = 0;
   uint8_t expected_ = 0;
-  bool run_ = false;
-  int cycle_ = 0, round_ = 0;
-  bool decide_ = false, first_decide_ = false;
-  int channel_ = 0;
-  bool sample_valid_ = false;
+  uint8_t lane_up_ = 0;
+  std::array<bool, kLanes> frame_zero_{};
+  std::array<uint32_t, kLanes> frame_seq_{};
 
-  bool acquired_q_ = false;
-  Events event_q_{}, out_events_{};
-  uint8_t lane_up_q_ = 0, out_lane_up_ = 0;
-  Sched sched_d1_{}, sched_d2_{}, out_sched_{};
+  // Output pipeline
+  std::deque<Stage> stages_;
+  std::array<int, kLanes> element_q_{};
+  std::deque<std::pair<int64_t, uint8_t>> overflow_due_;
+  std::array<Lane, kLanes> out_lanes_{};
+  Events out_events_{};
+  Sched out_sched_{};
+  uint8_t out_lane_up_ = 0;
 };
 
 }  // namespace afe
