@@ -60,7 +60,32 @@ jbf::Config use_case_config(const UseCase& use_case) {
   return config;
 }
 
+const std::array<int16_t, 128>& FrameAdapter::frame(int64_t global) {
+  const std::array<int16_t, 128>& own = presented(global);
+  if (!substitutions) return own;
+  auto found = substitutions->find(global);
+  if (found == substitutions->end()) return own;
+
+  // Build the frame lane by lane as it was released
+  mixed_ = own;
+  for (int lane = 0; lane < kLanes; lane++) {
+    int64_t source = found->second[lane];
+    if (source == global) continue;
+    for (int channel = 0; channel < kChannels; channel++)
+      mixed_[lane * kChannels + channel] = source < 0 ? 0 : presented(source)[lane * kChannels + channel];
+  }
+  return mixed_;
+}
+
 Bench::Bench(Env& env_in) : env(env_in), frames(env_in.frontends), model(frames) {
+  frames.substitutions = &env.afe_substitutions;
+  env.on_cycle = [this] {
+    if (!drive_idle) return;
+    int64_t now = int64_t(env.cycle_count);
+    bool idle = true;
+    for (const Flight& flight : flights) idle = idle && !(now > flight.fire_cycle && now < flight.end_cycle);
+    env.afe_inputs.idle = idle;
+  };
   env.pulse_quiet_close = 300;
   env.on_firing = [this](const Firing& firing) { on_firing(firing); };
   env.on_packet = [this](const jbf::Packet& packet) { on_packet(packet); };
@@ -91,6 +116,21 @@ void Bench::acquire(int64_t frames_ahead) {
     while (((start + ahead) & 3) != acquire_residue) start++;
   }
 
+  // Keep every lane's first frame clear of a timeout of the wait, which would leave lanes out
+  int step = acquire_residue >= 0 ? 4 : 1;
+  for (int attempt = 0; attempt < 64 && env.afe_model.phase() == afe::Phase::Wait; attempt++) {
+    int64_t first = INT64_MAX, last = 0;
+    for (int lane = 0; lane < kLanes; lane++) {
+      int64_t arrival = (env.lane_phase(lane) + (start + env.frontends.lanes[lane].lag) * kFrameTicks) / kCoreTicks;
+      first = std::min(first, arrival);
+      last = std::max(last, arrival);
+    }
+    int64_t since = first - 16 - env.afe_model.wait_first();
+    int64_t next_timeout = env.afe_model.wait_first() + (since / afe::kTimeoutCycles + 1) * afe::kTimeoutCycles - 1;
+    if (since >= 0 && last + 16 < next_timeout) break;
+    start += step;
+  }
+
   int64_t latest_arrival = 0;
   for (int lane = 0; lane < kLanes; lane++) {
     LaneDrive& drive = env.frontends.lanes[lane];
@@ -99,23 +139,32 @@ void Bench::acquire(int64_t frames_ahead) {
     latest_arrival = std::max(latest_arrival, env.lane_phase(lane) + (start + drive.lag) * kFrameTicks);
   }
 
-  // Take k as the newest head when the last lane shows its first frame. A lane with less lag has
-  // moved past frame start by then and keeps only its newest frame, so k can be start + 1.
+  // Estimate k from the arrivals alone, printed next to the model's frame for comparison
   int64_t newest = start;
   for (int lane = 0; lane < kLanes; lane++) {
     int64_t first_arrival = env.lane_phase(lane) + (start + env.frontends.lanes[lane].lag) * kFrameTicks;
     newest = std::max(newest, start + (latest_arrival - first_arrival) / kFrameTicks);
   }
-  acquired_frame = newest;
   frames.first_frame = start;
-  model.acquired(acquired_frame - first_release_slot);
+  uint64_t acquisitions = env.afe_acquisitions;
   uint32_t count = env.read(JBF_ACQ_COUNT);
   env.run_until([&] { return env.read(JBF_ACQ_COUNT) != count; }, 20000, "acquisition");
   wait_acquired(env, 2000);
+  env.run_until([&] { return env.afe_acquisitions != acquisitions; }, 2000, "the receive-front model to acquire");
 
-  // Start round 0 a few cycles after the last lane's first frame has crossed its FIFO
-  round0_cycle = latest_arrival / kCoreTicks + 4 + round0_correction;
-  std::printf("bench: acquired on frame %lld\n", static_cast<long long>(acquired_frame));
+  follow_acquisition();
+  int64_t arrival_cycle = latest_arrival / kCoreTicks;
+  std::printf("bench: acquired on frame %lld, round 0 from cycle %lld, %lld cycles after the last lane's first "
+              "frame (frame %lld) arrived\n",
+              static_cast<long long>(acquired_frame), static_cast<long long>(round0_cycle),
+              static_cast<long long>(round0_cycle - arrival_cycle), static_cast<long long>(newest));
+}
+
+// Round 0 and frame k come from the receive-front model, cycle by cycle from the specification
+void Bench::follow_acquisition() {
+  acquired_frame = env.afe_acquired_frame + first_release_slot;
+  model.acquired(acquired_frame - first_release_slot);
+  round0_cycle = env.afe_round0_cycle + round0_correction;
 }
 
 // Longest line of the list in rounds, read lag included, so that the PRI never stretches
@@ -182,12 +231,17 @@ int64_t Bench::frame0_for(const Firing& firing, const jbf::Line& line) {
   unsigned first_on = 0;
   while (first_on < pattern.length && (pattern.level[first_on] == 0 || pattern.level[first_on] == 3)) first_on++;
   int64_t fire_cycle = int64_t(firing.first_edge_cycle) - int64_t(first_on * pattern.half_cycle) - plan.fire_to_edge;
-  double rounds = double(fire_cycle - round0_cycle) / 64.0;
-  int64_t round = std::llround(rounds);
+  // The fire belongs to the round in progress in its cycle
+  int64_t since = fire_cycle - round0_cycle;
+  int64_t round = since >= 0 ? since / 64 : -((-since + 63) / 64);
+  int64_t offset = since - 64 * round;
+  if (fire_offset < 0) fire_offset = offset;
+  env.expect(offset == fire_offset, "line %u.%u fired in cycle %lld of its round, earlier lines in cycle %lld",
+             line.frame_index, line.firing_index, static_cast<long long>(offset), static_cast<long long>(fire_offset));
   if (verbose)
-    std::printf("bench: line %u.%u fired at cycle %lld, round %lld (residual %.1f cycles)\n", line.frame_index,
+    std::printf("bench: line %u.%u fired at cycle %lld, round %lld, cycle %lld of the round\n", line.frame_index,
                 line.firing_index, static_cast<long long>(fire_cycle), static_cast<long long>(round),
-                (rounds - round) * 64.0);
+                static_cast<long long>(offset));
   return acquired_frame - first_release_slot + 4 * round;
 }
 
@@ -250,6 +304,10 @@ void Bench::on_firing(const Firing& firing) {
   // Echoes of this firing into the front ends
   int64_t frame0 = frame0_for(firing, line);
   line_frame0.push_back(frame0);
+  int64_t fire_round = (frame0 - (acquired_frame - first_release_slot)) / 4;
+  jbf::LineGeometry geometry(config, line, plan.t0, fire_round);
+  int64_t fire_cycle = round0_cycle + 64 * fire_round + std::max<int64_t>(fire_offset, 0);
+  flights.push_back({fire_cycle, round0_cycle + 64 * (fire_round + geometry.read_lag() + line.scan.depth)});
   std::vector<int> sign(kElements, pattern.level[0] == 2 ? -1 : 1);
   for (unsigned h = 0; h < pattern.length; h++)
     if (pattern.level[h] == 1 || pattern.level[h] == 2) {
@@ -284,11 +342,26 @@ void Bench::on_packet(const jbf::Packet& packet) {
   const jbf::PacketTrailer& trailer = packet.trailer;
   int handling = policy_for(index);
   if (handling == kFramingOnly) return;
-  bool lane_event_expected = handling == kLaneEvent;
-  env.expect(!trailer.truncated && !trailer.aborted && trailer.lane_event == lane_event_expected && !trailer.acquired,
+  bool lane_event_expected = handling == kLaneEvent || handling == kLaneEventChecked;
+  bool lane_event_known = true;
+  if (lane_events_from_model && index < flights.size()) {
+    // Events near either end of the line may fall either side of its opening or closing at the output
+    const Flight& flight = flights[index];
+    lane_event_expected = false;
+    for (int64_t cycle : env.afe_event_cycles) {
+      if (cycle > flight.fire_cycle + 64 && cycle < flight.end_cycle - 64) lane_event_expected = true;
+      if ((cycle > flight.fire_cycle - 256 && cycle <= flight.fire_cycle + 64) ||
+          (cycle >= flight.end_cycle - 64 && cycle < flight.end_cycle + 512))
+        lane_event_known = false;
+    }
+    handling = kLaneEventChecked;
+  }
+  env.expect(!trailer.truncated && !trailer.aborted &&
+                 (trailer.lane_event == lane_event_expected || (!lane_event_known && !lane_event_expected)) && !trailer.acquired,
              "packet %zu trailer flags T%d A%d L%d Q%d", index, trailer.truncated, trailer.aborted,
              trailer.lane_event, trailer.acquired);
-  if (!check_samples || handling != kCheckAll || index >= line_frame0.size()) return;
+  bool compare = handling == kCheckAll || handling == kLaneEventChecked;
+  if (!check_samples || !compare || index >= line_frame0.size()) return;
 
   // Samples against the model
   jbf::LineResult result = model.line(config, line, line_frame0[index]);
@@ -349,6 +422,7 @@ void Bench::forget_in_flight() {
   line_frame0.resize(std::min(line_frame0.size(), kept));
   firings_seen = std::min(firings_seen, kept);
   packets_checked = kept;
+  flights.clear();
   frame_counter = 0;
 }
 
@@ -401,43 +475,31 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
       env.expect(std::fabs(peak - truth) < 0.1, "calibrated peak %.3f samples from the reflector", peak - truth);
   }
 
-  // Check frame k and the round of the shot against the bit-exact model. Both are estimated from
-  // the lane timing, and an error of a whole round still aligns the echoes but shifts the NCO phase.
+  // The shot must match the bit-exact model at the predicted frame k and round, with no correction
   const jbf::Packet& packet = env.parser.packets.back();
   const jbf::Line& line = lines.back();
-  int64_t round = (line_frame0.back() - (acquired_frame - first_release_slot)) / 4;
-  size_t fewest = SIZE_MAX;
-  int64_t best_shift = 0;
-  int64_t best_rounds = 0;
-  for (int64_t shift = -1; shift <= 1 && !release_slot_forced; shift++) {
-    for (int64_t rounds = -1; rounds <= 1; rounds++) {
-      int64_t base = acquired_frame + shift - first_release_slot;
-      jbf::ReceiveModel trial(frames);
-      trial.acquired(base);
-      jbf::LineResult result = trial.line(config, line, base + 4 * (round + rounds));
-      size_t differ = 0;
-      for (size_t k = 0; k < std::min(result.i.size(), packet.i.size()); k++)
-        differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
-      std::printf("calibrate: frame k %+lld, round %+lld gives %zu of %zu samples different\n",
-                  static_cast<long long>(shift), static_cast<long long>(rounds), differ, result.i.size());
-      if (differ < fewest) {
-        fewest = differ;
-        best_shift = shift;
-        best_rounds = rounds;
-      }
-    }
-  }
-  acquired_frame += best_shift;
-  model.acquired(acquired_frame - first_release_slot);
-  round0_correction -= 64 * best_rounds;
-  round0_cycle -= 64 * best_rounds;
-  std::printf("calibrate: frame %lld released in slot %d of round 0, round 0 estimate moved by %lld cycles\n",
-              static_cast<long long>(acquired_frame), first_release_slot, static_cast<long long>(-64 * best_rounds));
+  jbf::LineResult result = model.line(config, line, line_frame0.back());
+  size_t differ = 0;
+  for (size_t k = 0; k < std::min(result.i.size(), packet.i.size()); k++)
+    differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
+  std::printf("calibrate: predicted frame %lld and round 0 give %zu of %zu samples different\n",
+              static_cast<long long>(acquired_frame), differ, result.i.size());
+  env.expect(differ == 0 && packet.i.size() == result.i.size(),
+             "calibration shot differs from the model in %zu samples at the predicted round", differ);
 
   env.frontends.scene.scatterers = saved;
   check_samples = saved_check;
   uint32_t value = uint32_t(std::max(0L, std::lround(offset)));
   std::printf("calibrate: SYS_OFFSET = %u fine units (%.2f core cycles)\n", value, value / 8.0);
+
+  // The offset is the time from the sampling of RF frame 0 to the fire, which the specification's
+  // receive-front timing and the front ends' own arrival times give without a shot. The shot
+  // itself is good to 0.1 RF sample (12.8 fine units).
+  double predicted = 8.0 * double(round0_cycle + fire_offset - 16 * (acquired_frame - first_release_slot));
+  std::printf("calibrate: predicted from the receive-front timing %.0f fine units, calibrated %u\n", predicted,
+              value);
+  env.expect(std::fabs(predicted - value) <= 12.8, "calibrated SYS_OFFSET %u differs from the predicted %.0f", value,
+             predicted);
   return value;
 }
 

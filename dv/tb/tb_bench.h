@@ -27,14 +27,18 @@ void setup_scene(Env& env, const jbf::Config& config, const std::string& kind, d
 class FrameAdapter : public jbf::FrameSource {
  public:
   explicit FrameAdapter(FrontEnds& frontends) : frontends_(frontends) { silence_.fill(0); }
-  const std::array<int16_t, 128>& frame(int64_t global) override {
-    return global < first_frame ? silence_ : frontends_.frame(global);
-  }
+  const std::array<int16_t, 128>& frame(int64_t global) override;
   int64_t first_frame = 0;  // frames before it were never presented
+  // Frames that the receive front released in place of the slot's own, per lane
+  const std::map<int64_t, std::array<int64_t, kLanes>>* substitutions = nullptr;
 
  private:
+  const std::array<int16_t, 128>& presented(int64_t global) {
+    return global < first_frame ? silence_ : frontends_.frame(global);
+  }
   FrontEnds& frontends_;
   std::array<int16_t, 128> silence_;
+  std::array<int16_t, 128> mixed_;
 };
 
 struct LineReport {
@@ -55,7 +59,8 @@ class Bench {
   unsigned uncertain_lines = 0;
   int64_t acquired_frame = -1;   // frame k taken at acquisition
   int64_t round0_cycle = -1;     // estimated start of round 0
-  int64_t round0_correction = 0; // cycles added to the round 0 estimate after calibration
+  int64_t round0_correction = 0; // cycles added to the predicted round 0, zero unless a test moves it
+  int64_t fire_offset = -1;       // cycle of the round in which lines fire
   int first_release_slot = 0;    // slot of round 0 that releases frame k
   bool release_slot_forced = false;
   int acquire_residue = -1;       // frame index k modulo 4 at acquisition, -1 for any
@@ -73,7 +78,7 @@ class Bench {
   bool ignore_firings = false;
 
   // Per-packet handling: full check unless listed
-  enum Policy { kCheckAll = 0, kLaneEvent = 1, kFramingOnly = 2 };
+  enum Policy { kCheckAll = 0, kLaneEvent = 1, kFramingOnly = 2, kLaneEventChecked = 3 };
   std::vector<int> policy;
   int policy_for(size_t index) const { return index < policy.size() ? policy[index] : kCheckAll; }
   void forget_in_flight();
@@ -89,6 +94,7 @@ class Bench {
 
   void start(const jbf::Config& initial);
   void acquire(int64_t frames_ahead);
+  void follow_acquisition();  // take round 0 and frame k of the model's latest acquisition
   void apply(const jbf::Config& next);
   void expect_frame(unsigned firing_count);
   void run_single_frame(uint64_t limit);
@@ -99,6 +105,17 @@ class Bench {
   // Point reflector calibration of SYS_OFFSET; returns the programmed value
   uint32_t calibrate(const jbf::Config& imaging);
   double calibration_peak = 0.0;
+
+  // Lines in flight as the sequencer sees them, from each fire to the start of line round L + depth
+  struct Flight {
+    int64_t fire_cycle;
+    int64_t end_cycle;
+  };
+  std::vector<Flight> flights;
+  bool drive_idle = true;  // drive the receive-front model's idle input from the flights
+  // Expect a packet's lane-event flag where the model had a lane event under its line, instead of
+  // taking it from the policy; the samples are still compared
+  bool lane_events_from_model = false;
 
  private:
   void on_firing(const Firing& firing);

@@ -64,6 +64,12 @@ Env::Env(VerilatedContext* context_in, uint64_t seed) : context(context_in), rng
   top->rst_n = 0;
   top->afe_rst_n = 0;
   top->eval();
+
+  // Start the receive-front model from the same pins
+  for (int e = 0; e < kElements; e++) afe_inputs.channel_map[e] = uint8_t(e);
+  afe_inputs.lane_enable = 0xFF;
+  afe_inputs.idle = true;
+  afe_model.apply_resets();
 }
 
 Env::~Env() {
@@ -134,8 +140,14 @@ void Env::cycle(uint64_t count) {
         top->eval();
       }
 
-      for (int lane = 0; lane < kLanes; lane++)
-        if (lane_rose[lane]) lane_rise(lane);
+      for (int lane = 0; lane < kLanes; lane++) {
+        if (!lane_rose[lane]) continue;
+        afe_inputs.frame_valid[lane] = (top->afe_frame_valid >> lane) & 1;
+        afe_inputs.frame_index[lane] = uint8_t(top->afe_frame_index >> (8 * lane));
+        afe_inputs.frame_seq[lane] = uint32_t(frame_global_[lane]);
+        afe_model.frame_edge(lane);
+        lane_rise(lane);
+      }
       if (core_rise) {
         cycle_count++;
         post_posedge();
@@ -157,6 +169,12 @@ void Env::run_until(const std::function<bool()>& done, uint64_t limit, const cha
 void Env::set_core_reset(bool asserted) {
   top->rst_n = asserted ? 0 : 1;
   top->eval();
+  afe_inputs.rst_n = !asserted;
+  if (asserted) {
+    afe_inputs.reacquire = false;
+    afe_inputs.lane_enable = 0xFF;
+  }
+  afe_model.apply_resets();
 }
 
 void Env::set_lane_reset(int lane, bool asserted) {
@@ -165,6 +183,8 @@ void Env::set_lane_reset(int lane, bool asserted) {
   else
     top->afe_rst_n |= (1u << lane);
   top->eval();
+  afe_inputs.afe_rst_n[lane] = !asserted;
+  afe_model.apply_resets();
 }
 
 void Env::power_on_reset() {
@@ -186,9 +206,13 @@ void Env::power_on_reset() {
 void Env::pre_posedge() {
   // APB access phase completes on this edge
   apb_done_ = top->apb_psel && top->apb_penable && top->apb_pready;
+  apb_write_done_ = apb_done_ && top->apb_pwrite && top->rst_n;
   if (apb_done_) {
     apb_rdata_ = top->apb_prdata;
     apb_slverr_ = top->apb_pslverr;
+    apb_write_address_ = top->apb_paddr & 0xFFFC;
+    apb_write_data_ = top->apb_pwdata;
+    apb_write_strobe_ = top->apb_pstrb;
   }
 
   // Stream beat and protocol checks; a core reset may cut a stalled beat
@@ -222,9 +246,65 @@ void Env::pre_posedge() {
 }
 
 void Env::post_posedge() {
+  step_afe_model();
+  if (on_cycle) on_cycle();
   if (context->gotError()) throw WatchdogExpired("assertion failed in the design");
   sample_pulsers();
   drive_ready();
+}
+
+// Step the receive-front model on this core edge. A register write that completes on the edge
+// is seen by the receive front from the cycle that the edge starts.
+void Env::step_afe_model() {
+  afe_model.core_edge();
+  const afe::Events& events = afe_model.events();
+  for (int lane = 0; lane < kLanes; lane++) {
+    afe_slip[lane] += (events.slip >> lane) & 1;
+    afe_missing[lane] += (events.missing >> lane) & 1;
+    afe_lost[lane] += (events.lost >> lane) & 1;
+    afe_overflow[lane] += (events.overflow >> lane) & 1;
+    afe_silent[lane] += (events.silent >> lane) & 1;
+  }
+  if (events.slip | events.missing | events.lost | events.overflow | events.silent)
+    afe_event_cycles.push_back(int64_t(cycle_count));
+  if (events.acquired) {
+    afe_acquisitions++;
+    afe_round0_cycle = int64_t(cycle_count);
+    for (int lane = 0; lane < kLanes; lane++) {
+      const afe::Lane& out = afe_model.lane(lane);
+      if (out.out_valid && !out.out_zeroed) {
+        afe_acquired_frame = int64_t(out.out_seq);
+        break;
+      }
+    }
+    afe_slot_frame = afe_acquired_frame - 1;
+    std::printf("env: receive-front model acquired frame %lld, round 0 from cycle %lld\n",
+                static_cast<long long>(afe_acquired_frame), static_cast<long long>(afe_round0_cycle));
+  }
+
+  // Record every slot in which a lane delivers something other than the slot's frame
+  const afe::Sched& sched = afe_model.sched();
+  if (!sched.run) afe_slot_frame = -1;
+  if (sched.run && sched.cycle % afe::kSlotCycles == 0 && afe_slot_frame >= -1) {
+    afe_slot_frame++;
+    std::array<int64_t, kLanes> delivered;
+    bool differs = false;
+    for (int lane = 0; lane < kLanes; lane++) {
+      const afe::Lane& out = afe_model.lane(lane);
+      delivered[lane] = out.out_zeroed ? -1 : int64_t(out.out_seq);
+      differs = differs || delivered[lane] != afe_slot_frame;
+    }
+    if (differs) afe_substitutions[afe_slot_frame] = delivered;
+  }
+
+  // Register writes the receive front listens to
+  afe_inputs.reacquire = false;
+  if (apb_write_done_ && apb_write_address_ == JBF_CMD && (apb_write_strobe_ & 1) &&
+      (apb_write_data_ & JBF_CMD_REACQUIRE_MASK))
+    afe_inputs.reacquire = true;
+  if (apb_write_done_ && apb_write_address_ == JBF_LANE_EN && (apb_write_strobe_ & 1))
+    afe_inputs.lane_enable = uint8_t(JBF_FIELD_GET(JBF_LANE_EN, apb_write_data_));
+  apb_write_done_ = false;
 }
 
 void Env::drive_ready() {
@@ -295,6 +375,7 @@ void Env::close_firing() {
 
 void Env::lane_rise(int lane) {
   FrameOut frame = frontends.next_frame(lane);
+  frame_global_[lane] = frame.frame;
   if (frame.valid)
     top->afe_frame_valid |= (1u << lane);
   else

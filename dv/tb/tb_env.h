@@ -3,8 +3,10 @@
 #pragma once
 
 #include <cstdint>
+#include <array>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -15,6 +17,7 @@
 #include "verilated.h"
 
 #include "../model/jbf_packet.h"
+#include "../unit/afe/afe_model.h"
 #include "tb_frontend.h"
 
 namespace tb {
@@ -96,6 +99,22 @@ class Env {
   std::function<void(const Firing&)> on_firing;
   bool pulses_active() const;
 
+  // Receive front predicted from its specification, fed with the same pins and edges
+  afe::Inputs afe_inputs;
+  afe::Model afe_model{afe_inputs};
+  uint64_t afe_acquisitions = 0;    // acquisitions the model has completed
+  int64_t afe_round0_cycle = -1;    // cycle of the first sample of round 0 (sched round 0, cycle 0)
+  int64_t afe_acquired_frame = -1;  // global frame released in slot 0 of round 0
+  std::array<unsigned, kLanes> afe_slip{}, afe_missing{}, afe_lost{}, afe_overflow{}, afe_silent{};
+  std::vector<int64_t> afe_event_cycles;  // cycles of the model's lane events, silent ones included
+  // Slots whose frame differs from the slot's own on some lane: per lane the global frame
+  // delivered instead, or -1 for a zero frame
+  std::map<int64_t, std::array<int64_t, kLanes>> afe_substitutions;
+  int64_t afe_slot_frame = -1;  // global frame of the slot on the model's output
+
+  // Called after every core edge
+  std::function<void()> on_cycle;
+
   // Checks
   int failures = 0;
   void expect(bool condition, const char* format, ...);
@@ -108,12 +127,14 @@ class Env {
   void sample_pulsers();
   void drive_ready();
   void close_firing();
+  void step_afe_model();
 
   int64_t lane_phase_[kLanes];
   int64_t next_core_edge_ = kCoreTicks / 2;
   bool next_core_rise_ = false;
   int64_t next_lane_rise_[kLanes];
   int64_t next_lane_fall_[kLanes];
+  int64_t frame_global_[kLanes] = {};
 
   // Stream protocol state
   bool held_valid_ = false;
@@ -131,6 +152,10 @@ class Env {
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_slverr_ = false;
+  bool apb_write_done_ = false;
+  uint32_t apb_write_address_ = 0;
+  uint32_t apb_write_data_ = 0;
+  unsigned apb_write_strobe_ = 0;
 };
 
 }  // namespace tb

@@ -140,7 +140,7 @@ FrameOut FrontEnds::next_frame(int lane) {
   int64_t global = drive.rise_count - drive.lag;
   drive.rise_count++;
   out.frame = global;
-  out.valid = drive.present && global >= drive.first_frame;
+  out.valid = drive.present && global >= drive.first_frame && !(global >= drive.skip_first && global <= drive.skip_last);
   if (!out.valid) return out;
   const std::array<int16_t, 128>& samples = frame(global);
   for (int channel = 0; channel < 16; channel++) out.samples[channel] = samples[lane * 16 + channel];

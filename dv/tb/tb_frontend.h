@@ -46,6 +46,8 @@ struct LaneDrive {
   int64_t index_shift = 0;     // added to the frame index (slip tests)
   int64_t rise_count = 0;
   int64_t first_frame = 0;     // no frame before this global frame
+  int64_t skip_first = -1;     // frames from skip_first to skip_last are not presented
+  int64_t skip_last = -1;
 };
 
 struct FrameOut {

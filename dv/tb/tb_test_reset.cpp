@@ -141,17 +141,18 @@ void test_reset_lane(Env& env, const Args& args) {
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
   uint32_t acquisitions = env.read(JBF_ACQ_COUNT);
 
-  // The line in flight must carry the lane event
+  // Lines are flagged where the receive-front model has a lane event under them, and every line
+  // is compared, the ones with the lane down included
+  bench.lane_events_from_model = true;
+  std::array<unsigned, kLanes> lost_before = env.afe_lost, missing_before = env.afe_missing;
   size_t in_flight = env.parser.packets.size();
-  bench.policy.assign(in_flight, Bench::kCheckAll);
-  bench.policy.push_back(Bench::kLaneEvent);
-  for (int k = 0; k < 64; k++) bench.policy.push_back(Bench::kFramingOnly);
 
   std::printf("reset_lane: lane %d reset at cycle %llu during line %zu\n", lane,
               static_cast<unsigned long long>(env.cycle_count), in_flight);
   env.set_lane_reset(lane, true);
   env.cycle(3 * 16);
   env.set_lane_reset(lane, false);
+  check_first_access(env, "reset_lane");
   env.expect(env.frontends.lanes[lane].present, "front end not presenting after its reset");
 
   // Watch the lane drop out and rejoin
@@ -169,20 +170,20 @@ void test_reset_lane(Env& env, const Args& args) {
         return false;
       },
       400000, "the lane to rejoin");
-  std::printf("reset_lane: lane %d rejoined before line %zu at cycle %llu\n", lane, rejoin_line,
-              static_cast<unsigned long long>(env.cycle_count));
-
-  // Lines fired after the rejoin are exact again; the first one may still see zeroed history
-  for (size_t k = rejoin_line + 1; k < bench.policy.size(); k++) bench.policy[k] = Bench::kCheckAll;
-  if (rejoin_line < bench.policy.size()) bench.policy[rejoin_line] = Bench::kFramingOnly;
-  size_t target = rejoin_line + 4;
+  std::printf("reset_lane: lane %d rejoined before line %zu at cycle %llu, model: %u lost, %u missing\n", lane,
+              rejoin_line, static_cast<unsigned long long>(env.cycle_count), env.afe_lost[lane] - lost_before[lane],
+              env.afe_missing[lane] - missing_before[lane]);
+  size_t target = rejoin_line + 3;
   env.run_until([&] { return env.parser.packets.size() >= target; }, 800000, "lines after the rejoin");
 
   uint32_t lane_err = env.read(JBF_LANE_ERR);
   uint32_t lost = 1u << (JBF_LANE_ERR_LOST_SHIFT + lane);
   uint32_t others = ~(0x01010101u << lane);
+  uint32_t missing = env.afe_missing[lane] != missing_before[lane] ? 1u << (JBF_LANE_ERR_MISSING_SHIFT + lane) : 0;
   env.expect((lane_err & lost) != 0, "LANE_ERR 0x%08X lacks LOST for lane %d", lane_err, lane);
   env.expect((lane_err & others) == 0, "LANE_ERR 0x%08X flags other lanes", lane_err);
+  env.expect((lane_err & (0x00000101u << lane)) == missing, "LANE_ERR 0x%08X, the model has MISSING %s", lane_err,
+             missing ? "set" : "clear");
   env.expect((env.read(JBF_ERR) & JBF_ERR_LANE_MASK) != 0, "ERR.LANE not raised");
   env.expect(env.read(JBF_ACQ_COUNT) == acquisitions, "front-end reset caused a re-acquisition");
   env.expect((env.read(JBF_STATUS) & JBF_STATUS_ACQUIRED_MASK) != 0, "STATUS.ACQUIRED fell");

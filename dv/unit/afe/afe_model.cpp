@@ -424,6 +424,7 @@ void Model::core_edge() {
     lane.out_dead = out.run && dead;
     lane.out_zeroed = out.run && (out.zero[i] || dead);
     lane.out_sample = (out.run && !lane.out_zeroed) ? frame_sample(i, out.seq[i], channel) : 0;
+    lane.out_seq = out.seq[i];
     element_q_[i] = in_.channel_map[i * kMapLaneStride + next.cycle % kChannels] & (kElements - 1);
   }
   out_events_ = out.events;

@@ -61,6 +61,7 @@ struct Lane {
   bool out_dead = false;
   int out_channel = 0;
   uint16_t out_sample = 0;
+  uint32_t out_seq = 0;  // sequence number of the frame on the output
 };
 
 struct Events {
@@ -106,6 +107,8 @@ class Model {
   uint8_t lane_up() const { return out_lane_up_; }
   Phase phase() const { return phase_; }
   uint8_t expected() const { return expected_; }
+  // First cycle of the current wait; timeouts fall every kTimeoutCycles from it
+  int64_t wait_first() const { return wait_first_; }
   Stats stats;
 
  private:
