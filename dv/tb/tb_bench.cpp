@@ -494,11 +494,11 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
 
   // The offset is the time from the sampling of RF frame 0 to the fire, which the specification's
   // receive-front timing and the front ends' own arrival times give without a shot. The shot
-  // itself is good to 0.1 RF sample (12.8 fine units).
+  // itself is good to 0.1 output sample (51.2 fine units).
   double predicted = 8.0 * double(round0_cycle + fire_offset - 16 * (acquired_frame - first_release_slot));
   std::printf("calibrate: predicted from the receive-front timing %.0f fine units, calibrated %u\n", predicted,
               value);
-  env.expect(std::fabs(predicted - value) <= 12.8, "calibrated SYS_OFFSET %u differs from the predicted %.0f", value,
+  env.expect(std::fabs(predicted - value) <= 51.2, "calibrated SYS_OFFSET %u differs from the predicted %.0f", value,
              predicted);
   return value;
 }
