@@ -217,8 +217,8 @@ void Model::decide(int64_t cycle, Stage &stage) {
     int d = count > 0 ? index_difference(fifos_[i].entries.front().index, expected_) : 0;
     bool zero = true;
 
-    // Rejoin a lost lane whose head is inside the window with no line in flight
-    if (lane.role == Role::Lost && live && count > 0 && inside(d, 0, kWindow) && idle_q_) {
+    // Rejoin a lost lane whose head is the expected frame, with no line in flight
+    if (lane.role == Role::Lost && live && count > 0 && d == 0 && idle_q_) {
       lane.role = Role::Up;
       lane.slip_pending = false;
     }
@@ -334,6 +334,25 @@ void Model::core_edge() {
           if (lane.role == Role::Acquire) lane.role = Role::Up;
         break;
       }
+      // Leave out the lanes that disagree with the target when enough others agree
+      if (searching && (n - search_first_ + 1) % kSearchTimeoutCycles == 0) {
+        int taking_part = 0;
+        int agreeing = 0;
+        for (const LaneState &lane : lanes_) {
+          if (lane.role != Role::Acquire) continue;
+          taking_part++;
+          agreeing += target_valid_ && lane.head_valid_q && lane.head_q == target_;
+        }
+        if (agreeing >= 1 && 2 * agreeing >= taking_part) {
+          for (int i = 0; i < kLanes; i++) {
+            LaneState &lane = lanes_[i];
+            if (lane.role != Role::Acquire || (lane.head_valid_q && lane.head_q == target_)) continue;
+            lane.role = Role::Lost;
+            stage.events.silent |= uint8_t(1u << i);
+            stats.silent[i]++;
+          }
+        }
+      }
       if (searching && !target_written_q_) {
         for (int i = 0; i < kLanes; i++) {
           if (lanes_[i].role == Role::Acquire && lanes_[i].ahead_q) {
@@ -353,7 +372,10 @@ void Model::core_edge() {
         bool done = true;
         for (const LaneState &lane : lanes_)
           if (lane.role == Role::Acquire) done = done && lane.presented && lane.settled;
-        if (done) phase_ = Phase::Search;
+        if (done) {
+          phase_ = Phase::Search;
+          search_first_ = n + 1;
+        }
       }
       break;
     }

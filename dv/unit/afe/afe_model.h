@@ -28,6 +28,7 @@ constexpr int kSlotCycles = kChannels;
 constexpr int kRoundCycles = 4 * kSlotCycles;
 constexpr int kTimeoutCycles = 64 * kSlotCycles;
 constexpr int kStartCycles = 2 * kSlotCycles;
+constexpr int kSearchTimeoutCycles = 4 * kSlotCycles + 16;
 constexpr int kOutputDelay = 3;
 constexpr int kOverflowDelay = 6;
 
@@ -180,6 +181,7 @@ class Model {
   bool idle_q_ = false;
   bool restart_q_ = false;
   int64_t wait_first_ = 0;
+  int64_t search_first_ = 0;
   bool target_valid_ = false;
   uint8_t target_ = 0;
   bool target_written_q_ = false;
