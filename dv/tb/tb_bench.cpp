@@ -422,7 +422,8 @@ void Bench::forget_in_flight() {
   line_frame0.resize(std::min(line_frame0.size(), kept));
   firings_seen = std::min(firings_seen, kept);
   packets_checked = kept;
-  flights.clear();
+  flights.resize(std::min(flights.size(), kept));
+  for (Flight& flight : flights) flight.end_cycle = std::min(flight.end_cycle, int64_t(env.cycle_count));
   frame_counter = 0;
 }
 

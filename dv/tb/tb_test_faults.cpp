@@ -355,8 +355,9 @@ void test_fault_reacquire(Env& env, const Args&) {
 // A lane whose frame indices never agree with the others is left out after the acquisition timeout
 void test_fault_disagree(Env& env, const Args& args) {
   const int lane = int(args.number("lane", 4));
+  const int shift = int(args.number("shift", 100));
   jbf::Config config = fault_config(env);
-  env.frontends.lanes[lane].index_shift = 100;
+  env.frontends.lanes[lane].index_shift = shift;
   Bench bench(env);
   for (int other = 0; other < kLanes; other++) env.frontends.lanes[other].present = false;
   env.power_on_reset();
@@ -366,12 +367,24 @@ void test_fault_disagree(Env& env, const Args& args) {
     env.frontends.lanes[other].first_frame = env.now / kFrameTicks + 4;
   }
   bench.frames.first_frame = env.now / kFrameTicks + 4;
-  std::printf("faults: lane %d carries indices 100 frames off from the start\n", lane);
+  std::printf("faults: lane %d carries indices %d frames off from the start\n", lane, shift);
   env.run_until([&] { return env.read(JBF_ACQ_COUNT) != count; }, 12 * 1024, "an acquisition without the lane");
+  env.run_until([&] { return env.afe_acquisitions > 0; }, 2000, "the receive-front model to acquire");
+  std::printf("faults: acquired at cycle %llu\n", static_cast<unsigned long long>(env.cycle_count));
   uint32_t silent = env.read(JBF_LANE_SILENT);
   env.expect(silent == (1u << lane), "LANE_SILENT 0x%02X, expected only lane %d", silent, lane);
   env.expect(((JBF_FIELD_GET(JBF_STATUS_LANE_UP, env.read(JBF_STATUS)) >> lane) & 1) == 0, "lane %d up", lane);
-  env.expect(env.afe_acquisitions > 0, "the receive-front model never acquired");
+  env.expect(env.afe_silent[lane] == 1, "the model left lane %d out %u times", lane, env.afe_silent[lane]);
+
+  // A frame with the lane left out matches the model, which releases zero frames for it
+  bench.follow_acquisition();
+  bench.apply(config);
+  config.sys_offset = bench.calibrate(config);
+  bench.apply(config);
+  env.write(JBF_LANE_ERR, 0xFFFFFFFFu);
+  bench.run_single_frame(1200000);
+  env.expect(env.read(JBF_LANE_ERR) == 0, "lane events after the acquisition");
+  check_samples(env, bench);
 }
 
 namespace {
