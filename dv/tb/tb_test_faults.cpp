@@ -376,14 +376,16 @@ void test_fault_disagree(Env& env, const Args& args) {
   env.expect(((JBF_FIELD_GET(JBF_STATUS_LANE_UP, env.read(JBF_STATUS)) >> lane) & 1) == 0, "lane %d up", lane);
   env.expect(env.afe_silent[lane] == 1, "the model left lane %d out %u times", lane, env.afe_silent[lane]);
 
-  // A frame with the lane left out matches the model, which releases zero frames for it
+  // A frame with the lane left out matches the model, which releases zero frames for it. The
+  // reflector shot would be off by the missing lane, so the offset stays zero.
   bench.follow_acquisition();
   bench.apply(config);
-  config.sys_offset = bench.calibrate(config);
-  bench.apply(config);
   env.write(JBF_LANE_ERR, 0xFFFFFFFFu);
+  EventCount before = snapshot(env);
   bench.run_single_frame(1200000);
-  env.expect(env.read(JBF_LANE_ERR) == 0, "lane events after the acquisition");
+  uint32_t lane_err = env.read(JBF_LANE_ERR);
+  uint32_t lane_expected = expected_lane_err(env, before);
+  env.expect(lane_err == lane_expected, "LANE_ERR 0x%08X after the acquisition, model 0x%08X", lane_err, lane_expected);
   check_samples(env, bench);
 }
 
