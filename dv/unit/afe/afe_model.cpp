@@ -173,7 +173,7 @@ void Model::start_wait(uint8_t lanes) {
   }
 }
 
-void Model::timeout(int64_t cycle, Stage &stage) {
+void Model::timeout(Stage &stage) {
   bool any = false;
   for (int i = 0; i < kLanes; i++) any = any || (lanes_[i].role == Role::Acquire && lanes_[i].presented);
   if (!any) {
@@ -186,7 +186,6 @@ void Model::timeout(int64_t cycle, Stage &stage) {
     stage.events.silent |= uint8_t(1u << i);
     stats.silent[i]++;
   }
-  (void)cycle;
 }
 
 void Model::drop_between(int64_t cycle) {
@@ -326,6 +325,7 @@ void Model::core_edge() {
         }
       }
 
+      // Match once every lane's registered head equals a target that has settled
       if (searching && target_valid_ && !target_written_q_ && any_lane && all_equal) {
         expected_ = target_;
         phase_ = Phase::Slack;
@@ -334,6 +334,7 @@ void Model::core_edge() {
           if (lane.role == Role::Acquire) lane.role = Role::Up;
         break;
       }
+
       // Leave out the lanes that disagree with the target when enough others agree
       if (searching && (n - search_first_ + 1) % kSearchTimeoutCycles == 0) {
         int taking_part = 0;
@@ -353,6 +354,8 @@ void Model::core_edge() {
           }
         }
       }
+
+      // Take a new target from the lowest lane ahead of the settled one
       if (searching && !target_written_q_) {
         for (int i = 0; i < kLanes; i++) {
           if (lanes_[i].role == Role::Acquire && lanes_[i].ahead_q) {
@@ -365,7 +368,7 @@ void Model::core_edge() {
 
       // Leave out the lanes that stay silent
       if ((n - wait_first_ + 1) % kTimeoutCycles == 0) {
-        timeout(n, stage);
+        timeout(stage);
         if (phase_ == Phase::Wait && wait_first_ == edge_) break;
       }
       if (!searching) {

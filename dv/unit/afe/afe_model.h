@@ -165,7 +165,7 @@ class Model {
   void start_wait(uint8_t lanes);
   void decide(int64_t cycle, Stage &stage);
   void drop_between(int64_t cycle);
-  void timeout(int64_t cycle, Stage &stage);
+  void timeout(Stage &stage);
 
   const Inputs &in_;
   std::array<Fifo, kLanes> fifos_{};
