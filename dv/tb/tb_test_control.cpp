@@ -1,0 +1,539 @@
+// Sequencer controls through the top
+
+#include <algorithm>
+
+#include "../../sw/jbf_regs.h"
+#include "../model/jbf_stages.h"
+#include "tb_program.h"
+#include "tb_scan.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+uint64_t pri_cycles(const jbf::Config& config) { return 64ull * config.scan[0].pri; }
+
+void pulse_trigger(Env& env) {
+  env.top->trig_in = 1;
+  env.cycle(6);
+  env.top->trig_in = 0;
+  env.cycle(6);
+}
+
+// Wait until the pulsers have started firing number count (0-based)
+void wait_firing(Env& env, size_t count, uint64_t limit, const char* what) {
+  env.run_until([&] { return env.firings.size() > count; }, limit, what);
+}
+
+uint64_t fire_of(const ScanCheck& scan, const jbf::Config& config, unsigned frame, unsigned firing, size_t record) {
+  return uint64_t(fire_cycle_of(config, make_line(config, frame, firing), scan.env.firings[record]));
+}
+
+// Rounds from the fire to the line's last round, read lag included
+unsigned line_rounds(const jbf::Config& config, const jbf::Line& line) {
+  jbf::TxPlan plan = jbf::transmit_plan(config, line);
+  jbf::LineGeometry geometry(config, line, plan.t0, 0);
+  return geometry.read_lag() + line.scan.depth;
+}
+
+uint32_t err_clear(Env& env) {
+  uint32_t err = env.read(JBF_ERR);
+  env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+  return err;
+}
+
+void finish(ScanCheck& scan) {
+  scan.account(scan.env.read(JBF_DROP_COUNT));
+  scan.check_sequence();
+  scan.env.expect(scan.unmatched == 0, "%zu packets differ from the model", scan.unmatched);
+  scan.env.expect(scan.samples_compared > 0, "no samples compared");
+}
+
+}  // namespace
+
+void test_ctl_trigger(Env& env, const Args&) {
+  jbf::Config list = control_list(4, 48, 0);
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+  uint64_t pri = pri_cycles(list);
+
+  // Run with the external trigger and no edge: nothing fires
+  std::printf("ctl_trigger: no trigger, no firing\n");
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK | JBF_CTRL_TRIG_EXT_MASK);
+  env.cycle(3 * pri);
+  env.expect(env.firings.empty(), "pulsers fired with no trigger");
+
+  // Each trigger fires the next line at the next round boundary
+  auto triggered = [&](unsigned frame, unsigned firing) {
+    size_t before = env.firings.size();
+    uint64_t edge = env.cycle_count;
+    pulse_trigger(env);
+    wait_firing(env, before, 4000, "the triggered firing");
+    uint64_t fire = fire_of(scan, list, frame, firing, before);
+    env.expect(fire > edge && fire <= edge + 72, "line %u.%u fired %lld cycles after the trigger edge", frame, firing,
+               static_cast<long long>(fire - edge));
+    std::printf("ctl_trigger: line %u.%u fired %llu cycles after its trigger\n", frame, firing,
+                static_cast<unsigned long long>(fire - edge));
+    return fire;
+  };
+  uint64_t first_fire = triggered(0, 0);
+
+  // An edge while the line receives is ignored and flagged
+  std::printf("ctl_trigger: early trigger\n");
+  err_clear(env);
+  env.cycle(640);
+  pulse_trigger(env);
+  env.cycle(8);
+  env.expect((env.read(JBF_ERR) & JBF_ERR_TRIGGER_EARLY_MASK) != 0, "TRIGGER_EARLY not raised by an early edge");
+  scan.wait_packets(1, 40000);
+  env.cycle(3 * pri);
+  env.expect(env.firings.size() == 1, "the early trigger fired a line (%zu firings)", env.firings.size());
+  err_clear(env);
+
+  // Later lines, RUN cleared before the frame's last
+  for (unsigned firing = 1; firing < 4; firing++) {
+    if (firing == 3) env.write(JBF_CTRL, JBF_CTRL_TRIG_EXT_MASK);
+    uint64_t fire = triggered(0, firing);
+    env.expect((fire - first_fire) % 64 == 0, "line 0.%u fired off the round grid", firing);
+    scan.wait_packets(firing + 1, 40000);
+    env.cycle(200);
+  }
+  scan.wait_idle(40000);
+  env.expect((scan.status() & JBF_STATUS_SCANNING_MASK) == 0, "still scanning after the frame with RUN clear");
+
+  // An edge while idle arms the first firing of the next scan
+  std::printf("ctl_trigger: trigger while idle arms the next firing\n");
+  pulse_trigger(env);
+  env.cycle(2000);
+  env.expect(env.firings.size() == 4, "the idle trigger fired a line");
+  size_t before = env.firings.size();
+  uint64_t single = env.cycle_count;
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  wait_firing(env, before, 64 * 40, "the armed firing");
+  std::printf("ctl_trigger: armed line fired %llu cycles after CMD.SINGLE\n",
+              static_cast<unsigned long long>(fire_of(scan, list, 1, 0, before) - single));
+
+  // Without an edge after it, the next line waits
+  scan.wait_packets(5, 40000);
+  env.cycle(3 * pri);
+  env.expect(env.firings.size() == 5, "line 1.1 fired with no trigger after line 1.0");
+  for (unsigned firing = 1; firing < 4; firing++) {
+    triggered(1, firing);
+    scan.wait_packets(5 + firing, 40000);
+    env.cycle(200);
+  }
+  env.expect((env.read(JBF_ERR) & JBF_ERR_TRIGGER_EARLY_MASK) == 0, "TRIGGER_EARLY raised by edges after the lines");
+  finish(scan);
+  env.expect(scan.records.size() == 8, "%zu packets, expected 8", scan.records.size());
+}
+
+void test_ctl_pri_stretch(Env& env, const Args&) {
+  jbf::Config list = control_list(4, 48, 0);
+  for (jbf::ScanEntry& entry : list.scan) entry.pri = 1;
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+  err_clear(env);
+
+  // Poll and clear PRI_STRETCH through one frame
+  std::printf("ctl_pri_stretch: PRI of one round, one frame\n");
+  std::vector<uint64_t> raised;
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  uint64_t start = env.cycle_count;
+  while (env.parser.packets.size() < 4 && env.cycle_count - start < 200000) {
+    env.cycle(24);
+    if (env.read(JBF_ERR) & JBF_ERR_PRI_STRETCH_MASK) {
+      raised.push_back(env.cycle_count);
+      env.write(JBF_ERR, JBF_ERR_PRI_STRETCH_MASK);
+    }
+  }
+  finish(scan);
+  env.expect(scan.records.size() == 4, "%zu packets, expected 4", scan.records.size());
+  if (scan.records.size() != 4) return;
+
+  // One raise per stretched line, none for the frame's first
+  for (size_t f = 0; f < 4; f++) {
+    int64_t from = f == 0 ? int64_t(start) : scan.records[f - 1].fire_cycle;
+    int64_t to = scan.records[f].fire_cycle;
+    size_t count = 0;
+    for (uint64_t cycle : raised) count += int64_t(cycle) > from && int64_t(cycle) <= to + 30;
+    env.expect(count == (f == 0 ? 0u : 1u), "PRI_STRETCH raised %zu times before line 0.%zu", count, f);
+    if (f == 0) continue;
+
+    // The stretched line fires right after the previous line's last round
+    const PacketRecord& previous = scan.records[f - 1];
+    int64_t rounds = (to - previous.fire_cycle) / 64;
+    unsigned expected = previous.read_lag + make_line(list, 0, unsigned(f - 1)).scan.depth;
+    std::printf("ctl_pri_stretch: line 0.%zu fired %lld rounds after the previous, its read lag plus depth is %u\n",
+                f, static_cast<long long>(rounds), expected);
+    env.expect((to - previous.fire_cycle) % 64 == 0 && rounds == int64_t(expected),
+               "line 0.%zu fired %lld cycles after line 0.%zu, expected %u rounds", f,
+               static_cast<long long>(to - previous.fire_cycle), f - 1, expected);
+  }
+}
+
+void test_ctl_freeze(Env& env, const Args&) {
+  jbf::Config list = control_list(6, 48, 1);
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+  uint64_t pri = pri_cycles(list);
+
+  // Freeze while line 0.1 receives
+  std::printf("ctl_freeze: freeze during line 0.1\n");
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  wait_firing(env, 1, 40000, "line 0.1");
+  env.cycle(64 * 8);
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK | JBF_CTRL_FREEZE_MASK);
+  env.expect((scan.status() & JBF_STATUS_FROZEN_MASK) == 0, "FROZEN set with a line in flight");
+  env.run_until([&] { return (scan.status() & JBF_STATUS_FROZEN_MASK) != 0; }, 40000, "STATUS.FROZEN");
+  env.cycle(3 * pri);
+  uint32_t status = scan.status();
+  env.expect((status & (JBF_STATUS_FROZEN_MASK | JBF_STATUS_SCANNING_MASK)) ==
+                 (JBF_STATUS_FROZEN_MASK | JBF_STATUS_SCANNING_MASK),
+             "STATUS 0x%08X while frozen", status);
+  env.expect(env.firings.size() == 2, "%zu firings while frozen after two", env.firings.size());
+
+  // Resume with the held firing
+  uint64_t resume = env.cycle_count;
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  wait_firing(env, 2, 4000, "the firing after the freeze");
+  uint64_t fire = fire_of(scan, list, 0, 2, 2);
+  env.expect(fire > resume && fire <= resume + 72, "line 0.2 fired %lld cycles after FREEZE was cleared",
+             static_cast<long long>(fire - resume));
+  env.write(JBF_CTRL, 0);
+  scan.wait_idle(400000);
+
+  // Freeze before a frame, then CMD.SINGLE: nothing fires until it is cleared
+  std::printf("ctl_freeze: freeze before the frame's first firing\n");
+  env.write(JBF_CTRL, JBF_CTRL_FREEZE_MASK);
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  env.cycle(3 * pri);
+  status = scan.status();
+  env.expect(env.firings.size() == 6, "%zu firings with FREEZE set before the frame", env.firings.size());
+  env.expect((status & JBF_STATUS_FROZEN_MASK) != 0, "FROZEN clear before the frame, STATUS 0x%08X", status);
+  resume = env.cycle_count;
+  env.write(JBF_CTRL, 0);
+  wait_firing(env, 6, 4000, "line 1.0");
+  fire = fire_of(scan, list, 1, 0, 6);
+  env.expect(fire > resume && fire <= resume + 72, "line 1.0 fired %lld cycles after FREEZE was cleared",
+             static_cast<long long>(fire - resume));
+  scan.wait_packets(12, 400000);
+  finish(scan);
+  env.expect(scan.records.size() == 12, "%zu packets, expected 12", scan.records.size());
+}
+
+void test_ctl_single_run(Env& env, const Args&) {
+  jbf::Config list = control_list(3, 48, 0);
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+  uint64_t pri = pri_cycles(list);
+
+  // One frame on CMD.SINGLE
+  std::printf("ctl_single_run: CMD.SINGLE\n");
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  scan.wait_packets(3, 200000);
+  scan.wait_idle(40000);
+  env.cycle(2 * pri);
+  env.expect(env.firings.size() == 3, "%zu firings after one single frame of 3", env.firings.size());
+  uint32_t status = scan.status();
+  env.expect((status & JBF_STATUS_SCANNING_MASK) == 0, "SCANNING set after the single frame");
+  uint32_t position = env.read(JBF_POSITION);
+  env.expect(JBF_FIELD_GET(JBF_POSITION_FRAME, position) == 0 && JBF_FIELD_GET(JBF_POSITION_FIRING, position) == 2,
+             "POSITION 0x%08X after line 0.2", position);
+
+  // Frames on RUN until it is cleared in frame 2
+  std::printf("ctl_single_run: RUN, cleared during frame 2\n");
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  wait_firing(env, 7, 400000, "line 2.1");
+  env.write(JBF_CTRL, 0);
+  env.expect((scan.status() & JBF_STATUS_SCANNING_MASK) != 0, "SCANNING fell before the frame boundary");
+  scan.wait_packets(9, 400000);
+  scan.wait_idle(40000);
+  env.cycle(2 * pri);
+  env.expect(env.firings.size() == 9, "%zu firings, expected the scan to stop after frame 2", env.firings.size());
+  position = env.read(JBF_POSITION);
+  env.expect(JBF_FIELD_GET(JBF_POSITION_FRAME, position) == 2 && JBF_FIELD_GET(JBF_POSITION_FIRING, position) == 2,
+             "POSITION 0x%08X after line 2.2", position);
+  finish(scan);
+  env.expect(scan.records.size() == 9, "%zu packets, expected 9", scan.records.size());
+
+  // Lines fire exactly one PRI apart, across frame boundaries too
+  for (size_t k = 1; k < scan.records.size(); k++) {
+    if (k == 3) continue;
+    int64_t gap = scan.records[k].fire_cycle - scan.records[k - 1].fire_cycle;
+    env.expect(gap == int64_t(pri), "line %u.%u fired %lld cycles after the previous, PRI is %llu",
+               scan.records[k].frame, scan.records[k].firing, static_cast<long long>(gap),
+               static_cast<unsigned long long>(pri));
+  }
+}
+
+void test_ctl_abort(Env& env, const Args&) {
+  jbf::Config list = control_list(4, 48, 0);
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+  uint64_t pri = pri_cycles(list);
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+
+  // Mid-line, while line 0.1 plays its long pattern
+  std::printf("ctl_abort: abort in mid-line, pulses playing\n");
+  wait_firing(env, 1, 40000, "line 0.1");
+  env.cycle(300);
+  env.expect(env.pulses_active(), "no pulse playing at the abort point");
+  scan.abort();
+  env.cycle(2);
+  env.expect(!env.pulses_active(), "pulsers active in the third cycle after the abort write");
+
+  // Around the first cycle of a line: W - fire from -2 to +2
+  unsigned frame = 1;
+  size_t fired = 2;
+  for (int offset = -2; offset <= 2; offset++) {
+    wait_firing(env, fired, 40000, "entry 0 after an abort");
+    uint64_t fire0 = fire_of(scan, list, frame, 0, fired);
+    uint64_t target = fire0 + pri + uint64_t(int64_t(offset));
+    env.run_until([&] { return env.cycle_count + 2 >= target; }, pri + 100, "the abort point");
+    scan.abort();
+    env.expect(env.cycle_count == target, "abort completed at %llu, aimed at %llu",
+               static_cast<unsigned long long>(env.cycle_count), static_cast<unsigned long long>(target));
+    std::printf("ctl_abort: abort %+d cycles from the fire of line %u.1\n", offset, frame);
+    env.cycle(200);
+    fired = env.firings.size();
+    frame++;
+  }
+
+  // Around the last cycle of line 0 of a frame
+  for (int offset = -1; offset <= 1; offset++) {
+    wait_firing(env, fired, 40000, "entry 0 after an abort");
+    uint64_t fire0 = fire_of(scan, list, frame, 0, fired);
+    uint64_t last = fire0 + 64 * line_rounds(list, make_line(list, frame, 0)) - 1;
+    uint64_t target = last + uint64_t(int64_t(offset));
+    env.run_until([&] { return env.cycle_count + 2 >= target; }, pri + 100, "the abort point");
+    scan.abort();
+    std::printf("ctl_abort: abort %+d cycles from the last cycle of line %u.0\n", offset, frame);
+    env.cycle(200);
+    fired = env.firings.size();
+    frame++;
+  }
+
+  // Scan on to a full frame, then stop
+  wait_firing(env, fired, 40000, "entry 0 after the last abort");
+  env.write(JBF_CTRL, 0);
+  scan.wait_idle(400000);
+  finish(scan);
+  size_t aborted = 0;
+  for (const PacketRecord& record : scan.records) aborted += record.aborted;
+  std::printf("ctl_abort: %zu packets, %zu aborted, %zu aborted lines without pulses\n", scan.records.size(),
+              aborted, scan.aborted_unfired);
+  env.expect(!scan.records.empty() && scan.records.back().firing == 3 && !scan.records.back().aborted,
+             "the scan did not finish a whole frame after the aborts");
+}
+
+void test_ctl_abort_swap(Env& env, const Args&) {
+  jbf::Config list_a = control_list(4, 48, 0);
+  jbf::Config list_b = control_list(3, 40, 1);
+  list_b.scan[0].beams = 3;
+  set_pri(list_b, 6);
+  ScanCheck scan(env);
+  scan.lists = {list_a, list_b};
+  scan.start(list_a, 3000, 200);
+  scan.allowed = {1};
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+
+  // Swap pending when the abort lands: the next frame takes the new list
+  std::printf("ctl_abort_swap: abort with a swap pending\n");
+  wait_firing(env, 1, 40000, "line 0.1");
+  scan.load_shadow(list_b);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.expect((scan.status() & JBF_STATUS_SWAP_PENDING_MASK) != 0, "SWAP_PENDING clear after CMD.SWAP");
+  size_t fired = env.firings.size();
+  scan.abort();
+  for (unsigned frame = 1; frame < 8; frame++) scan.allowed.push_back(frame < 2 ? 2 : 3);
+  wait_firing(env, fired, 40000, "the first line after the abort");
+  env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) == 0; }, 20000, "the copy-back");
+
+  // Abort while the copy-back after the next swap runs
+  std::printf("ctl_abort_swap: abort during the copy-back\n");
+  scan.load_shadow(list_a);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 400000, "COPY_BUSY");
+  uint64_t busy = env.cycle_count;
+  scan.abort();
+  env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) == 0; }, 40000, "the copy-back");
+  std::printf("ctl_abort_swap: copy-back ended %llu cycles after it was seen busy\n",
+              static_cast<unsigned long long>(env.cycle_count - busy));
+
+  // The shadow reads back as the list now active
+  env.expect(JBF_FIELD_GET(JBF_FIRING_COUNT, env.read(JBF_FIRING_COUNT)) == list_a.firing_count,
+             "FIRING_COUNT after the copy-back");
+  for (unsigned f = 0; f < list_a.firing_count; f++) {
+    uint32_t word = env.read(JBF_FIRING(f));
+    env.expect(word == firing_word(list_a.firing[f]), "shadow firing %u reads 0x%08X after the copy-back, 0x%08X", f,
+               word, firing_word(list_a.firing[f]));
+  }
+  for (unsigned s = 0; s < 2; s++)
+    env.expect(env.read(JBF_SCAN_WORD0(s)) == scan_word0(list_a.scan[s]), "shadow scan word 0 of entry %u", s);
+
+  // Frames of list A once the swap has been applied
+  unsigned frame_b = 0;
+  for (const jbf::Packet& packet : env.parser.packets) frame_b = std::max(frame_b, packet.header.frame_index);
+  std::printf("ctl_abort_swap: list B through frame %u at the copy-back abort\n", frame_b);
+  scan.allowed.resize(frame_b + 1);
+  for (unsigned frame = frame_b + 1; frame < frame_b + 8; frame++) scan.allowed.push_back(1);
+  size_t packets = env.parser.packets.size();
+  scan.wait_packets(packets + 5, 400000);
+  env.write(JBF_CTRL, 0);
+  scan.wait_idle(400000);
+  finish(scan);
+}
+
+void test_ctl_invalid(Env& env, const Args&) {
+  jbf::Config good = control_list(4, 48, 0);
+  jbf::Config bad_mode = good;
+  bad_mode.firing[2].mode = 3;
+  ScanCheck scan(env);
+  scan.lists = {bad_mode, good};
+  scan.start(bad_mode, 3000, 200);
+  uint64_t pri = pri_cycles(good);
+
+  auto stopped = [&](const char* what, size_t firings) {
+    env.run_until([&] { return env.firings.size() >= firings; }, 400000, "the valid lines");
+    env.cycle(200);
+    env.run_until([&] { return (scan.status() & JBF_STATUS_SCANNING_MASK) == 0; }, 400000, "the scan to stop");
+    env.cycle(2 * pri);
+    uint32_t err = err_clear(env);
+    env.expect((err & JBF_ERR_CONFIG_INVALID_MASK) != 0, "%s: CONFIG_INVALID not raised", what);
+    env.expect(env.firings.size() == firings, "%s: %zu firings, expected %zu", what, env.firings.size(), firings);
+    env.expect((scan.status() & JBF_STATUS_SCANNING_MASK) == 0, "%s: scanning again", what);
+    std::printf("ctl_invalid: %s stopped the scan\n", what);
+  };
+
+  // Mode 3 at entry 2, then restarts by RUN, CMD.SINGLE and RUN again
+  err_clear(env);
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  stopped("mode 3 on RUN", 2);
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  stopped("mode 3 on CMD.SINGLE", 4);
+  env.write(JBF_CTRL, 0);
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  stopped("mode 3 on a rising RUN", 6);
+
+  // Invalid lists applied by a swap while idle; none fires a line
+  jbf::Config zero_depth = good;
+  zero_depth.scan[0].depth = 0;
+  jbf::Config empty_pattern = good;
+  empty_pattern.pattern[0].length = 0;
+  jbf::Config no_firings = good;
+  no_firings.firing_count = 0;
+  jbf::Config too_many = good;
+  too_many.firing_count = 1025;
+  struct Case {
+    const char* name;
+    jbf::Config* config;
+  };
+  Case cases[] = {{"depth 0", &zero_depth}, {"pattern of length 0", &empty_pattern},
+                  {"FIRING_COUNT 0", &no_firings}, {"FIRING_COUNT 1025", &too_many}};
+  for (const Case& item : cases) {
+    program_config(env, *item.config);
+    env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+    stopped(item.name, 6);
+  }
+
+  // A valid list applied by a swap restarts the scan at the next frame index
+  program_config(env, good);
+  scan.allowed = {1, 1, 1, 2, 2};
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  wait_firing(env, 6, 40000, "the first line of the valid list");
+  env.write(JBF_CTRL, 0);
+  scan.wait_packets(10, 400000);
+  finish(scan);
+  env.expect(scan.records.size() == 10, "%zu packets, expected 10", scan.records.size());
+  if (scan.records.size() == 10)
+    env.expect(scan.records[6].frame == 3 && scan.records[9].firing == 3,
+               "valid list ran as frame %u, last firing %u; expected frame 3 after three frames that fired",
+               scan.records[6].frame, scan.records[9].firing);
+  // Invalid entries stop the frame without an abort marker
+  for (const PacketRecord& record : scan.records) env.expect(!record.aborted, "packet %zu aborted", record.packet);
+}
+
+void test_ctl_table_access(Env& env, const Args& args) {
+  jbf::Config list = control_list(4, 48, 0);
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+
+  // While the sequencer reads the active bank, the shadow answers with its fixed waits
+  std::printf("ctl_table_access: shadow accesses while scanning\n");
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  wait_firing(env, 0, 40000, "the first line");
+  std::uniform_int_distribution<unsigned> gap(1, 700);
+  for (unsigned k = 0; k < 24; k++) {
+    env.cycle(gap(env.rng));
+    unsigned f = k % list.firing_count;
+    unsigned waits = 0;
+    uint32_t word = env.read(JBF_FIRING(f), nullptr, &waits);
+    env.expect(word == firing_word(list.firing[f]) && waits == 1, "firing %u read 0x%08X with %u waits", f, word,
+               waits);
+    env.write(JBF_FIRING(f), firing_word(list.firing[f]), 0xF, &waits);
+    env.expect(waits == 0, "firing %u write took %u waits", f, waits);
+  }
+
+  // Swap at the frame boundary; table accesses wait for the copy-back, others do not
+  std::printf("ctl_table_access: accesses during the copy-back in a running scan\n");
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 400000, "COPY_BUSY");
+  uint64_t busy = env.cycle_count;
+  unsigned waits = 0;
+  bool slverr = false;
+  uint32_t id = env.read(JBF_ID, &slverr, &waits);
+  env.expect(id == JBF_ID_VALUE && waits == 0 && !slverr, "ID read during the copy-back: 0x%08X, %u waits", id, waits);
+  uint32_t word = env.read(JBF_FIRING(1), nullptr, &waits);
+  uint32_t status = scan.status();
+  env.expect(word == firing_word(list.firing[1]), "firing 1 reads 0x%08X during the copy-back", word);
+  env.expect(waits > 1 && (status & JBF_STATUS_COPY_BUSY_MASK) == 0,
+             "firing read during the copy-back took %u waits, COPY_BUSY %u after it", waits,
+             (status & JBF_STATUS_COPY_BUSY_MASK) != 0);
+  std::printf("ctl_table_access: read waited %u cycles, %llu cycles after COPY_BUSY was seen\n", waits,
+              static_cast<unsigned long long>(env.cycle_count - busy));
+  env.write(JBF_CTRL, 0);
+  scan.wait_idle(400000);
+
+  // Idle swaps: a read and a write issued right behind CMD.SWAP
+  std::printf("ctl_table_access: accesses right behind an idle swap\n");
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  word = env.read(JBF_FIRING(2), nullptr, &waits);
+  status = scan.status();
+  env.expect(word == firing_word(list.firing[2]) && waits > 1 && (status & JBF_STATUS_COPY_BUSY_MASK) == 0,
+             "read behind the swap: 0x%08X after %u waits, COPY_BUSY %u", word, waits,
+             (status & JBF_STATUS_COPY_BUSY_MASK) != 0);
+  uint32_t marker = 0x12345678u & ~JBF_FIRING_MODE_MASK;
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.write(JBF_FIRING(700), marker, 0xF, &waits);
+  env.expect(waits > 1, "write behind the swap took %u waits", waits);
+  word = env.read(JBF_FIRING(700));
+  env.expect(word == marker, "write behind the swap was lost: 0x%08X", word);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) == 0; }, 20000, "the copy-back");
+  word = env.read(JBF_FIRING(700));
+  env.expect(word == marker, "entry 700 reads 0x%08X after a swap back, written 0x%08X", word, marker);
+
+  // The scan still runs the list
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  scan.wait_packets(env.parser.packets.size() + 4, 400000);
+  (void)args;
+  finish(scan);
+}
+
+static Registration trigger("ctl_trigger", test_ctl_trigger);
+static Registration pri_stretch("ctl_pri_stretch", test_ctl_pri_stretch);
+static Registration freeze("ctl_freeze", test_ctl_freeze);
+static Registration single_run("ctl_single_run", test_ctl_single_run);
+static Registration abort_line("ctl_abort", test_ctl_abort);
+static Registration abort_swap("ctl_abort_swap", test_ctl_abort_swap);
+static Registration invalid("ctl_invalid", test_ctl_invalid);
+static Registration table_access("ctl_table_access", test_ctl_table_access);
+
+}  // namespace tb

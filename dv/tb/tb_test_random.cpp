@@ -1,0 +1,199 @@
+// Random legal configurations against the bit-exact model
+
+#include <algorithm>
+#include <cmath>
+#include <numeric>
+
+#include "../../sw/jbf_regs.h"
+#include "tb_program.h"
+#include "tb_scan.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
+
+class Draw {
+ public:
+  Draw(std::mt19937_64& rng, const Args& args) : rng_(rng), args_(args) {}
+  long integer(long low, long high) { return low + long(rng_() % uint64_t(high - low + 1)); }
+  double real(double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng_); }
+  // A plusarg forces the value, else it is drawn
+  long pick(const char* name, long low, long high) { return args_.number(name, integer(low, high)); }
+
+ private:
+  std::mt19937_64& rng_;
+  const Args& args_;
+};
+
+jbf::Config random_config(Env& env, const Args& args) {
+  Draw draw(env.rng, args);
+  jbf::Config config;
+  const char* type_names[] = {"linear", "curved", "phased"};
+
+  // Probe
+  config.array_type = unsigned(draw.pick("array", 0, 2));
+  unsigned elements = unsigned(draw.pick("elements", 64, 128));
+  config.element_last = elements - 1;
+  double pitch_mm = config.array_type == jbf::kPhased ? draw.real(0.1, 0.2) : draw.real(0.2, 0.45);
+  double radius_mm = draw.real(25.0, 60.0);
+  double arc_step = pitch_mm / radius_mm;
+  for (int e = 0; e < 128; e++) {
+    double offset = e - (elements - 1) / 2.0;
+    if (config.array_type == jbf::kCurved) {
+      config.element_x[e] = int32_t(std::lround(radius_mm * std::sin(offset * arc_step) * kFinePerMm));
+      config.element_z[e] = int32_t(std::lround((radius_mm * std::cos(offset * arc_step) - radius_mm) * kFinePerMm));
+    } else {
+      config.element_x[e] = int32_t(std::lround(offset * pitch_mm * kFinePerMm));
+      config.element_z[e] = 0;
+    }
+  }
+  if (config.array_type == jbf::kCurved) config.curve_radius = uint32_t(std::lround(radius_mm * kFinePerMm));
+
+  // Receive settings
+  double centre_mhz = draw.real(2.5, 7.0);
+  config.nco_step = uint16_t(std::lround(centre_mhz * 1e6 / jbf::kRfRate * 65536.0));
+  config.dc_shift = draw.integer(0, 2) == 0 ? 0 : unsigned(draw.integer(1, 10));
+  config.fnumber = unsigned(draw.pick("fnumber", 0x10, 0x40));
+  config.window = unsigned(draw.pick("window", 0, 2));
+  config.tukey_taper = unsigned(draw.integer(32, 224));
+  double limit_degrees = draw.real(30.0, 80.0);
+  long cos_limit = draw.integer(0, 1) ? std::lround(std::cos(limit_degrees * M_PI / 180.0) * 65536.0) : 0;
+  config.cos_limit = uint16_t(args.number("cos", cos_limit));
+  config.read_lag = unsigned(draw.integer(0, 3));
+  config.sys_offset = uint32_t(draw.integer(0, 2000));
+  config.decim_log2 = unsigned(draw.pick("decim", 0, 3));
+  config.out_gain = uint16_t(args.number("gain", std::lround(std::exp2(draw.real(6.0, 12.0)))));
+  config.tx_aperture = draw.integer(0, 1) ? 0 : uint32_t(draw.real(5.0, 20.0) * kFinePerMm);
+  for (uint16_t& trim : config.gain_trim) trim = uint16_t(draw.integer(0x300, 0x500));
+
+  // Dead elements and channel map
+  unsigned dead = unsigned(draw.pick("dead", 0, 6));
+  for (unsigned k = 0; k < dead; k++) config.dead[draw.integer(0, elements - 1)] = true;
+  if (draw.pick("map", 0, 1)) {
+    std::vector<uint8_t> map(128);
+    std::iota(map.begin(), map.end(), 0);
+    std::shuffle(map.begin(), map.end(), env.rng);
+    std::copy(map.begin(), map.end(), config.channel_map.begin());
+  }
+  for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot];
+
+  // Patterns near the centre frequency
+  unsigned half = unsigned(std::lround(600.0 / centre_mhz / 2.0));
+  for (jbf::Pattern& pattern : config.pattern) {
+    pattern.length = unsigned(draw.integer(1, 6));
+    pattern.half_cycle = unsigned(draw.integer(half - half / 4, half + half / 4));
+    for (unsigned h = 0; h < pattern.length; h++) pattern.level[h] = uint8_t(draw.integer(0, 5) == 0 ? 0 : 1 + (h & 1));
+    pattern.level[draw.integer(0, pattern.length - 1)] = 1;
+    pattern.centroid = pattern.length * pattern.half_cycle / 2;
+  }
+
+  // Scan entries and firings
+  unsigned depth_low = std::max(32u, 4u << config.decim_log2);
+  for (unsigned s = 0; s < 4; s++) {
+    jbf::ScanEntry& scan = config.scan[s];
+    scan.beams = unsigned(draw.pick("beams", 1, 4));
+    scan.mla_spacing = unsigned(config.array_type == jbf::kLinear ? draw.integer(8, 40) : draw.integer(16, 96));
+    scan.depth = unsigned(draw.pick("depth", depth_low, 112));
+    scan.pattern = s;
+    int steer = config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60;
+    scan.tx_angle = int(draw.integer(-steer, steer));
+  }
+  config.firing_count = unsigned(draw.pick("lines", 2, 4));
+  double span_fine = (elements - 1) / 2.0 * pitch_mm * kFinePerMm * 0.7;
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    jbf::FiringEntry entry;
+    entry.mode = unsigned(draw.pick("mode", 0, 2));
+    entry.scan_index = unsigned(draw.integer(0, 3));
+    if (config.array_type == jbf::kLinear) entry.origin = int(draw.real(-span_fine, span_fine) / 256.0);
+    if (config.array_type == jbf::kCurved) {
+      double arc_degrees = (elements - 1) / 2.0 * arc_step * 180.0 / M_PI * 0.7;
+      entry.origin = int(std::lround(draw.real(-arc_degrees, arc_degrees) * 8.0));
+    }
+    int steer = config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60;
+    entry.angle = int(draw.integer(-steer, steer));
+    entry.focus = unsigned(draw.integer(entry.mode == jbf::kDiverging ? 2 : 4, 20));
+    config.firing.push_back(entry);
+  }
+
+  // Focused MLA beams beyond the focus need margin in the read lag
+  bool wide = false;
+  for (const jbf::FiringEntry& entry : config.firing)
+    wide |= entry.mode == jbf::kFocused && config.scan[entry.scan_index].beams > 1;
+  if (wide) config.read_lag += 8;
+  set_pri(config, unsigned(draw.integer(2, 8)));
+
+  std::printf("random: %s, %u elements, pitch %.3f mm%s, %.2f MHz, F %.2f, window %u, cos limit 0x%04X\n",
+              type_names[config.array_type], elements, pitch_mm,
+              config.array_type == jbf::kCurved ? (", radius " + std::to_string(radius_mm) + " mm").c_str() : "",
+              centre_mhz, config.fnumber / 16.0, config.window, config.cos_limit);
+  std::printf("random: DC shift %u, read lag %u, decimation %u, gain 0x%04X, aperture %u, %u dead, map %s\n",
+              config.dc_shift, config.read_lag, 1u << config.decim_log2, config.out_gain, config.tx_aperture, dead,
+              config.channel_map[1] == 1 ? "identity" : "shuffled");
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    const jbf::FiringEntry& entry = config.firing[f];
+    const jbf::ScanEntry& scan = config.scan[entry.scan_index];
+    std::printf("random: firing %u mode %u origin %d angle %d focus %u; %u beams, spacing %u, depth %u, PRI %u\n", f,
+                entry.mode, entry.origin, entry.angle, entry.focus, scan.beams, scan.mla_spacing, scan.depth,
+                scan.pri);
+  }
+  return config;
+}
+
+}  // namespace
+
+void test_random_config(Env& env, const Args& args) {
+  jbf::Config config = random_config(env, args);
+  Draw draw(env.rng, args);
+  ScanCheck scan(env);
+  scan.lists = {config};
+  scan.verbose = args.number("verbose", 0) != 0;
+  double tone = double(draw.pick("tone", 300, 5000));
+  scan.start(config, tone, draw.real(20.0, 400.0));
+  env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+
+  // Sink pattern
+  env.ready_probability = draw.pick("ready", 55, 100) / 100.0;
+  env.ready_burst_low = unsigned(draw.pick("burst", 0, 24));
+  std::printf("random: tone %.0f, TREADY %.0f%% with bursts up to %u\n", tone, env.ready_probability * 100,
+              env.ready_burst_low);
+
+  unsigned frames = unsigned(args.number("frames", 2));
+  for (unsigned frame = 0; frame < frames; frame++) {
+    size_t target = env.parser.packets.size() + config.firing_count;
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+    env.run_until(
+        [&] {
+          return env.parser.packets.size() >= target ||
+                 (env.parser.packets.size() + env.read(JBF_DROP_COUNT) >= target && !env.parser.in_packet());
+        },
+        1500000, "the frame");
+    scan.wait_idle(200000);
+    scan.settle();
+  }
+  env.ready_probability = 1.0;
+  scan.account(env.read(JBF_DROP_COUNT));
+  scan.check_sequence();
+
+  size_t saturated = 0, truncated = 0;
+  for (const PacketRecord& record : scan.records) truncated += record.truncated;
+  for (const jbf::Packet& packet : env.parser.packets) saturated += packet.trailer.saturated;
+  uint32_t err = env.read(JBF_ERR);
+  std::printf("random: %zu packets, %zu truncated, %zu saturated, %llu samples bit-exact, %zu lines where the ring "
+              "timing is unspecified, ERR 0x%03X\n",
+              scan.records.size(), truncated, saturated, static_cast<unsigned long long>(scan.samples_compared),
+              scan.uncertain, err);
+  env.expect(scan.unmatched == 0, "%zu packets differ from the model", scan.unmatched);
+  env.expect(scan.samples_compared > 0, "no samples compared");
+  // A saturated sample that truncation dropped may raise the flag without a marked packet
+  bool flag = (err & JBF_ERR_SATURATED_MASK) != 0;
+  env.expect(flag == (saturated > 0) || (flag && truncated > 0), "ERR.SATURATED %d with %zu saturated packets", flag,
+             saturated);
+  if (args.number("expect_saturation", 0)) env.expect(saturated > 0, "no packet saturated at this gain");
+}
+
+static Registration random_config_test("random_config", test_random_config);
+
+}  // namespace tb
