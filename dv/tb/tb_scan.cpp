@@ -162,6 +162,7 @@ void ScanCheck::wait_idle(uint64_t limit) {
       [&] {
         bool busy = env.parser.in_packet() || env.top->axis_tvalid || env.pulses_active();
         quiet = busy ? 0 : quiet + 1;
+        if (quiet > 400 && (env.read(JBF_STATUS) & JBF_STATUS_SCANNING_MASK)) quiet = 0;
         return quiet > 400;
       },
       limit, "an idle stream");
@@ -376,8 +377,10 @@ void ScanCheck::check_sequence() {
 
     // An abort after the previous fire ends that frame
     bool ended = previous.aborted;
+    std::vector<uint64_t> ends = abort_cycles;
+    ends.insert(ends.end(), frame_ends.begin(), frame_ends.end());
     if (!record.aborted || record.fire_cycle >= 0)
-      for (uint64_t cycle : abort_cycles)
+      for (uint64_t cycle : ends)
         if (int64_t(cycle) + 2 >= previous.fire_cycle &&
             (record.fire_cycle < 0 || int64_t(cycle) + 1 < record.fire_cycle))
           ended = true;

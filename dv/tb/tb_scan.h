@@ -37,6 +37,7 @@ class ScanCheck {
   std::vector<unsigned> allowed;   // per frame index, bit mask of lists; missing means all
   std::vector<PacketRecord> records;
   std::vector<uint64_t> abort_cycles;  // cycles in which a CMD.ABORT write completed
+  std::vector<uint64_t> frame_ends;    // other frame ends seen by the test, such as an invalid entry
   size_t firings_used = 0;
   size_t aborted_unfired = 0;   // aborted packets with no pulser activity of their own
   size_t dropped_seen = 0;      // lines reported dropped by headers

@@ -37,6 +37,20 @@ unsigned line_rounds(const jbf::Config& config, const jbf::Line& line) {
   return geometry.read_lag() + line.scan.depth;
 }
 
+// Fill the table past the list with words unique to each list, so that a partial copy shows
+void fill_table(jbf::Config& config, uint32_t salt) {
+  while (config.firing.size() < JBF_FIRING_ENTRIES) {
+    uint32_t word = (uint32_t(config.firing.size()) * 0x9E3779B1u) ^ salt;
+    jbf::FiringEntry entry;
+    entry.mode = word & 3;
+    entry.scan_index = (word >> 2) & 15;
+    entry.origin = int((word >> 6) & 0x3FF) - 512;
+    entry.angle = int((word >> 16) & 0x1FF) - 256;
+    entry.focus = (word >> 25) & 0x7F;
+    config.firing.push_back(entry);
+  }
+}
+
 uint32_t err_clear(Env& env) {
   uint32_t err = env.read(JBF_ERR);
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
@@ -282,7 +296,7 @@ void test_ctl_abort(Env& env, const Args&) {
   // Mid-line, while line 0.1 plays its long pattern
   std::printf("ctl_abort: abort in mid-line, pulses playing\n");
   wait_firing(env, 1, 40000, "line 0.1");
-  env.cycle(300);
+  env.cycle(330);
   env.expect(env.pulses_active(), "no pulse playing at the abort point");
   scan.abort();
   env.cycle(2);
@@ -305,15 +319,22 @@ void test_ctl_abort(Env& env, const Args&) {
     frame++;
   }
 
-  // Around the last cycle of line 0 of a frame
-  for (int offset = -1; offset <= 1; offset++) {
+  // Around the last cycle of line 0 of a frame and the start of its last round, and halfway through its samples
+  const int offsets[] = {-65, -64, -1, 0, 1, 0};
+  for (int k = 0; k < 6; k++) {
+    int offset = offsets[k];
     wait_firing(env, fired, 40000, "entry 0 after an abort");
     uint64_t fire0 = fire_of(scan, list, frame, 0, fired);
-    uint64_t last = fire0 + 64 * line_rounds(list, make_line(list, frame, 0)) - 1;
+    jbf::Line line = make_line(list, frame, 0);
+    uint64_t last = fire0 + 64 * line_rounds(list, line) - 1;
+    if (k == 5) last -= 64 * (line.scan.depth / 2);
     uint64_t target = last + uint64_t(int64_t(offset));
     env.run_until([&] { return env.cycle_count + 2 >= target; }, pri + 100, "the abort point");
     scan.abort();
-    std::printf("ctl_abort: abort %+d cycles from the last cycle of line %u.0\n", offset, frame);
+    if (k == 5)
+      std::printf("ctl_abort: abort halfway through the samples of line %u.0\n", frame);
+    else
+      std::printf("ctl_abort: abort %+d cycles from the last cycle of line %u.0\n", offset, frame);
     env.cycle(200);
     fired = env.firings.size();
     frame++;
@@ -337,6 +358,8 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   jbf::Config list_b = control_list(3, 40, 1);
   list_b.scan[0].beams = 3;
   set_pri(list_b, 6);
+  fill_table(list_a, 0x5A5A0000u);
+  fill_table(list_b, 0x00A5A5A5u);
   ScanCheck scan(env);
   scan.lists = {list_a, list_b};
   scan.start(list_a, 3000, 200);
@@ -348,6 +371,7 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   wait_firing(env, 1, 40000, "line 0.1");
   scan.load_shadow(list_b);
   env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.cycle(4);
   env.expect((scan.status() & JBF_STATUS_SWAP_PENDING_MASK) != 0, "SWAP_PENDING clear after CMD.SWAP");
   size_t fired = env.firings.size();
   scan.abort();
@@ -369,11 +393,16 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   // The shadow reads back as the list now active
   env.expect(JBF_FIELD_GET(JBF_FIRING_COUNT, env.read(JBF_FIRING_COUNT)) == list_a.firing_count,
              "FIRING_COUNT after the copy-back");
-  for (unsigned f = 0; f < list_a.firing_count; f++) {
+  unsigned differ = 0;
+  for (unsigned f = 0; f < JBF_FIRING_ENTRIES; f++) {
     uint32_t word = env.read(JBF_FIRING(f));
-    env.expect(word == firing_word(list_a.firing[f]), "shadow firing %u reads 0x%08X after the copy-back, 0x%08X", f,
-               word, firing_word(list_a.firing[f]));
+    if (word != firing_word(list_a.firing[f]) && differ++ < 4)
+      env.expect(false, "shadow firing %u reads 0x%08X after the copy-back, active 0x%08X", f, word,
+                 firing_word(list_a.firing[f]));
   }
+  std::printf("ctl_abort_swap: %u of %u shadow entries differ from the active list after the copy-back\n", differ,
+              JBF_FIRING_ENTRIES);
+  env.expect(differ == 0, "%u shadow entries differ from the active list", differ);
   for (unsigned s = 0; s < 2; s++)
     env.expect(env.read(JBF_SCAN_WORD0(s)) == scan_word0(list_a.scan[s]), "shadow scan word 0 of entry %u", s);
 
@@ -403,6 +432,7 @@ void test_ctl_invalid(Env& env, const Args&) {
     env.run_until([&] { return env.firings.size() >= firings; }, 400000, "the valid lines");
     env.cycle(200);
     env.run_until([&] { return (scan.status() & JBF_STATUS_SCANNING_MASK) == 0; }, 400000, "the scan to stop");
+    scan.frame_ends.push_back(env.cycle_count);
     env.cycle(2 * pri);
     uint32_t err = err_clear(env);
     env.expect((err & JBF_ERR_CONFIG_INVALID_MASK) != 0, "%s: CONFIG_INVALID not raised", what);
@@ -503,14 +533,18 @@ void test_ctl_table_access(Env& env, const Args& args) {
 
   // Idle swaps: a read and a write issued right behind CMD.SWAP
   std::printf("ctl_table_access: accesses right behind an idle swap\n");
-  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  auto swap_busy = [&] {
+    env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+    env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 200, "COPY_BUSY after an idle swap");
+  };
+  swap_busy();
   word = env.read(JBF_FIRING(2), nullptr, &waits);
   status = scan.status();
   env.expect(word == firing_word(list.firing[2]) && waits > 1 && (status & JBF_STATUS_COPY_BUSY_MASK) == 0,
              "read behind the swap: 0x%08X after %u waits, COPY_BUSY %u", word, waits,
              (status & JBF_STATUS_COPY_BUSY_MASK) != 0);
   uint32_t marker = 0x12345678u & ~JBF_FIRING_MODE_MASK;
-  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  swap_busy();
   env.write(JBF_FIRING(700), marker, 0xF, &waits);
   env.expect(waits > 1, "write behind the swap took %u waits", waits);
   word = env.read(JBF_FIRING(700));

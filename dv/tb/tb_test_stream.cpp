@@ -36,6 +36,9 @@ void wait_swap_done(ScanCheck& scan) {
   scan.env.run_until(
       [&] { return (scan.status() & (JBF_STATUS_SWAP_PENDING_MASK | JBF_STATUS_COPY_BUSY_MASK)) == 0; }, 400000,
       "the swap and its copy-back");
+  Position now = position(scan.env);
+  std::printf("stream: no swap pending at cycle %llu, after line %u.%u\n",
+              static_cast<unsigned long long>(scan.env.cycle_count), now.frame, now.firing);
 }
 
 struct Request {
@@ -154,6 +157,8 @@ void test_stream_swap(Env& env, const Args& args) {
       now = position(env);
       if (now.firing < scan.lists[active].firing_count - 1) strict = true;
       env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+      env.cycle(4);
+      std::printf("stream: STATUS 0x%08X after the swap request\n", scan.status());
       if (kind == 2) {
         // The shadow is being copied from the active list, so this swap changes nothing
         std::printf("stream: swap during the copy-back at cycle %llu\n",
