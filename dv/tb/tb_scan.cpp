@@ -89,6 +89,11 @@ void check_firing(Env& env, const jbf::Config& config, const jbf::Line& line, co
   int64_t half = half_cycle_of(pattern);
   unsigned length = std::min(pattern.length, 32u);
   unsigned errors = 0;
+  int model_first = -1, pins_first = -1;
+  for (int e = 0; e < kElements; e++) {
+    if (plan.delay[e] == 0 && model_first < 0) model_first = e;
+    if (firing.edge_cycle[e] == int64_t(firing.first_edge_cycle) && pins_first < 0) pins_first = e;
+  }
   for (int e = 0; e < kElements; e++) {
     std::vector<PulseEvent> expected;
     int level = 0;
@@ -117,6 +122,9 @@ void check_firing(Env& env, const jbf::Config& config, const jbf::Line& line, co
                  line.firing_index, e, seen_text.c_str(), expected_text.c_str());
     }
   }
+  if (errors)
+    std::printf("  line %u.%u: %u elements differ; earliest element %d on the pins, %d in the model\n",
+                line.frame_index, line.firing_index, errors, pins_first, model_first);
 }
 
 ScanCheck::ScanCheck(Env& env_in) : env(env_in), bench(env_in) {
@@ -139,6 +147,27 @@ void ScanCheck::start(const jbf::Config& first, double tone, double noise) {
   bench.config = first;
   bench.config.firing.resize(first.firing_count);
   bench.acquire(4);
+}
+
+void ScanCheck::add_echoes(const jbf::Config& config, const std::vector<Scatterer>& points, double scale) {
+  EchoScene& scene = env.frontends.scene;
+  scene.element_x.assign(kElements, 0.0);
+  scene.element_z.assign(kElements, 0.0);
+  for (int e = 0; e < kElements; e++) {
+    scene.element_x[e] = config.element_x[e];
+    scene.element_z[e] = config.element_z[e];
+  }
+  scene.cycles_per_fine = config.nco_step / 65536.0 / 128.0;
+  scene.sigma_fine = 0.6 / scene.cycles_per_fine;
+  scene.amplitude_scale = scale;
+  scene.scatterers = points;
+
+  // Frames already presented keep their samples, so a late echo only weakens the scene
+  env.on_firing = [this](const Firing& firing) {
+    std::vector<int> sign(kElements, 1);
+    int64_t first = env.frontends.scene.add_firing(firing.edge_cycle, sign, 0.0);
+    if (first <= env.frontends.presented_max) late_echoes++;
+  };
 }
 
 void ScanCheck::load_shadow(const jbf::Config& config) { program_config(env, config); }
@@ -175,6 +204,7 @@ bool ScanCheck::align(const jbf::Config& config, const jbf::Line& line, const jb
   size_t fewest = SIZE_MAX;
   int64_t best_shift = 0;
   int64_t best_rounds = 0;
+  unsigned exact = 0;
   for (int64_t shift = -1; shift <= 1; shift++) {
     for (int64_t rounds = -1; rounds <= 1; rounds++) {
       if (round + rounds < 0) continue;
@@ -184,6 +214,7 @@ bool ScanCheck::align(const jbf::Config& config, const jbf::Line& line, const jb
       size_t differ = 0;
       size_t count = std::min(result.i.size(), packet.i.size());
       for (size_t k = 0; k < count; k++) differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
+      exact += differ == 0;
       if (differ < fewest) {
         fewest = differ;
         best_shift = shift;
@@ -194,10 +225,12 @@ bool ScanCheck::align(const jbf::Config& config, const jbf::Line& line, const jb
   bench.acquired_frame += best_shift;
   bench.model.acquired(bench.acquired_frame);
   bench.round0_cycle -= 64 * best_rounds;
-  std::printf("scan: round 0 aligned on line %u.%u: frame k %+lld, round %+lld, %zu samples differ\n",
+  std::printf("scan: round 0 aligned on line %u.%u: frame k %+lld, round %+lld, %zu samples differ%s\n",
               line.frame_index, line.firing_index, static_cast<long long>(best_shift),
-              static_cast<long long>(best_rounds), fewest);
-  aligned_ = true;
+              static_cast<long long>(best_rounds), fewest, exact > 1 ? ", ambiguous" : "");
+
+  // A line that several alignments reproduce does not settle it, so the next line is tried again
+  aligned_ = exact == 1;
   return fewest == 0;
 }
 

@@ -43,12 +43,15 @@ class ScanCheck {
   size_t dropped_seen = 0;      // lines reported dropped by headers
   uint64_t samples_compared = 0;
   size_t unmatched = 0;         // packets that match no list
-  size_t uncertain = 0;         // lines with a weighted tap where the ring timing is unspecified
+  size_t uncertain = 0;
+  size_t late_echoes = 0;       // firings whose echoes began before they were added to the scene         // lines with a weighted tap where the ring timing is unspecified
   bool check_pulses = true;
   bool verbose = true;
 
   // Program a list before acquisition so that the model's demodulator history matches
   void start(const jbf::Config& first, double tone, double noise);
+  // Point echoes of every firing, so that beams see coherent targets
+  void add_echoes(const jbf::Config& config, const std::vector<Scatterer>& points, double scale);
   // Write a list into the shadow copy without a swap
   void load_shadow(const jbf::Config& config);
   void abort();

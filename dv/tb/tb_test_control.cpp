@@ -353,6 +353,35 @@ void test_ctl_abort(Env& env, const Args&) {
              "the scan did not finish a whole frame after the aborts");
 }
 
+// Aborts at consecutive cycles near the end of line 0, one per frame
+void test_ctl_abort_sweep(Env& env, const Args& args) {
+  int from = int(args.number("from", -68));
+  int to = int(args.number("to", -60));
+  jbf::Config list = control_list(2, 48, 0);
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+  uint64_t pri = pri_cycles(list);
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  size_t fired = 0;
+  unsigned frame = 0;
+  for (int offset = from; offset <= to; offset++) {
+    wait_firing(env, fired, 40000, "entry 0");
+    uint64_t fire0 = fire_of(scan, list, frame, 0, fired);
+    uint64_t last = fire0 + 64 * line_rounds(list, make_line(list, frame, 0)) - 1;
+    env.run_until([&] { return env.cycle_count + 2 >= last + offset; }, pri + 100, "the abort point");
+    std::printf("ctl_abort_sweep: abort %+d cycles from the last cycle of line %u.0\n", offset, frame);
+    scan.abort();
+    env.cycle(200);
+    fired = env.firings.size();
+    frame++;
+  }
+  wait_firing(env, fired, 40000, "entry 0 after the last abort");
+  env.write(JBF_CTRL, 0);
+  scan.wait_idle(400000);
+  finish(scan);
+}
+
 void test_ctl_abort_swap(Env& env, const Args&) {
   jbf::Config list_a = control_list(4, 48, 0);
   jbf::Config list_b = control_list(3, 40, 1);
@@ -566,6 +595,7 @@ static Registration pri_stretch("ctl_pri_stretch", test_ctl_pri_stretch);
 static Registration freeze("ctl_freeze", test_ctl_freeze);
 static Registration single_run("ctl_single_run", test_ctl_single_run);
 static Registration abort_line("ctl_abort", test_ctl_abort);
+static Registration abort_sweep("ctl_abort_sweep", test_ctl_abort_sweep);
 static Registration abort_swap("ctl_abort_swap", test_ctl_abort_swap);
 static Registration invalid("ctl_invalid", test_ctl_invalid);
 static Registration table_access("ctl_table_access", test_ctl_table_access);

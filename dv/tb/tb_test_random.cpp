@@ -98,7 +98,7 @@ jbf::Config random_config(Env& env, const Args& args) {
     scan.mla_spacing = unsigned(config.array_type == jbf::kLinear ? draw.integer(8, 40) : draw.integer(16, 96));
     scan.depth = unsigned(draw.pick("depth", depth_low, 112));
     scan.pattern = s;
-    int steer = config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60;
+    int steer = int(args.number("steer", config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60));
     scan.tx_angle = int(draw.integer(-steer, steer));
   }
   config.firing_count = unsigned(draw.pick("lines", 2, 4));
@@ -112,9 +112,9 @@ jbf::Config random_config(Env& env, const Args& args) {
       double arc_degrees = (elements - 1) / 2.0 * arc_step * 180.0 / M_PI * 0.7;
       entry.origin = int(std::lround(draw.real(-arc_degrees, arc_degrees) * 8.0));
     }
-    int steer = config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60;
+    int steer = int(args.number("steer", config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60));
     entry.angle = int(draw.integer(-steer, steer));
-    entry.focus = unsigned(draw.integer(entry.mode == jbf::kDiverging ? 2 : 4, 20));
+    entry.focus = unsigned(args.number("focus", draw.integer(entry.mode == jbf::kDiverging ? 2 : 4, 20)));
     config.firing.push_back(entry);
   }
 
@@ -150,14 +150,30 @@ void test_random_config(Env& env, const Args& args) {
   ScanCheck scan(env);
   scan.lists = {config};
   scan.verbose = args.number("verbose", 0) != 0;
-  double tone = double(draw.pick("tone", 300, 5000));
+  double tone = double(draw.pick("tone", 0, 3000));
+
+  // A point target on one beam of every firing, and a few elsewhere
+  std::vector<Scatterer> points;
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    jbf::Line line = make_line(config, 0, f);
+    jbf::BeamGeometry beam = jbf::beam_geometry(config, line, unsigned(draw.integer(0, line.scan.beams - 1)));
+    double sample = draw.real(0.5, 0.9) * line.scan.depth;
+    if (args.number("focus", 0) > 0) sample = std::min(line.scan.depth - 8.0, 32.0 * line.firing.focus);
+    jbf::Point point = jbf::beam_point(beam, sample);
+    points.push_back({point.x, point.z, draw.real(0.5, 1.0)});
+  }
+  unsigned count = unsigned(draw.pick("points", 0, 3));
+  for (unsigned k = 0; k < count; k++)
+    points.push_back({draw.real(-8.0, 8.0) * kFinePerMm, draw.real(6.0, 30.0) * kFinePerMm, draw.real(0.3, 1.0)});
+  count = unsigned(points.size());
+  scan.add_echoes(config, points, double(draw.pick("echo", 2000, 8000)));
   scan.start(config, tone, draw.real(20.0, 400.0));
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
 
   // Sink pattern
   env.ready_probability = draw.pick("ready", 55, 100) / 100.0;
   env.ready_burst_low = unsigned(draw.pick("burst", 0, 24));
-  std::printf("random: tone %.0f, TREADY %.0f%% with bursts up to %u\n", tone, env.ready_probability * 100,
+  std::printf("random: %u points, tone %.0f, TREADY %.0f%% with bursts up to %u\n", count, tone, env.ready_probability * 100,
               env.ready_burst_low);
 
   unsigned frames = unsigned(args.number("frames", 2));
@@ -179,7 +195,18 @@ void test_random_config(Env& env, const Args& args) {
 
   size_t saturated = 0, truncated = 0;
   for (const PacketRecord& record : scan.records) truncated += record.truncated;
-  for (const jbf::Packet& packet : env.parser.packets) saturated += packet.trailer.saturated;
+  int peak = 0;
+  size_t zero = 0, total = 0;
+  for (const jbf::Packet& packet : env.parser.packets) {
+    saturated += packet.trailer.saturated;
+    for (size_t k = 0; k < packet.i.size(); k++) {
+      peak = std::max({peak, std::abs(int(packet.i[k])), std::abs(int(packet.q[k]))});
+      zero += packet.i[k] == 0 && packet.q[k] == 0;
+      total++;
+    }
+  }
+  std::printf("random: peak sample %d, %zu of %zu samples zero, %zu firings with late echoes\n", peak, zero, total,
+              scan.late_echoes);
   uint32_t err = env.read(JBF_ERR);
   std::printf("random: %zu packets, %zu truncated, %zu saturated, %llu samples bit-exact, %zu lines where the ring "
               "timing is unspecified, ERR 0x%03X\n",
