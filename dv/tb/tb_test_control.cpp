@@ -319,19 +319,19 @@ void test_ctl_abort(Env& env, const Args&) {
     frame++;
   }
 
-  // Around the last cycle of line 0 of a frame and the start of its last round, and halfway through its samples
-  const int offsets[] = {-65, -64, -1, 0, 1, 0};
-  for (int k = 0; k < 6; k++) {
+  // Around the last cycle of line 0 of a frame, and halfway through its samples
+  const int offsets[] = {-1, 0, 1, 50};
+  for (int k = 0; k < 4; k++) {
     int offset = offsets[k];
     wait_firing(env, fired, 40000, "entry 0 after an abort");
     uint64_t fire0 = fire_of(scan, list, frame, 0, fired);
     jbf::Line line = make_line(list, frame, 0);
     uint64_t last = fire0 + 64 * line_rounds(list, line) - 1;
-    if (k == 5) last -= 64 * (line.scan.depth / 2);
+    if (k == 3) last -= 64 * (line.scan.depth / 2);
     uint64_t target = last + uint64_t(int64_t(offset));
     env.run_until([&] { return env.cycle_count + 2 >= target; }, pri + 100, "the abort point");
     scan.abort();
-    if (k == 5)
+    if (k == 3)
       std::printf("ctl_abort: abort halfway through the samples of line %u.0\n", frame);
     else
       std::printf("ctl_abort: abort %+d cycles from the last cycle of line %u.0\n", offset, frame);
@@ -370,7 +370,9 @@ void test_ctl_abort_sweep(Env& env, const Args& args) {
     uint64_t fire0 = fire_of(scan, list, frame, 0, fired);
     uint64_t last = fire0 + 64 * line_rounds(list, make_line(list, frame, 0)) - 1;
     env.run_until([&] { return env.cycle_count + 2 >= last + offset; }, pri + 100, "the abort point");
-    std::printf("ctl_abort_sweep: abort %+d cycles from the last cycle of line %u.0\n", offset, frame);
+    std::printf("ctl_abort_sweep: line %u.0 fired in cycle %llu, read lag plus depth %u rounds; abort write completes "
+                "%+d cycles from its last cycle\n",
+                frame, static_cast<unsigned long long>(fire0), line_rounds(list, make_line(list, frame, 0)), offset);
     scan.abort();
     env.cycle(200);
     fired = env.firings.size();

@@ -65,7 +65,7 @@ jbf::Config random_config(Env& env, const Args& args) {
   config.read_lag = unsigned(draw.integer(0, 3));
   config.sys_offset = uint32_t(draw.integer(0, 2000));
   config.decim_log2 = unsigned(draw.pick("decim", 0, 3));
-  config.out_gain = uint16_t(args.number("gain", std::lround(std::exp2(draw.real(6.0, 12.0)))));
+  config.out_gain = uint16_t(args.number("gain", std::lround(std::exp2(draw.real(8.0, 14.0)))));
   config.tx_aperture = draw.integer(0, 1) ? 0 : uint32_t(draw.real(5.0, 20.0) * kFinePerMm);
   for (uint16_t& trim : config.gain_trim) trim = uint16_t(draw.integer(0x300, 0x500));
 
@@ -91,12 +91,14 @@ jbf::Config random_config(Env& env, const Args& args) {
   }
 
   // Scan entries and firings
-  unsigned depth_low = std::max(32u, 4u << config.decim_log2);
+  // The post filter delays output m by 15 (D - 1) input samples, so lines outlast it
+  unsigned delay = 15u * ((1u << config.decim_log2) - 1u);
+  unsigned depth_low = delay + 32;
   for (unsigned s = 0; s < 4; s++) {
     jbf::ScanEntry& scan = config.scan[s];
     scan.beams = unsigned(draw.pick("beams", 1, 4));
     scan.mla_spacing = unsigned(config.array_type == jbf::kLinear ? draw.integer(8, 40) : draw.integer(16, 96));
-    scan.depth = unsigned(draw.pick("depth", depth_low, 112));
+    scan.depth = unsigned(draw.pick("depth", depth_low, depth_low + 80));
     scan.pattern = s;
     int steer = int(args.number("steer", config.array_type == jbf::kPhased ? 180 : config.array_type == jbf::kCurved ? 20 : 60));
     scan.tx_angle = int(draw.integer(-steer, steer));
@@ -154,10 +156,11 @@ void test_random_config(Env& env, const Args& args) {
 
   // A point target on one beam of every firing, and a few elsewhere
   std::vector<Scatterer> points;
+  double delay = 15.0 * ((1u << config.decim_log2) - 1u);
   for (unsigned f = 0; f < config.firing_count; f++) {
     jbf::Line line = make_line(config, 0, f);
     jbf::BeamGeometry beam = jbf::beam_geometry(config, line, unsigned(draw.integer(0, line.scan.beams - 1)));
-    double sample = draw.real(0.5, 0.9) * line.scan.depth;
+    double sample = delay + draw.real(0.1, 0.8) * (line.scan.depth - delay);
     if (args.number("focus", 0) > 0) sample = std::min(line.scan.depth - 8.0, 32.0 * line.firing.focus);
     jbf::Point point = jbf::beam_point(beam, sample);
     points.push_back({point.x, point.z, draw.real(0.5, 1.0)});
