@@ -32,7 +32,7 @@ jbf::Config control_list(unsigned lines, unsigned depth, int variant) {
   config.sys_offset = 320;
   config.out_gain = 0x0200;
 
-  // Long pattern, so that an abort meets the pulses
+  // Add a long pattern for aborts during the pulses
   jbf::Pattern& pattern = config.pattern[1];
   pattern.length = 32;
   pattern.half_cycle = 40;
@@ -44,7 +44,7 @@ jbf::Config control_list(unsigned lines, unsigned depth, int variant) {
   config.scan[1].depth = depth + 16;
   config.scan[1].pattern = 1;
 
-  // Other angles and origins for each variant
+  // Vary angles and origins
   for (unsigned f = 0; f < lines; f++) {
     jbf::FiringEntry& entry = config.firing[f];
     entry.scan_index = (f + unsigned(variant)) % 2;
@@ -55,7 +55,7 @@ jbf::Config control_list(unsigned lines, unsigned depth, int variant) {
   return config;
 }
 
-// PRI of every scan entry just above the longest line, so that no line stretches
+// Set every PRI just above the longest line
 void set_pri(jbf::Config& config, unsigned margin) {
   unsigned pri = longest_line(config) + margin;
   for (jbf::ScanEntry& scan : config.scan) scan.pri = pri;
@@ -81,7 +81,7 @@ int64_t fire_cycle_of(const jbf::Config& config, const jbf::Line& line, const Fi
          plan.fire_to_edge;
 }
 
-// Every element's levels against the transmit model, cut to low from cycle cut onwards
+// Compare every element's levels with the transmit model, all low from cycle cut
 void check_firing(Env& env, const jbf::Config& config, const jbf::Line& line, const Firing& firing, int64_t cut) {
   const jbf::Pattern& pattern = config.pattern[line.scan.pattern];
   jbf::TxPlan plan = jbf::transmit_plan(config, line);
@@ -184,7 +184,7 @@ void ScanCheck::wait_packets(size_t count, uint64_t limit) {
   env.run_until([&] { return env.parser.packets.size() >= count; }, limit, "packets");
 }
 
-// No line in flight, nothing on the stream, pulsers quiet long enough to close the firing
+// Wait for a quiet stream, quiet pulsers and a stopped scan
 void ScanCheck::wait_idle(uint64_t limit) {
   uint64_t quiet = 0;
   env.run_until(
@@ -256,11 +256,11 @@ void ScanCheck::judge(size_t index) {
   record.truncated = trailer.truncated;
   record.samples = trailer.sample_count;
 
-  // Dropped lines fired too, in order
+  // Skip the firings of dropped lines
   firings_used = std::min(env.firings.size(), firings_used + header.dropped);
   dropped_seen += header.dropped;
 
-  // The aborted line owns the next firing only if its pulses began before the abort took effect
+  // Give an aborted line the next firing only if its pulses began before the abort
   const Firing* firing = nullptr;
   if (firings_used < env.firings.size()) {
     const Firing& candidate = env.firings[firings_used];
@@ -290,7 +290,7 @@ void ScanCheck::judge(size_t index) {
       if (cycle < packet.last_cycle && firing && cycle + 2 >= firing->first_edge_cycle) cut = std::min<int64_t>(cut, cycle + 2);
   }
 
-  // Candidate lists: header fields, then samples against the model
+  // Match header and samples per list
   unsigned mask = header.frame_index < allowed.size() ? allowed[header.frame_index] : ~0u;
   jbf::LineResult chosen_result;
   bool have_result = false;
@@ -355,7 +355,7 @@ void ScanCheck::judge(size_t index) {
   env.expect(record.list >= 0, "packet %zu (line %u.%u) matches no list:%s", index, header.frame_index,
              header.firing_index, why.c_str());
 
-  // Trailer against the line
+  // Check the trailer
   bool cut_short = trailer.aborted || trailer.truncated;
   env.expect(!trailer.lane_event && !trailer.acquired, "packet %zu trailer lane event %d, acquired %d", index,
              trailer.lane_event, trailer.acquired);
@@ -408,7 +408,7 @@ void ScanCheck::check_sequence() {
       frame++;
     }
 
-    // An abort after the previous fire ends that frame
+    // End the frame on an abort after the previous fire
     bool ended = previous.aborted;
     std::vector<uint64_t> ends = abort_cycles;
     ends.insert(ends.end(), frame_ends.begin(), frame_ends.end());

@@ -60,10 +60,10 @@ class ScanCheck {
   void wait_idle(uint64_t limit);
   // Judge every packet received so far
   void settle();
-  // Every fired line is a packet or a counted drop
+  // Account for every fired line
   void account(uint32_t drop_count);
   unsigned status() { return env.read(0x000C); }
-  // Packet order: entry 0 of the next frame after an abort or a frame's last entry
+  // Check the packet order
   void check_sequence();
   int64_t line_end_cycle(const PacketRecord& record) const;
 
@@ -75,7 +75,7 @@ class ScanCheck {
   std::vector<uint64_t> firing_order_;
 };
 
-// Short focused lines on a linear array, two scan entries, the second with a long pattern
+// Build short focused lines, the second scan entry with a long pattern
 jbf::Config control_list(unsigned lines, unsigned depth, int variant);
 void set_pri(jbf::Config& config, unsigned margin);
 jbf::Line make_line(const jbf::Config& config, unsigned frame, unsigned firing);

@@ -21,7 +21,7 @@ void pulse_trigger(Env& env) {
   env.cycle(6);
 }
 
-// Wait until the pulsers have started firing number count (0-based)
+// Wait for firing number count, from 0
 void wait_firing(Env& env, size_t count, uint64_t limit, const char* what) {
   env.run_until([&] { return env.firings.size() > count; }, limit, what);
 }
@@ -30,14 +30,14 @@ uint64_t fire_of(const ScanCheck& scan, const jbf::Config& config, unsigned fram
   return uint64_t(fire_cycle_of(config, make_line(config, frame, firing), scan.env.firings[record]));
 }
 
-// Rounds from the fire to the line's last round, read lag included
+// Count a line's rounds, read lag included
 unsigned line_rounds(const jbf::Config& config, const jbf::Line& line) {
   jbf::TxPlan plan = jbf::transmit_plan(config, line);
   jbf::LineGeometry geometry(config, line, plan.t0, 0);
   return geometry.read_lag() + line.scan.depth;
 }
 
-// Fill the table past the list with words unique to each list, so that a partial copy shows
+// Fill the table past the list with words of its own, so that a partial copy shows
 void fill_table(jbf::Config& config, uint32_t salt) {
   while (config.firing.size() < JBF_FIRING_ENTRIES) {
     uint32_t word = (uint32_t(config.firing.size()) * 0x9E3779B1u) ^ salt;
@@ -73,13 +73,13 @@ void test_ctl_trigger(Env& env, const Args&) {
   scan.start(list, 3000, 200);
   uint64_t pri = pri_cycles(list);
 
-  // Run with the external trigger and no edge: nothing fires
+  // Run on the trigger with no edge
   std::printf("ctl_trigger: no trigger, no firing\n");
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK | JBF_CTRL_TRIG_EXT_MASK);
   env.cycle(3 * pri);
   env.expect(env.firings.empty(), "pulsers fired with no trigger");
 
-  // Each trigger fires the next line at the next round boundary
+  // Fire each line on a trigger edge
   auto triggered = [&](unsigned frame, unsigned firing) {
     size_t before = env.firings.size();
     uint64_t edge = env.cycle_count;
@@ -94,7 +94,7 @@ void test_ctl_trigger(Env& env, const Args&) {
   };
   uint64_t first_fire = triggered(0, 0);
 
-  // An edge while the line receives is ignored and flagged
+  // Trigger early, during the line
   std::printf("ctl_trigger: early trigger\n");
   err_clear(env);
   env.cycle(640);
@@ -106,7 +106,7 @@ void test_ctl_trigger(Env& env, const Args&) {
   env.expect(env.firings.size() == 1, "the early trigger fired a line (%zu firings)", env.firings.size());
   err_clear(env);
 
-  // Later lines, RUN cleared before the frame's last
+  // Fire the rest, RUN cleared before the last
   for (unsigned firing = 1; firing < 4; firing++) {
     if (firing == 3) env.write(JBF_CTRL, JBF_CTRL_TRIG_EXT_MASK);
     uint64_t fire = triggered(0, firing);
@@ -117,7 +117,7 @@ void test_ctl_trigger(Env& env, const Args&) {
   scan.wait_idle(40000);
   env.expect((scan.status() & JBF_STATUS_SCANNING_MASK) == 0, "still scanning after the frame with RUN clear");
 
-  // An edge while idle arms the first firing of the next scan
+  // Arm while idle
   std::printf("ctl_trigger: trigger while idle arms the next firing\n");
   pulse_trigger(env);
   env.cycle(2000);
@@ -129,7 +129,7 @@ void test_ctl_trigger(Env& env, const Args&) {
   std::printf("ctl_trigger: armed line fired %llu cycles after CMD.SINGLE\n",
               static_cast<unsigned long long>(fire_of(scan, list, 1, 0, before) - single));
 
-  // Without an edge after it, the next line waits
+  // Hold the next line without an edge
   scan.wait_packets(5, 40000);
   env.cycle(3 * pri);
   env.expect(env.firings.size() == 5, "line 1.1 fired with no trigger after line 1.0");
@@ -167,7 +167,7 @@ void test_ctl_pri_stretch(Env& env, const Args&) {
   env.expect(scan.records.size() == 4, "%zu packets, expected 4", scan.records.size());
   if (scan.records.size() != 4) return;
 
-  // One raise per stretched line, none for the frame's first
+  // Count raises per line
   for (size_t f = 0; f < 4; f++) {
     int64_t from = f == 0 ? int64_t(start) : scan.records[f - 1].fire_cycle;
     int64_t to = scan.records[f].fire_cycle;
@@ -176,7 +176,7 @@ void test_ctl_pri_stretch(Env& env, const Args&) {
     env.expect(count == (f == 0 ? 0u : 1u), "PRI_STRETCH raised %zu times before line 0.%zu", count, f);
     if (f == 0) continue;
 
-    // The stretched line fires right after the previous line's last round
+    // Check the stretched fire time
     const PacketRecord& previous = scan.records[f - 1];
     int64_t rounds = (to - previous.fire_cycle) / 64;
     unsigned expected = previous.read_lag + make_line(list, 0, unsigned(f - 1)).scan.depth;
@@ -220,7 +220,7 @@ void test_ctl_freeze(Env& env, const Args&) {
   env.write(JBF_CTRL, 0);
   scan.wait_idle(400000);
 
-  // Freeze before a frame, then CMD.SINGLE: nothing fires until it is cleared
+  // Freeze before a single frame
   std::printf("ctl_freeze: freeze before the frame's first firing\n");
   env.write(JBF_CTRL, JBF_CTRL_FREEZE_MASK);
   env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
@@ -246,7 +246,7 @@ void test_ctl_single_run(Env& env, const Args&) {
   scan.start(list, 3000, 200);
   uint64_t pri = pri_cycles(list);
 
-  // One frame on CMD.SINGLE
+  // Scan one frame on CMD.SINGLE
   std::printf("ctl_single_run: CMD.SINGLE\n");
   env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
   scan.wait_packets(3, 200000);
@@ -259,7 +259,7 @@ void test_ctl_single_run(Env& env, const Args&) {
   env.expect(JBF_FIELD_GET(JBF_POSITION_FRAME, position) == 0 && JBF_FIELD_GET(JBF_POSITION_FIRING, position) == 2,
              "POSITION 0x%08X after line 0.2", position);
 
-  // Frames on RUN until it is cleared in frame 2
+  // Run until RUN falls in frame 2
   std::printf("ctl_single_run: RUN, cleared during frame 2\n");
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
   wait_firing(env, 7, 400000, "line 2.1");
@@ -275,7 +275,7 @@ void test_ctl_single_run(Env& env, const Args&) {
   finish(scan);
   env.expect(scan.records.size() == 9, "%zu packets, expected 9", scan.records.size());
 
-  // Lines fire exactly one PRI apart, across frame boundaries too
+  // Check the PRI between lines
   for (size_t k = 1; k < scan.records.size(); k++) {
     if (k == 3) continue;
     int64_t gap = scan.records[k].fire_cycle - scan.records[k - 1].fire_cycle;
@@ -293,7 +293,7 @@ void test_ctl_abort(Env& env, const Args&) {
   uint64_t pri = pri_cycles(list);
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
 
-  // Mid-line, while line 0.1 plays its long pattern
+  // Abort while line 0.1 plays its pattern
   std::printf("ctl_abort: abort in mid-line, pulses playing\n");
   wait_firing(env, 1, 40000, "line 0.1");
   env.cycle(330);
@@ -302,7 +302,7 @@ void test_ctl_abort(Env& env, const Args&) {
   env.cycle(2);
   env.expect(!env.pulses_active(), "pulsers active in the third cycle after the abort write");
 
-  // Around the first cycle of a line: W - fire from -2 to +2
+  // Abort around the fire of entry 1
   unsigned frame = 1;
   size_t fired = 2;
   for (int offset = -2; offset <= 2; offset++) {
@@ -319,7 +319,7 @@ void test_ctl_abort(Env& env, const Args&) {
     frame++;
   }
 
-  // Around the last cycle of line 0 of a frame, and halfway through its samples
+  // Abort around the end of entry 0, then halfway
   const int offsets[] = {-1, 0, 1, 50};
   for (int k = 0; k < 4; k++) {
     int offset = offsets[k];
@@ -353,7 +353,7 @@ void test_ctl_abort(Env& env, const Args&) {
              "the scan did not finish a whole frame after the aborts");
 }
 
-// Aborts at consecutive cycles near the end of line 0, one per frame
+// Sweep aborts over the end of line 0, one per frame
 void test_ctl_abort_sweep(Env& env, const Args& args) {
   int from = int(args.number("from", -68));
   int to = int(args.number("to", -60));
@@ -397,7 +397,7 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   scan.allowed = {1};
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
 
-  // Swap pending when the abort lands: the next frame takes the new list
+  // Abort with a swap pending
   std::printf("ctl_abort_swap: abort with a swap pending\n");
   wait_firing(env, 1, 40000, "line 0.1");
   scan.load_shadow(list_b);
@@ -421,7 +421,7 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   std::printf("ctl_abort_swap: copy-back ended %llu cycles after it was seen busy\n",
               static_cast<unsigned long long>(env.cycle_count - busy));
 
-  // The shadow reads back as the list now active
+  // Read the shadow back
   env.expect(JBF_FIELD_GET(JBF_FIRING_COUNT, env.read(JBF_FIRING_COUNT)) == list_a.firing_count,
              "FIRING_COUNT after the copy-back");
   unsigned differ = 0;
@@ -437,7 +437,7 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   for (unsigned s = 0; s < 2; s++)
     env.expect(env.read(JBF_SCAN_WORD0(s)) == scan_word0(list_a.scan[s]), "shadow scan word 0 of entry %u", s);
 
-  // Frames of list A once the swap has been applied
+  // Expect list A after the swap
   unsigned frame_b = 0;
   for (const jbf::Packet& packet : env.parser.packets) frame_b = std::max(frame_b, packet.header.frame_index);
   std::printf("ctl_abort_swap: list B through frame %u at the copy-back abort\n", frame_b);
@@ -472,7 +472,7 @@ void test_ctl_invalid(Env& env, const Args&) {
     std::printf("ctl_invalid: %s stopped the scan\n", what);
   };
 
-  // Mode 3 at entry 2, then restarts by RUN, CMD.SINGLE and RUN again
+  // Stop on mode 3, restart three ways
   err_clear(env);
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
   stopped("mode 3 on RUN", 2);
@@ -482,7 +482,7 @@ void test_ctl_invalid(Env& env, const Args&) {
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
   stopped("mode 3 on a rising RUN", 6);
 
-  // Invalid lists applied by a swap while idle; none fires a line
+  // Swap in invalid lists while idle
   jbf::Config zero_depth = good;
   zero_depth.scan[0].depth = 0;
   jbf::Config empty_pattern = good;
@@ -503,7 +503,7 @@ void test_ctl_invalid(Env& env, const Args&) {
     stopped(item.name, 6);
   }
 
-  // A valid list applied by a swap restarts the scan at the next frame index
+  // Restart with a valid list
   program_config(env, good);
   scan.allowed = {1, 1, 1, 2, 2};
   env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
@@ -516,7 +516,7 @@ void test_ctl_invalid(Env& env, const Args&) {
     env.expect(scan.records[6].frame == 3 && scan.records[9].firing == 3,
                "valid list ran as frame %u, last firing %u; expected frame 3 after three frames that fired",
                scan.records[6].frame, scan.records[9].firing);
-  // Invalid entries stop the frame without an abort marker
+  // Expect no abort marker
   for (const PacketRecord& record : scan.records) env.expect(!record.aborted, "packet %zu aborted", record.packet);
 }
 
@@ -526,7 +526,7 @@ void test_ctl_table_access(Env& env, const Args& args) {
   scan.lists = {list};
   scan.start(list, 3000, 200);
 
-  // While the sequencer reads the active bank, the shadow answers with its fixed waits
+  // Access the shadow while scanning
   std::printf("ctl_table_access: shadow accesses while scanning\n");
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
   wait_firing(env, 0, 40000, "the first line");
@@ -542,7 +542,7 @@ void test_ctl_table_access(Env& env, const Args& args) {
     env.expect(waits == 0, "firing %u write took %u waits", f, waits);
   }
 
-  // Swap at the frame boundary; table accesses wait for the copy-back, others do not
+  // Access the tables during the copy-back
   std::printf("ctl_table_access: accesses during the copy-back in a running scan\n");
   env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
   env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 400000, "COPY_BUSY");
@@ -562,7 +562,7 @@ void test_ctl_table_access(Env& env, const Args& args) {
   env.write(JBF_CTRL, 0);
   scan.wait_idle(400000);
 
-  // Idle swaps: a read and a write issued right behind CMD.SWAP
+  // Access right behind idle swaps
   std::printf("ctl_table_access: accesses right behind an idle swap\n");
   auto swap_busy = [&] {
     env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
@@ -585,7 +585,7 @@ void test_ctl_table_access(Env& env, const Args& args) {
   word = env.read(JBF_FIRING(700));
   env.expect(word == marker, "entry 700 reads 0x%08X after a swap back, written 0x%08X", word, marker);
 
-  // The scan still runs the list
+  // Scan the list once more
   env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
   scan.wait_packets(env.parser.packets.size() + 4, 400000);
   (void)args;

@@ -20,7 +20,7 @@ class Draw {
   Draw(std::mt19937_64& rng, const Args& args) : rng_(rng), args_(args) {}
   long integer(long low, long high) { return low + long(rng_() % uint64_t(high - low + 1)); }
   double real(double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng_); }
-  // A plusarg forces the value, else it is drawn
+  // Draw unless a plusarg forces it
   long pick(const char* name, long low, long high) { return args_.number(name, integer(low, high)); }
 
  private:
@@ -33,7 +33,7 @@ jbf::Config random_config(Env& env, const Args& args) {
   jbf::Config config;
   const char* type_names[] = {"linear", "curved", "phased"};
 
-  // Probe
+  // Lay out the probe
   config.array_type = unsigned(draw.pick("array", 0, 2));
   unsigned elements = unsigned(draw.pick("elements", 64, 128));
   config.element_last = elements - 1;
@@ -52,7 +52,7 @@ jbf::Config random_config(Env& env, const Args& args) {
   }
   if (config.array_type == jbf::kCurved) config.curve_radius = uint32_t(std::lround(radius_mm * kFinePerMm));
 
-  // Receive settings
+  // Draw the receive settings
   double centre_mhz = draw.real(2.5, 7.0);
   config.nco_step = uint16_t(std::lround(centre_mhz * 1e6 / jbf::kRfRate * 65536.0));
   config.dc_shift = draw.integer(0, 2) == 0 ? 0 : unsigned(draw.integer(1, 10));
@@ -69,7 +69,7 @@ jbf::Config random_config(Env& env, const Args& args) {
   config.tx_aperture = draw.integer(0, 1) ? 0 : uint32_t(draw.real(5.0, 20.0) * kFinePerMm);
   for (uint16_t& trim : config.gain_trim) trim = uint16_t(draw.integer(0x300, 0x500));
 
-  // Dead elements and channel map
+  // Mark dead elements, shuffle the map
   unsigned dead = unsigned(draw.pick("dead", 0, 6));
   for (unsigned k = 0; k < dead; k++) config.dead[draw.integer(0, elements - 1)] = true;
   if (draw.pick("map", 0, 1)) {
@@ -80,7 +80,7 @@ jbf::Config random_config(Env& env, const Args& args) {
   }
   for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot];
 
-  // Patterns near the centre frequency
+  // Draw the patterns
   unsigned half = unsigned(std::lround(600.0 / centre_mhz / 2.0));
   for (jbf::Pattern& pattern : config.pattern) {
     pattern.length = unsigned(draw.integer(1, 6));
@@ -90,7 +90,7 @@ jbf::Config random_config(Env& env, const Args& args) {
     pattern.centroid = pattern.length * pattern.half_cycle / 2;
   }
 
-  // Scan entries and firings
+  // Draw scan entries and firings
   // The post filter delays output m by 15 (D - 1) input samples, so lines outlast it
   unsigned delay = 15u * ((1u << config.decim_log2) - 1u);
   unsigned depth_low = delay + 32;
@@ -120,7 +120,7 @@ jbf::Config random_config(Env& env, const Args& args) {
     config.firing.push_back(entry);
   }
 
-  // Focused MLA beams beyond the focus need margin in the read lag
+  // Add read-lag margin, which the bound lacks for focused MLA beams
   bool wide = false;
   for (const jbf::FiringEntry& entry : config.firing)
     wide |= entry.mode == jbf::kFocused && config.scan[entry.scan_index].beams > 1;
@@ -154,7 +154,7 @@ void test_random_config(Env& env, const Args& args) {
   scan.verbose = args.number("verbose", 0) != 0;
   double tone = double(draw.pick("tone", 0, 3000));
 
-  // A point target on one beam of every firing, and a few elsewhere
+  // Place a target on each firing's beam
   std::vector<Scatterer> points;
   double delay = 15.0 * ((1u << config.decim_log2) - 1u);
   for (unsigned f = 0; f < config.firing_count; f++) {
@@ -173,7 +173,7 @@ void test_random_config(Env& env, const Args& args) {
   scan.start(config, tone, draw.real(20.0, 400.0));
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
 
-  // Sink pattern
+  // Draw the sink pattern
   env.ready_probability = draw.pick("ready", 55, 100) / 100.0;
   env.ready_burst_low = unsigned(draw.pick("burst", 0, 24));
   std::printf("random: %u points, tone %.0f, TREADY %.0f%% with bursts up to %u\n", count, tone, env.ready_probability * 100,

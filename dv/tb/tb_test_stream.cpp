@@ -12,7 +12,7 @@ namespace tb {
 
 namespace {
 
-// Only the list itself differs between the swapped lists
+// Load only the list itself
 void load_tables(Env& env, const jbf::Config& config) {
   env.write(JBF_FIRING_COUNT, JBF_FIELD(JBF_FIRING_COUNT, config.firing_count));
   for (unsigned s = 0; s < 2; s++) {
@@ -49,7 +49,7 @@ struct Request {
   const char* kind;
 };
 
-// Each frame's packets share one list, and each swap takes effect in its window
+// Check each frame's list against the requests
 void check_frames(ScanCheck& scan, const std::vector<Request>& requests) {
   Env& env = scan.env;
   std::map<unsigned, unsigned> frame_mask;
@@ -68,7 +68,7 @@ void check_frames(ScanCheck& scan, const std::vector<Request>& requests) {
     int list = __builtin_ctz(mask);
     if (list == current) continue;
 
-    // A change must be the next request's, in its window
+    // Match a change to the next request
     while (next < requests.size() && requests[next].target == current) next++;
     if (next >= requests.size()) {
       env.expect(false, "frame %u switched to list %d with no request", frame, list);
@@ -212,7 +212,7 @@ void test_stream_backpressure(Env& env, const Args& args) {
   std::uniform_int_distribution<uint64_t> gap(0, pri);
   std::uniform_int_distribution<uint64_t> stall(200, 3 * pri);
 
-  // Stalls of random length, the first across two lines, one across an abort
+  // Stall the sink
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
   for (unsigned k = 0; k < stalls; k++) {
     env.cycle(gap(env.rng));
@@ -240,7 +240,7 @@ void test_stream_backpressure(Env& env, const Args& args) {
   env.ready_probability = 1.0;
   finish(scan);
 
-  // Counters and flags against what the stream showed
+  // Check counters and flags
   size_t truncated = 0, aborted = 0;
   count_outcomes(scan, &truncated, &aborted);
   uint32_t trunc_count = env.read(JBF_TRUNC_COUNT);
