@@ -158,11 +158,15 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
   std::vector<std::vector<bool>> inside(beams, std::vector<bool>(128, false));
   for (unsigned b = 0; b < beams; b++) {
     int offset = 2 * int(b) - (int(beams) - 1);
-    int angle = int(int16_t(uint16_t((32 * line.firing.angle + offset * int(line.scan.mla_spacing)) & 0xFFFF)));
+    int angle = 32 * line.firing.angle;
+    if (config.array_type != jbf::kLinear) angle += offset * int(line.scan.mla_spacing);
+    if (config.array_type == jbf::kCurved) angle += 16 * line.firing.origin;
+    angle = int(int16_t(uint16_t(angle & 0xFFFF)));
     if (std::abs(angle) > std::abs(forecast.edge_angle)) forecast.edge_angle = angle;
   }
 
-  for (unsigned n = 0; n < line.scan.depth; n++) {
+  size_t samples = jbf::run_length(line.scan.depth, config.decim_log2);
+  for (unsigned n = 0; n < samples; n++) {
     geometry.step(n);
     int64_t round = int64_t(geometry.read_lag()) + n;
     for (unsigned b = 0; b < beams; b++) {
