@@ -289,7 +289,9 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   env.write(JBF_ERR, 0x3FF);
   env.frontends.tone_amplitude = scenario.tone;
   env.frontends.tone_cycles_per_frame = config.nco_step / 65536.0;
-  uint64_t budget = 200000;
+
+  // The first firing waits a whole PRI from the calibration shot
+  uint64_t budget = 200000 + uint64_t(pri + 8) * 64;
   for (unsigned f = 0; f < config.firing_count; f++) budget += uint64_t(config.scan[config.firing[f].scan_index].pri + 8) * 64;
   env.watchdog_cycles = std::max<uint64_t>(env.watchdog_cycles, env.cycle_count + budget + 100000);
   size_t first_packet = env.parser.packets.size();
