@@ -268,9 +268,11 @@ module jbf_delay_beam
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
-  // Round a Q14 fraction to 1/32 unit, as a count of 0 to 32
-  function automatic logic [TimeFracW:0] round_time(input logic [FixFracW-1:0] fraction);
-    round_time = (TimeFracW + 1)'(fraction[FixFracW-1-:TimeFracW]) + (TimeFracW + 1)'(fraction[TimeRoundW-1]);
+  // Round a Q14 value to 1/32 unit: the top fraction bits join the integer, the next one rounds
+  function automatic logic signed [TimeW-1:0] round_time(input logic signed [FixIntW-1:0] whole,
+                                                         input logic [FixFracW-1:0] fraction);
+    round_time = TimeW'(signed'({whole, fraction[FixFracW-1-:TimeFracW]}))
+        + TimeW'(fraction[TimeRoundW-1]);
   endfunction
 
   // Stage 0
@@ -399,12 +401,9 @@ module jbf_delay_beam
       first_q3 <= first_q2;
       point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[FixFracW-1]);
       point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[FixFracW-1]);
-      source_x_q3 <= (SourceW'(source_int_x_q2) <<< TimeFracW)
-          + SourceW'(round_time(source_frac_x_q2));
-      source_z_q3 <= (SourceW'(source_int_z_q2) <<< TimeFracW)
-          + SourceW'(round_time(source_frac_z_q2));
-      plane_time_q[beam_q2] <= (TimeW'(project_int_q2) <<< TimeFracW)
-          + TimeW'(round_time(project_frac_q2));
+      source_x_q3 <= SourceW'(round_time(source_int_x_q2, source_frac_x_q2));
+      source_z_q3 <= SourceW'(round_time(source_int_z_q2, source_frac_z_q2));
+      plane_time_q[beam_q2] <= round_time(project_int_q2, project_frac_q2);
       point_error_x_q3 <= signed'(point_frac_x_q2);
       point_error_z_q3 <= signed'(point_frac_z_q2);
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
@@ -546,12 +545,11 @@ module jbf_delay_beam
 
   always_ff @(posedge clk) begin
     if (nudge_ready) begin
-      nudge_sum_q <= NudgeSumW'(product_x >>> NudgeDrop) + NudgeSumW'(product_z >>> NudgeDrop)
-          + NudgeSumW'(1 << (NudgeShift - 1));
+      nudge_sum_q <= NudgeSumW'(product_x >>> NudgeDrop) + NudgeSumW'(product_z >>> NudgeDrop);
     end
     if (nudge_valid_q[MultLatency]) begin
       beam_offset_q[nudge_beam_q[MultLatency]] <= signed'(time_offset)
-          + TimeW'(nudge_sum_q >>> NudgeShift);
+          + TimeW'(nudge_sum_q >>> NudgeShift) + TimeW'(nudge_sum_q[NudgeShift-1]);
     end
   end
 
