@@ -534,7 +534,7 @@ model of the exact geometry. From 5 mm it measures the following.
        100,000 pairs or more
      - within 0.06 fine unit
    * - Rms error of the phase, per pair
-     - 0.13 to 0.27 fine unit
+     - 0.11 to 0.27 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
      - 0.10 to 0.20 fine unit
 
