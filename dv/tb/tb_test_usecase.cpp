@@ -158,11 +158,15 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
   std::vector<std::vector<bool>> inside(beams, std::vector<bool>(128, false));
   for (unsigned b = 0; b < beams; b++) {
     int offset = 2 * int(b) - (int(beams) - 1);
-    int angle = int(int16_t(uint16_t((32 * line.firing.angle + offset * int(line.scan.mla_spacing)) & 0xFFFF)));
+    int angle = 32 * line.firing.angle;
+    if (config.array_type != jbf::kLinear) angle += offset * int(line.scan.mla_spacing);
+    if (config.array_type == jbf::kCurved) angle += 16 * line.firing.origin;
+    angle = int(int16_t(uint16_t(angle & 0xFFFF)));
     if (std::abs(angle) > std::abs(forecast.edge_angle)) forecast.edge_angle = angle;
   }
 
-  for (unsigned n = 0; n < line.scan.depth; n++) {
+  size_t samples = jbf::run_length(line.scan.depth, config.decim_log2);
+  for (unsigned n = 0; n < samples; n++) {
     geometry.step(n);
     int64_t round = int64_t(geometry.read_lag()) + n;
     for (unsigned b = 0; b < beams; b++) {
@@ -285,7 +289,9 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   env.write(JBF_ERR, 0x3FF);
   env.frontends.tone_amplitude = scenario.tone;
   env.frontends.tone_cycles_per_frame = config.nco_step / 65536.0;
-  uint64_t budget = 200000;
+
+  // The first firing waits a whole PRI from the calibration shot
+  uint64_t budget = 200000 + uint64_t(pri + 8) * 64;
   for (unsigned f = 0; f < config.firing_count; f++) budget += uint64_t(config.scan[config.firing[f].scan_index].pri + 8) * 64;
   env.watchdog_cycles = std::max<uint64_t>(env.watchdog_cycles, env.cycle_count + budget + 100000);
   size_t first_packet = env.parser.packets.size();
