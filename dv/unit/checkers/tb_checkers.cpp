@@ -84,10 +84,10 @@ void tb_geometry_encode(int handle, int lane, int channel, int beam, int sample,
                         int* phase, int* range) {
   const jbf_checker::Line* line = jbf_checker::line_get(handle);
   double delay = jbf_checker::exact_delay(*line, lane, channel, beam, sample);
-  int64_t position = static_cast<int64_t>(std::floor((delay + 4480.0 - 128.0 * (channel % 4)) / 2.0 + 0.5));
-  int64_t whole = position >> 8;
+  int64_t position = static_cast<int64_t>(std::floor(delay + 4480.0 - 128.0 * (channel % 4) + 0.5));
+  int64_t whole = position >> 9;
   *window_index = static_cast<int>((line->fire_round + whole - 1) & 0xFFFF);
-  *fraction = static_cast<int>(position & 255);
+  *fraction = static_cast<int>(position & 511);
   double turns = line->nco_phase + line->nco_step * (delay - 512.0 * sample) / 128.0;
   *phase = static_cast<int>(static_cast<int64_t>(std::floor(turns + 0.5)) & 0xFFFF);
   jbf_checker::Point point = line->point(beam, sample);
