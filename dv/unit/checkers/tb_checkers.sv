@@ -504,7 +504,7 @@ module tb_checkers
     checked_delay_pair = geometry_pair;
     if (delay_fault_now) begin
       case (test_name)
-        "geometry_delay": checked_delay_pair[0].fraction = geometry_pair[0].fraction + FracW'(5);
+        "geometry_delay": checked_delay_pair[0].fraction = geometry_pair[0].fraction + FracW'(10);
         "geometry_window":
         checked_delay_pair[0].window_index = geometry_pair[0].window_index + 1'b1;
         "geometry_phase": checked_delay_pair[0].phase = geometry_pair[0].phase + PhaseW'(3000);
