@@ -413,6 +413,13 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
         line.xq[b].push_back(static_cast<int32_t>(std::lround(im[n] * scale)));
       }
     }
+  } else if (test == "longest") {
+    // The deepest line at each decimation, whose run ends on input 4,094
+    for (int decim = 0; decim < 4; decim++) {
+      const int depth = 4095 - model.centre() * ((1 << decim) - 1);
+      Line& line = add_line(decim, kUnityGain, depth, 2);
+      stim->fill_random(&line, 20000 << 16);
+    }
   } else if (test.rfind("random", 0) == 0) {
     const int decim = test.back() - '0';
     for (int k = 0; k < 6; k++) {
