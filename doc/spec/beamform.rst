@@ -300,5 +300,6 @@ because its error is the same for every sample with the same ``all`` and
 
 The unit test (``dv/unit/sum``) also checks every output bit-exactly against a
 C++ model of this section, on random taps, weights, flags and phases, on
-full-scale taps that saturate ``v``, on slots with very small live weight, and
-with aborts at random points of a slot.
+every phase and fraction in one sweep, on full-scale taps that saturate ``v``,
+on slots with very small live weight, and with aborts at random points of a
+slot.

@@ -335,6 +335,8 @@ class Harness {
     reset();
     if (options_.test == "point" || options_.test == "speckle") {
       run_scene(options_.test == "speckle");
+    } else if (options_.test == "sweep") {
+      run_sweep();
     } else {
       for (int block = 0; block < 24 && failures_ == 0; block++) {
         run_random(block);
@@ -502,6 +504,37 @@ class Harness {
       }
     }
     step();
+  }
+
+  // Every phase once, and every fraction 128 times, each pair live at full weight on random taps
+  void run_sweep() {
+    std::uniform_int_distribution<int> tap(-20000, 20000);
+    const int phases = 65536;
+    const int per_slot = kLanes * kChannels;
+    for (int slot = 0; slot * per_slot < phases && failures_ == 0; slot++) {
+      for (int channel = 0; channel < kChannels; channel++) {
+        std::vector<WindowPair> pairs(kLanes);
+        for (int lane = 0; lane < kLanes; lane++) {
+          int phase = slot * per_slot + lane * kChannels + channel;
+          WindowPair& pair = pairs[lane];
+          pair.kind = kPairData;
+          pair.beam = slot % kBeams;
+          pair.channel = channel;
+          pair.first = 1;
+          pair.last = 1;
+          pair.phase = phase;
+          pair.fraction = (phase * 7) & (kFractionSteps - 1);
+          pair.in_aperture = 1;
+          pair.weight = 0x8000;
+          for (int t = 0; t < 4; t++) {
+            pair.tap_i[t] = tap(rng_);
+            pair.tap_q[t] = tap(rng_);
+          }
+        }
+        drive(pairs);
+      }
+      if (slot % 64 == 63) std::printf("[%8ld] %d phases swept\n", cycle_, (slot + 1) * per_slot);
+    }
   }
 
   // Random pairs, flags, gaps and aborts
