@@ -313,7 +313,8 @@ void test_fault_skew(Env& env, const Args& args) {
 
 // Every lane jumps out of the window under a line: the schedule is lost, the line is aborted, and
 // the block acquires again on the new indices; lines after it must match the model again
-void test_fault_reacquire(Env& env, const Args&) {
+void test_fault_reacquire(Env& env, const Args& args) {
+  const bool command = args.number("command", 0) != 0;
   jbf::Config config = fault_config(env);
   Bench bench(env);
   start_traffic(env, bench, config);
@@ -324,9 +325,16 @@ void test_fault_reacquire(Env& env, const Args&) {
   bench.policy.assign(aborted, Bench::kCheckAll);
   bench.policy.push_back(Bench::kFramingOnly);
   uint64_t model_acquisitions = env.afe_acquisitions;
-  for (int lane = 0; lane < kLanes; lane++) env.frontends.lanes[lane].index_shift = 128;
-  std::printf("faults: every lane jumps 128 frames inside line %zu at cycle %llu\n", aborted,
-              static_cast<unsigned long long>(env.cycle_count));
+  EventCount before = snapshot(env);
+  if (command) {
+    env.write(JBF_CMD, JBF_CMD_REACQUIRE_MASK);
+    std::printf("faults: REACQUIRE inside line %zu at cycle %llu\n", aborted,
+                static_cast<unsigned long long>(env.cycle_count));
+  } else {
+    for (int lane = 0; lane < kLanes; lane++) env.frontends.lanes[lane].index_shift = 128;
+    std::printf("faults: every lane jumps 128 frames inside line %zu at cycle %llu\n", aborted,
+                static_cast<unsigned long long>(env.cycle_count));
+  }
 
   // Follow the new acquisition; the rest of the aborted frame is never fired
   env.run_until([&] { return env.afe_acquisitions != model_acquisitions; }, 20000, "the model to acquire again");
@@ -342,13 +350,17 @@ void test_fault_reacquire(Env& env, const Args&) {
   const jbf::PacketTrailer& trailer = env.parser.packets.at(aborted).trailer;
   std::printf("faults: aborted packet %zu has %u samples, flags T%d A%d L%d Q%d\n", aborted, trailer.sample_count,
               trailer.truncated, trailer.aborted, trailer.lane_event, trailer.acquired);
-  env.expect(trailer.aborted && trailer.lane_event, "line %zu trailer: aborted %d, lane event %d", aborted,
-             trailer.aborted, trailer.lane_event);
+  bool lane_events = expected_lane_err(env, before) != 0;
+  env.expect(trailer.aborted && trailer.lane_event == lane_events, "line %zu trailer: aborted %d, lane event %d (model %d)",
+             aborted, trailer.aborted, trailer.lane_event, lane_events);
   env.expect(env.read(JBF_ACQ_COUNT) == acquisitions + 1, "ACQ_COUNT moved by %u, expected 1",
              env.read(JBF_ACQ_COUNT) - acquisitions);
   env.expect((env.read(JBF_ERR) & JBF_ERR_ACQUIRED_MASK) != 0, "ERR.ACQUIRED not raised");
-  uint32_t lost = JBF_FIELD_GET(JBF_LANE_ERR_LOST, env.read(JBF_LANE_ERR));
-  env.expect(lost == 0xFF, "LANE_ERR.LOST 0x%02X, every lane was lost", lost);
+  check_flags(env, before);
+  if (!command) {
+    uint32_t lost = JBF_FIELD_GET(JBF_LANE_ERR_LOST, env.read(JBF_LANE_ERR));
+    env.expect(lost == 0xFF, "LANE_ERR.LOST 0x%02X, every lane was lost", lost);
+  }
   check_samples(env, bench);
 }
 
