@@ -100,24 +100,33 @@ void Model::apply_resets() {
     core_release_edge_ = edge_ + 2;
   }
 
-  // Each FIFO is in reset while either pin is low
+  // Each FIFO is in reset while either pin is low, and starts once the core reset is released
   for (int i = 0; i < kLanes; i++) {
     Fifo &f = fifos_[i];
     bool high = in_.rst_n && in_.afe_rst_n[i];
     if (!high) {
       clear_fifo(i);
       f.pins_high = false;
+      f.started = false;
     } else if (!f.pins_high) {
       f.pins_high = true;
-      f.read_release_edge = edge_ + 2;
+      if (core_pin_high_ && edge_ >= core_release_edge_) start_fifo(i);
     }
   }
+}
+
+// Both resets count as high from now: the core side and the write side count their edges
+void Model::start_fifo(int i) {
+  Fifo &f = fifos_[i];
+  f.started = true;
+  f.read_release_edge = edge_ + 2;
+  f.frame_edges_since_pins = 0;
 }
 
 void Model::frame_edge(int i) {
   Fifo &f = fifos_[i];
   bool valid = in_.frame_valid[i];
-  if (!f.pins_high) {
+  if (!f.pins_high || !f.started) {
     if (valid) stats.discarded[i]++;
     return;
   }
@@ -271,9 +280,11 @@ void Model::core_edge() {
   edge_++;
   if (!core_pin_high_ || edge_ < core_release_edge_) return;
   if (edge_ == core_release_edge_) {
-    // Cycle 0 after the reset: the first acquisition starts
+    // Cycle 0 after the reset: the first acquisition starts and the FIFOs leave reset
     clear_core();
     phase_ = Phase::Start;
+    for (int i = 0; i < kLanes; i++)
+      if (fifos_[i].pins_high && !fifos_[i].started) start_fifo(i);
     return;
   }
 

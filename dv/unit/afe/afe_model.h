@@ -122,6 +122,7 @@ class Model {
   // One lane's FIFO, tracked by the edges of both clocks
   struct Fifo {
     bool pins_high = false;
+    bool started = false;  // both resets released
     int frame_edges_since_pins = 0;
     bool write_out = false;
     int64_t read_release_edge = -1;
@@ -161,6 +162,7 @@ class Model {
   int visible_count(int i, int64_t cycle) const;
   void pop(int i, bool released);
   void clear_fifo(int i);
+  void start_fifo(int i);
   void clear_core();
   void start_wait(uint8_t lanes);
   void decide(int64_t cycle, Stage &stage);
