@@ -230,8 +230,10 @@ Acquisition
   dropped until the heads of all remaining lanes carry the same index k. A
   lane whose index does not come to agree with the others within about five
   frame periods is also left out with its ``LANE_SILENT`` flag, provided at
-  least half of the remaining lanes agree (see the search timeout below). The
-  cadence starts with two frames of slack: the first release takes place
+  least half of the remaining lanes agree (see the search timeout below). A
+  left-out lane is treated as lost, so a lane whose index is stuck can rejoin
+  for one slot when the expected index passes its index and is then lost
+  again. The cadence starts with two frames of slack: the first release takes place
   two frame periods later and releases index k. Every acquisition increments
   ``ACQ_COUNT``, sets ``STATUS.ACQUIRED`` and raises the ``ACQUIRED`` sticky
   flag, because the firing-to-sample latency can differ by one core cycle
@@ -406,12 +408,14 @@ Timing of the receive front
      the search begins in the next cycle, when every lane still taking part
      has presented and has held at most one frame in some cycle of the wait.
   #. Search. A target index T is kept. Each lane registers its head index
-     and whether the head is ahead of T (any head is ahead while T is not
-     set) or equal to it. In a cycle in which T did not change in the
-     previous cycle, T takes the registered head of the lowest-numbered lane
-     that is ahead. A lane drops its head in every cycle in which the head is
-     behind T. The comparisons are of the 8-bit difference read as a signed
-     number.
+     and whether the head is ahead of T by 1 to 8 frames (any head counts
+     while T is not set) or equal to it. In a cycle in which T did not change
+     in the previous cycle, T takes the registered head of the first lane
+     that is ahead, counting upwards from lane F and wrapping. F is zero at
+     the start of every acquisition. A lane drops its head in every cycle in
+     which the head is behind T. The comparisons are of the 8-bit difference
+     read as a signed number. A head more than 8 frames ahead of T neither
+     moves T nor is dropped.
   #. Match. The match cycle is a search cycle in which T is set, T did not
      change in the previous cycle, and every lane's registered head equals T.
      The expected index becomes T.
@@ -421,10 +425,14 @@ Timing of the receive front
   #. Search timeout. In a search timeout cycle that is not a match cycle, if
      at least one lane's registered head equals T and these lanes are at
      least half of the lanes still taking part, every other lane is left out.
-     Otherwise nothing happens and the search goes on. The time of 4C + 16
-     cycles covers two frames of skew between front ends with margin, and a
-     lane that holds its head at T keeps at most seven frames meanwhile, so
-     the search timeout never refuses a frame.
+     Otherwise F advances by one, wrapping at the lane count, in case T came
+     from the lane with the wrong index. In both cases T is cleared and the
+     acquisition returns to the wait in the next cycle, and every lane still
+     taking part must again get down to one frame, so that the cadence does
+     not start from the old frames that the lanes held at T. The time of
+     4C + 16 cycles covers two frames of skew between front ends with margin,
+     and a lane that holds its head at T keeps at most seven frames (fourteen
+     with C = 2) meanwhile, so no frame is refused.
 
 
 .. include:: spec/demod.rst

@@ -36,6 +36,7 @@ module jbf_afe
   localparam int unsigned SearchCycles = 4 * SlotCycles + 16;
   localparam int unsigned SearchW = $clog2(SearchCycles);
   localparam int unsigned LaneCountW = $clog2(Lanes + 1) + 1;
+  localparam int unsigned LaneSelW = (Lanes > 1) ? $clog2(Lanes) : 1;
   // Two frame periods of slack from the match to the first release
   localparam int unsigned StartCycles = 2 * SlotCycles;
   localparam int unsigned StartW = $clog2(StartCycles);
@@ -69,6 +70,9 @@ module jbf_afe
   logic                                          acq_start;
   logic                                          timeout;
   logic                                          search_timeout;
+  logic                                          search_retry;
+  logic                                          rewait;
+  logic       [   LaneSelW-1:0]                  first_lane_q;
   logic                                          half_at_target;
   logic                                          starting;
   logic       [ LaneCountW-1:0]                  acq_count;
@@ -152,17 +156,29 @@ module jbf_afe
 
   // A search that finds no common index in time leaves out the lanes that are
   // not at the target, but only if at least half are, so that one lane with a
-  // wrong index cannot push out the others. It repeats until the match.
+  // wrong index cannot push out the others. Otherwise the next search starts
+  // from the next lane, in case the target came from the wrong one. Either way
+  // the lanes wait again, so that the target is not an old frame they held.
   assign search_timeout = (phase_q == PhaseSearch) && !match && half_at_target &&
       (search_timer_q == SearchW'(SearchCycles - 1));
+  assign search_retry = (phase_q == PhaseSearch) && !match && !half_at_target &&
+      (search_timer_q == SearchW'(SearchCycles - 1));
+
+  assign rewait = search_timeout || search_retry;
 
   assign acq_start = (phase_q == PhaseInit) || reacquire_q ||
       ((phase_q == PhaseRun) && !(|lane_ctl_up)) || (timeout && !any_presented);
 
-  // The target moves to the head of the lowest lane that is ahead of it
+  // The target moves to the head of the first lane that is ahead of it,
+  // counting from the first lane of this search
   always_comb begin
     ahead_head = '0;
-    for (int lane = int'(Lanes) - 1; lane >= 0; lane--) begin
+    for (int step = int'(Lanes) - 1; step >= 0; step--) begin
+      int lane;
+      lane = int'(first_lane_q) + step;
+      if (lane >= int'(Lanes)) begin
+        lane = lane - int'(Lanes);
+      end
       if (ahead_lanes[lane]) begin
         ahead_head = lane_ctl_head_q[lane];
       end
@@ -186,11 +202,13 @@ module jbf_afe
       target_valid_q <= 1'b0;
       target_hold_q  <= 1'b0;
       start_count_q  <= '0;
+      first_lane_q   <= '0;
     end else if (acq_start) begin
       phase_q        <= PhaseWait;
       timer_q        <= '0;
       target_valid_q <= 1'b0;
       target_hold_q  <= 1'b0;
+      first_lane_q   <= '0;
     end else begin
       unique case (phase_q)
         PhaseWait: begin
@@ -206,6 +224,15 @@ module jbf_afe
             phase_q       <= PhaseStart;
             start_count_q <= StartW'(StartCycles - 2);
             target_hold_q <= 1'b0;
+          end else if (search_timeout) begin
+            phase_q        <= PhaseWait;
+            target_valid_q <= 1'b0;
+            target_hold_q  <= 1'b0;
+          end else if (search_retry) begin
+            phase_q <= PhaseWait;
+            target_valid_q <= 1'b0;
+            target_hold_q <= 1'b0;
+            first_lane_q   <= (first_lane_q == LaneSelW'(Lanes - 1)) ? '0 : first_lane_q + LaneSelW'(1);
           end else if (!target_hold_q && (|ahead_lanes)) begin
             target_q       <= ahead_head;
             target_valid_q <= 1'b1;
@@ -315,6 +342,7 @@ module jbf_afe
         .ctl_lane_wait          (phase_q == PhaseWait),
         .ctl_lane_timeout       (timeout),
         .ctl_lane_search_timeout(search_timeout),
+        .ctl_lane_rewait        (rewait),
         .ctl_lane_search        (phase_q == PhaseSearch),
         .ctl_lane_expected_valid((phase_q == PhaseStart) || (phase_q == PhaseRun)),
         .ctl_lane_target_q      (target_q),

@@ -26,6 +26,7 @@ module jbf_afe_lane
     input logic                   ctl_lane_wait,
     input logic                   ctl_lane_timeout,
     input logic                   ctl_lane_search_timeout,
+    input logic                   ctl_lane_rewait,
     input logic                   ctl_lane_search,
     input logic                   ctl_lane_expected_valid,
     input logic [FrameIndexW-1:0] ctl_lane_target_q,
@@ -100,6 +101,7 @@ module jbf_afe_lane
   logic        [FrameIndexW-1:0]              target_diff;
   logic                                       target_behind;
   logic                                       target_ahead;
+  logic                                       target_near;
 
   logic        [   Channels-1:0][SampleW-1:0] frame_samples_q;
   logic                                       frame_zero_q;
@@ -141,6 +143,8 @@ module jbf_afe_lane
   assign target_diff = fifo_head.index - ctl_lane_target_q;
   assign target_behind = target_diff[FrameIndexW-1];
   assign target_ahead = !target_diff[FrameIndexW-1] && (target_diff != '0);
+  // Only a head within the index window may move the target
+  assign target_near = target_ahead && (target_diff <= FrameIndexW'(Window));
 
   assign lane_ctl_acq = state_q == LaneAcq;
   assign lane_ctl_up = state_q == LaneUp;
@@ -258,7 +262,7 @@ module jbf_afe_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settled_q <= 1'b0;
-    end else if (ctl_lane_acq_start || !fifo_up) begin
+    end else if (ctl_lane_acq_start || ctl_lane_rewait || !fifo_up) begin
       settled_q <= 1'b0;
     end else if (lane_ctl_acq && ctl_lane_wait && (fifo_count <= CountW'(AcqKeep))) begin
       settled_q <= 1'b1;
@@ -272,7 +276,7 @@ module jbf_afe_lane
       lane_ctl_at_target_q <= 1'b0;
       lane_ctl_head_q      <= '0;
     end else begin
-      lane_ctl_ahead_q     <= fifo_valid && (!ctl_lane_target_valid_q || target_ahead);
+      lane_ctl_ahead_q     <= fifo_valid && (!ctl_lane_target_valid_q || target_near);
       lane_ctl_at_target_q <= fifo_valid && ctl_lane_target_valid_q && (target_diff == '0);
       lane_ctl_head_q      <= fifo_head.index;
     end

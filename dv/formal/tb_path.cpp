@@ -131,7 +131,8 @@ class Bench {
       return fail("lane 1 did not rejoin cleanly");
     }
     // The search timeout leaves out the lane that never agrees, and only it
-    if (test_ == "disagree" && (silent != 0x2 || up != 0x1)) {
+    if ((test_ == "disagree" || test_ == "disagree_ahead") &&
+        (silent != 0x2 || up != 0x1 || missing != 0)) {
       return fail("lane 1 was not left out alone");
     }
     std::printf("PASS path_%s\n", test_.c_str());
@@ -181,6 +182,9 @@ class Bench {
     } else if (test_ == "disagree") {
       // Lane 1 repeats one index behind lane 0's, so the two never agree
       lanes_[1].stuck_index = 0xf0;
+    } else if (test_ == "disagree_ahead") {
+      // Lane 1 counts 100 frames ahead of lane 0 throughout
+      lanes_[1].index_offset = 100;
     } else if (test_ == "reacquire") {
       top_->reacquire = now == 140;
     } else if (test_ == "quick_restart") {
