@@ -176,7 +176,9 @@ module jbf_regs
             read_word[0] = afe_regs_sched_q.run;
             read_word[1] = seq_regs_scanning_q;
             read_word[2] = seq_regs_frozen_q;
-            read_word[3] = swap_pending_q;
+            // Show a swap command still on its way to the pending flag, so
+            // that the read right behind CMD.SWAP already sees the request
+            read_word[3] = swap_pending_q || cmd_pulse_q[2];
             read_word[4] = copy_busy_q;
             read_word[8+:NumLanes] = afe_regs_lane_up_q;
           end

@@ -454,6 +454,15 @@ void test_command() {
   wait_copy_done();
   check(!(read_reg(JBF_STATUS) & JBF_STATUS_COPY_BUSY_MASK), "COPY_BUSY stuck");
 
+  // A read right behind CMD.SWAP already sees the request
+  write_reg(JBF_CMD, JBF_CMD_SWAP_MASK);
+  check(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK,
+        "STATUS.SWAP_PENDING clear in the read right behind CMD.SWAP");
+  check(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK, "STATUS.SWAP_PENDING dropped");
+  apply_swap();
+  check(!(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK), "swap did not clear SWAP_PENDING");
+  wait_copy_done();
+
   // Strobe 0 on a command write pulses nothing
   write_reg(JBF_CMD, JBF_CMD_SWAP_MASK, 0x0);
   idle(2);
