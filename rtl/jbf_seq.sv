@@ -89,6 +89,7 @@ module jbf_seq
   logic fire_now;
   logic last_entry;
   logic trig_rise;
+  logic line_open;
   scan_entry_t check_scan;
   logic [DepthW-1:0] depth_limit;
   logic check_invalid;
@@ -98,6 +99,10 @@ module jbf_seq
   assign scan_wanted = !stopped_q && (!frame_start || regs_all_ctrl_q.run || single_pending_q);
   assign last_entry = 11'(next_index_q) + 11'd1 >= regs_all_cfg_q.firing_count;
   assign trig_rise = trig_sync && !trig_prev_q;
+
+  // The delay unit closes a line on the round boundary after its last round,
+  // so take the close in that cycle to let the next line fire on it
+  assign line_open = line_in_flight_q && !delay_seq_line_done_q;
 
   // Abort on command, or when the cadence stops under a line
   assign abort_now = regs_all_ctrl_q.abort_pulse || (line_in_flight_q && !afe_all_sched_q.run);
@@ -113,7 +118,7 @@ module jbf_seq
 
   // Fire on a round boundary
   assign timing_met = regs_all_ctrl_q.trig_ext ? trig_armed_q : rounds_q >= slot_pri_wait_q;
-  assign fire_now = !abort_now && round_start && slot_q == SlotReady && !line_in_flight_q &&
+  assign fire_now = !abort_now && round_start && slot_q == SlotReady && !line_open &&
       timing_met && !regs_all_ctrl_q.freeze && scan_wanted &&
       !(frame_start && regs_seq_swap_pending_q);
 
@@ -342,7 +347,7 @@ module jbf_seq
           !abort_now && !apply_now;
       if (fire_now || abort_now) begin
         stretch_flagged_q <= 1'b0;
-      end else if (round_start && !regs_all_ctrl_q.trig_ext && line_in_flight_q &&
+      end else if (round_start && !regs_all_ctrl_q.trig_ext && line_open &&
                    (slot_q == SlotPrep || slot_q == SlotReady) &&
                    rounds_q >= slot_pri_wait_q && !stretch_flagged_q) begin
         stretch_flagged_q <= 1'b1;

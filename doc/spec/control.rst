@@ -26,10 +26,13 @@ Firing
   ``afe_all_sched_q.round`` in both cycles.
 
 Line in flight
-  ``seq_afe_idle_q`` is low while a line is in flight. It goes low in the
-  cycle in which ``seq_all_fire_q`` is high. It goes high again in the cycle
-  after ``delay_seq_line_done_q`` is high, or in the cycle in which
-  ``seq_all_abort_q`` is high, whichever comes first.
+  A line is in flight from its fire until ``delay_seq_line_done_q``, which
+  the delay unit raises on the round boundary after the line's last round.
+  The next line can fire on that same boundary. ``seq_afe_idle_q`` is low
+  while a line is in flight. It goes low in the cycle in which
+  ``seq_all_fire_q`` is high. It goes high again in the cycle after
+  ``delay_seq_line_done_q`` is high, unless the next line fires on that
+  boundary, or in the cycle in which ``seq_all_abort_q`` is high.
 
 Prefetch
   While line f receives, entry f+1 is read and its transmit delays are

@@ -234,7 +234,9 @@ bool expected_fire(const Inputs& in, uint64_t at) {
   bool timing = in.ctrl_trig_ext
                     ? model.trig_armed
                     : (model.boundaries_since == kNever || model.boundaries_since + 1 >= pri);
-  return boundary && !abort && tx_ready_for_next(at - 1) && !model.in_flight && timing &&
+  // A line closed on this boundary no longer holds back the next one
+  bool open = model.in_flight && !in.delay_done;
+  return boundary && !abort && tx_ready_for_next(at - 1) && !open && timing &&
          !in.ctrl_freeze && wanted && !(frame_start && in.swap_pending);
 }
 
