@@ -86,6 +86,7 @@ void test_bmode(Env& env, const Args& args) {
   spec.depth_mm = use_case.depth * 256.0 / kFinePerMm;
   spec.speckle_dbfs = double(args.number("speckle_dbfs", long(kSpeckleRmsDbfs)));
   build_scene(env.frontends.scene, config, spec, env.rng);
+  std::fflush(stdout);
 
   Bench bench(env);
   bench.first_release_slot = int(args.number("release_slot", 0));
@@ -101,8 +102,10 @@ void test_bmode(Env& env, const Args& args) {
   // Output gain that puts the frame's strongest echo at -1 dBFS in the double-precision model
   config.out_gain = compare ? output_gain_for(config, env.frontends.scene) : uint16_t(0x0100);
   std::printf("bmode: output gain 0x%04X\n", config.out_gain);
+  std::fflush(stdout);
   config.scan[0].pri = longest_line(config) + 2;
   std::printf("bmode: PRI %u rounds\n", config.scan[0].pri);
+  std::fflush(stdout);
   bench.apply(config);
   bench.check_samples = compare;
 
