@@ -402,8 +402,7 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   wait_firing(env, 1, 40000, "line 0.1");
   scan.load_shadow(list_b);
   env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
-  env.cycle(4);
-  env.expect((scan.status() & JBF_STATUS_SWAP_PENDING_MASK) != 0, "SWAP_PENDING clear after CMD.SWAP");
+  env.expect((scan.status() & JBF_STATUS_SWAP_PENDING_MASK) != 0, "SWAP_PENDING clear on the read behind CMD.SWAP");
   size_t fired = env.firings.size();
   scan.abort();
   for (unsigned frame = 1; frame < 8; frame++) scan.allowed.push_back(frame < 2 ? 2 : 3);

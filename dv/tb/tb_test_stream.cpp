@@ -59,7 +59,6 @@ void check_frames(ScanCheck& scan, const std::vector<Request>& requests) {
     frame_mask[record.frame] = mask & record.matches;
   }
   int current = 0;
-  unsigned from = 0;
   size_t next = 0;
   for (const auto& [frame, mask] : frame_mask) {
     env.expect(mask != 0, "frame %u mixes lists", frame);
@@ -82,9 +81,7 @@ void check_frames(ScanCheck& scan, const std::vector<Request>& requests) {
       next++;
     }
     current = list;
-    from = frame;
   }
-  (void)from;
   for (; next < requests.size(); next++)
     env.expect(requests[next].target == current, "the %s request at cycle %llu never took effect",
                requests[next].kind, static_cast<unsigned long long>(requests[next].cycle));
