@@ -30,6 +30,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
+# Synthesize the top level as glue around the units, which are left as black
+# boxes and replaced by their own netlists before timing. The whole design in
+# one Yosys run did not finish within an hour. Flatten the glue, because the
+# hierarchy pass has no size estimate for a black box.
+ifeq ($(JBF_UNIT),jbf_top)
+export SYNTH_BLACKBOXES = $(or $(JBF_UNITS),$(error JBF_UNITS must list the units of jbf_top))
+export SYNTH_HIERARCHICAL = 0
+endif
 export ADDER_MAP_FILE :=
 
 # Map with the area script. The speed script took about four times as long on
@@ -52,8 +61,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and layout
+# Floorplan and layout. The sequencer and the output unit take the whole
+# configuration bus, and their 9,900 pins need a perimeter of about 950 um, so
+# size their die by the pins rather than by the cells.
+JBF_PIN_BOUND_UNITS = jbf_seq jbf_out
+ifneq ($(filter $(JBF_UNIT),$(JBF_PIN_BOUND_UNITS)),)
+export DIE_AREA = 0 0 260 260
+export CORE_AREA = 5 5 255 255
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
