@@ -25,6 +25,7 @@ BUILD_JOBS = 2
 BUILD_TIMEOUT = 1800
 UNIT_TIMEOUT = 180
 TOP_TIMEOUT = 600
+LONG_TIMEOUT = 4 * 3600
 LOG_TAIL = 20
 
 VERILATOR = [
@@ -70,12 +71,12 @@ def find_dirs(long_runs=False):
     """Find every test directory that has a tests.txt, the slow top-level build first."""
     dirs = []
     if (ROOT / "dv" / "tb" / "tests.txt").exists():
-        dirs.append(TestDir(ROOT / "dv" / "tb", "jbf_top", TOP_TIMEOUT))
+        dirs.append(TestDir(ROOT / "dv" / "tb", "jbf_top", LONG_TIMEOUT if long_runs else TOP_TIMEOUT))
     for tests_file in sorted((ROOT / "dv" / "unit").glob("*/tests.txt")):
         unit = tests_file.parent.name
         wrapper = tests_file.parent / f"tb_{unit}.sv"
         top = f"tb_{unit}" if wrapper.exists() else f"jbf_{unit}"
-        dirs.append(TestDir(tests_file.parent, top, UNIT_TIMEOUT))
+        dirs.append(TestDir(tests_file.parent, top, LONG_TIMEOUT if long_runs else UNIT_TIMEOUT))
     for test_dir in dirs:
         lines = []
         lists = sorted(test_dir.path.glob("tests*.txt"))
