@@ -1,0 +1,134 @@
+Test plan
+=========
+
+Juterbog-BF is verified against one transaction-level reference model in C++
+(``dv/model``), written from the specification in ``doc/interface.rst``. The
+model has a double-precision mode, which uses the exact geometry, weights and
+kernels with no rounding, and a bit-exact mode, which follows every width and
+rounding of the specification. Every top-level test compares each packet with
+the bit-exact model sample for sample. The use-case tests also compare it with
+the double-precision model and report the SNR of their worst line.
+
+Two checkers are bound into every top-level build. ``jbf_retire_checker``
+recomputes each beam sample from the echo samples, delays and weights that
+``jbf_sum`` actually consumed. ``jbf_geometry_checker`` compares every delay,
+phase and weight used with a stateless model of the geometry and fails on the
+first delay more than 1/16 RF sample from the exact one, from 5 mm on. The
+front-end, pulser and application-processor models in ``dv/tb`` drive the
+ports, check every pulser pin against the transmit model and account for
+every fired line on the stream.
+
+Running the tests
+-----------------
+
+``make test`` builds each test directory once and runs its tests on fixed
+seeds, with assertions on and X values randomized. ``make test UNIT=tb`` runs
+the top level only, and ``TEST=glob`` picks tests by name. Runs too long for
+CI are listed in ``long*.txt`` files and run by ``make test-long``. A test that
+is expected to fail is listed, with its reason, in ``dv/known_failures.txt``.
+It still runs, and it is reported as ``KNOWN``.
+
+``make coverage`` runs the suite again with line, branch and cover-point
+coverage and sums it over all runs. The target is 90% of the RTL's lines and
+branches and of the cover points below. Checker modules are not counted.
+
+Features and their tests
+------------------------
+
+Test names are the directory and the name in its list, for example
+``tb/bmode_point_4beam``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature or requirement
+     - Tests
+   * - Use case 1: focused B-mode, four MLA beams, linear array, 70 dB
+     - ``tb``: bmode_point_1beam, bmode_point_4beam, bmode_speckle_4beam,
+       bmode_frame_short (TREADY at 60%); bmode_frame64 (64 lines, long run);
+       bmode_budget (error budget of the model, stage by stage)
+   * - Use case 2: phased array to +-45 degrees and 30 cm, delay bound
+     - ``tb``: usecase_sector; usecase_sector_30cm (long run); ``unit/delay``
+       delay_phased, delay_full_depth, delay_sector_edge
+   * - Use case 3: plane and diverging waves, swap in mid-scan
+     - ``tb``: usecase_plane, usecase_diverging, stream_swap, ctl_abort_swap;
+       usecase_plane_16, usecase_diverging_16, stream_swap_long (long runs);
+       ``unit/seq`` seq_swap, seq_swap_freeze, seq_swap_drop
+   * - Curved arrays
+     - ``tb``: usecase_curved; ``unit/delay`` delay_curved; ``unit/tx``
+       tx_curved
+   * - Read lag and ring limits
+     - ``tb``: lag_wide_mla, lag_linear_ends, corner_before_start,
+       corner_past_ring, aperture_entry; ``unit/delay`` delay_mla_reach
+   * - Receive front: acquisition, slip, missing, lost, overflow, skew
+     - ``tb``: fault_slip_late, fault_slip_early, fault_missing_1,
+       fault_missing_3, fault_lost, fault_overflow, fault_skew_*,
+       fault_disagree_ahead, fault_disagree_behind, fault_reacquire,
+       fault_reacquire_command, acquire_residue_0 to acquire_residue_3;
+       ``unit/afe`` (37 tests against an independent model of the receive
+       front)
+   * - Resets of each domain alone, in mid-traffic, and an access in the first
+       cycle after each
+     - ``tb``: reset_core, reset_lane, reset_lane_0, reset_lane_7, regs_reset;
+       ``unit/afe`` afe_core_reset_*, afe_fe_reset_*; ``unit/out``
+       out_reset_mid_packet; ``unit/echo`` echo_reset; ``unit/demod``
+       demod_reset
+   * - Sequencer: trigger, PRI, freeze, single frame, run, abort, invalid
+       configuration
+     - ``tb``: ctl_trigger, ctl_pri_stretch, ctl_freeze, ctl_single_run,
+       ctl_abort, ctl_abort_sweep, ctl_invalid; ``unit/seq``
+   * - Registers and tables, accesses that meet the sequencer or the copy-back
+     - ``tb``: regs_access, ctl_table_access, calibrate (``SYS_OFFSET``
+       procedure); ``unit/regs``
+   * - Output stream: truncation, dropped lines, ready held low past the FIFO
+     - ``tb``: stream_backpressure, stream_backpressure_long (long run);
+       ``unit/out``
+   * - Random legal configurations, channel map and dead elements, windows,
+       directivity, gain saturation
+     - ``tb``: random_seed_1 to random_seed_4, random_map_dead,
+       random_window_rect, random_window_hann, random_window_tukey,
+       random_directivity, random_gain_saturation; random_long_* (long runs)
+   * - Demodulator and its filters
+     - ``unit/demod`` (bit-exact against an independent model, and the
+       frequency response from 1 to 10 MHz)
+   * - Echo ring: a write and a window read on one bank, the oldest and the
+       first overwritten sample
+     - ``unit/echo`` echo_directed, echo_directed_2, echo_random; the
+       no-read-and-write assertion of ``jbf_echo_checker`` runs in every test
+   * - Beamforming sum, interpolation and rotation
+     - ``unit/sum`` (bit-exact, every phase and fraction in sum_sweep, SNR
+       against double precision)
+   * - Post filter centring and output gain
+     - ``unit/post`` post_centre_*, post_accuracy_*, post_gain_*
+   * - Sample path: every front-end sample enters the ring once and in order
+     - ``make formal`` (see ``dv/formal/README.rst``)
+
+Cover points
+------------
+
+``dv/checkers/jbf_plan_cover.sv`` holds the cover points of this plan. It is
+bound into ``jbf_top`` and watches the nets between the units. Each point
+names a situation that at least one top-level test must reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Points
+   * - Firings
+     - each transmit mode, each array type, one to four beams, each window,
+       each decimation rate, a firing in triggered mode
+   * - Sequencer and tables
+     - abort, freeze, swap applied, an APB access during the copy-back, PRI
+       stretch, early trigger, invalid configuration
+   * - Receive front
+     - acquisition, slip, missing frame, lost lane, overflow, silent lane, a
+       front-end reset while the schedule runs
+   * - Echo ring
+     - a weighted tap before the firing's first sample, an out-of-window pair,
+       a dead element inside the aperture
+   * - Output and registers
+     - saturation, truncation, a dropped line, TREADY low for longer than the
+       output FIFO holds, PSLVERR, the interrupt
