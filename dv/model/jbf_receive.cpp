@@ -22,6 +22,41 @@ void ReceiveModel::acquired(int64_t acquired_frame) {
 
 namespace {
 
+// Echo ring timing of the full build, in core cycles
+constexpr int kChannelsPerLane = 16;
+constexpr int64_t kRoundCycles = 64;
+constexpr int64_t kSlotCycles = 16;
+constexpr int64_t kPairLatency = 36;
+constexpr int64_t kWriteStart = 26;
+constexpr int64_t kRingDepth = 256;
+constexpr int64_t kIndexModulo = 65536;
+
+// Cycle of a channel's ring write for a round, counted from round 0 of the cadence
+int64_t ring_write_cycle(int64_t round, int channel) {
+  int residue = channel % 4;
+  return kRoundCycles * round + kChannelsPerLane * residue + 4 * (channel / 4) + kWriteStart;
+}
+
+// Newest index of a channel that its pair of a beam slot sees in a round, -1 before the first write
+int64_t ring_newest(int64_t round, int beam_slot, int channel) {
+  int64_t arrival = kRoundCycles * round + kSlotCycles * beam_slot + channel + kPairLatency;
+  for (int64_t index = round + 1; index >= 0; index--) {
+    int64_t write = ring_write_cycle(index, channel);
+    // Release a write at once while no cadence is in the pair stream behind it
+    bool seen = write < kPairLatency ? arrival > write : arrival - write >= kChannelsPerLane / 2;
+    if (seen) return index;
+  }
+  return -1;
+}
+
+// Whether the ring holds an index, from the newest index and the count of the cadence
+bool ring_holds(int64_t newest, int64_t index) {
+  if (newest < 0) return false;
+  int64_t count = std::min(kRingDepth, newest + 1);
+  int64_t age = ((newest - index) % kIndexModulo + kIndexModulo) % kIndexModulo;
+  return age < count;
+}
+
 // Ideal interpolator: least-squares kernel at the exact fraction
 std::array<double, 4> ideal_kernel(double mu) { return interp_kernel_fast(mu); }
 
@@ -208,19 +243,17 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
         // Window taps and their classification against the ring
         std::array<std::complex<int>, 4> taps{};
         bool out_of_window = false;
+        int64_t newest = ring_newest(round, int(b), slot % kChannelsPerLane);
         for (int t = 0; t < 4; t++) {
           if ((pair.tap_before_start >> t) & 1) continue;
           int64_t index = pair.window_index + t;
-          bool held = index >= round - 255 && index <= round - 2 && index >= 0;
-          bool unknown = (index >= round - 256 && index <= round) && !held && index >= 0;
-          if (held) {
-            const Demodulator::Sample* sample = demod_->sample(slot, index);
-            if (!sample) throw std::runtime_error("demodulator history too short");
-            taps[t] = sample->exact;
-          } else {
+          if (!ring_holds(newest, index)) {
             out_of_window = true;
-            if (unknown && weighted) result.uncertain = true;
+            continue;
           }
+          const Demodulator::Sample* sample = demod_->sample(slot, index);
+          if (!sample) throw std::runtime_error("demodulator history too short");
+          taps[t] = sample->exact;
         }
         if (weighted && out_of_window) result.out_of_window = true;
         bool is_live = apod.in_aperture && !apod.dead && !(weighted && out_of_window);
