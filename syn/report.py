@@ -132,8 +132,11 @@ def print_worst(timing, tag, title, missing, frame_clocks):
 def print_failures(timing, tag, title, missing):
     """Group failing endpoints by the units they start and end in."""
     counts = [int(fields[1]) for fields in timing.get("jbf_count", []) if fields[0] == tag]
+    print(f"\n{title}")
     if counts != [len(timing.get(tag, []))]:
         missing.append(title.lower())
+        print("  missing")
+        return
     groups = {}
     for corner, clock, slack, start, end in timing.get(tag, []):
         key = (clock, unit_of(start), unit_of(end))
@@ -141,7 +144,6 @@ def print_failures(timing, tag, title, missing):
         group["count"] += 1
         if group["worst"] is None or float(slack) < float(group["worst"][0]):
             group["worst"] = (slack, start, end)
-    print(f"\n{title}")
     if not groups:
         print("  none")
     for (clock, start_unit, end_unit), group in sorted(groups.items(),
