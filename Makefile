@@ -34,6 +34,9 @@ UNITS := regs seq tx afe demod delay apod echo sum post out
 SYNTH_UNIT ?= jbf_top
 SYNTH_WORK := $(BUILD)/synth/$(SYNTH_UNIT)_full
 SYNTH_JOBS ?= 3
+# Longest first, by the measured run times, to shorten the parallel runs
+SYNTH_ORDER := delay tx apod sum afe post demod echo regs out seq
+$(if $(filter-out $(SYNTH_ORDER),$(UNITS)),$(error SYNTH_ORDER misses a unit))
 SYNTH_UNIT_HOME ?= $(BUILD)/synth
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk JBF_ROOT=$(ROOT) \
   JBF_UNITS="$(addprefix jbf_,$(UNITS))"
@@ -128,7 +131,7 @@ synth: synth-$(if $(filter $(TOP),$(SYNTH_UNIT)),top,unit)
 # then stitch them under the top level and time the whole
 synth-top:
 	@start=$$(date +%s); \
-	printf '%s\n' $(UNITS) | xargs -P $(SYNTH_JOBS) -n 1 bash -c \
+	printf '%s\n' $(SYNTH_ORDER) | xargs -P $(SYNTH_JOBS) -n 1 bash -c \
 	  'unit=$$0; mkdir -p $(call unit_work,$${unit}) && echo "== synth jbf_$${unit}" && \
 	   $(ORFS) WORK_HOME=$(call unit_work,$${unit}) JBF_BUILD=full JBF_UNIT=jbf_$${unit} \
 	     $(call unit_netlist,$${unit}) > $(call unit_work,$${unit})/synth.log 2>&1 || \
