@@ -398,7 +398,8 @@ Timing of the receive front
      * - Channel map, dead mask
        - sampled at edges D+2+c and D+3+c
      * - All lanes lost at decision D
-       - the wait begins in cycle D+2 and ``run`` falls in cycle D+5
+       - the lanes go on dropping frames as lost lanes in cycle D+1, the wait
+         begins in cycle D+2 and ``run`` falls in cycle D+5
 
   The acquisition proceeds in steps, one rule per core cycle.
 

@@ -72,6 +72,7 @@ module jbf_afe
   logic                                          search_timeout;
   logic                                          search_retry;
   logic                                          rewait;
+  logic                                          restart_drop;
   logic       [   LaneSelW-1:0]                  first_lane_q;
   logic                                          half_at_target;
   logic                                          starting;
@@ -165,6 +166,10 @@ module jbf_afe
       (search_timer_q == SearchW'(SearchCycles - 1));
 
   assign rewait = search_timeout || search_retry;
+
+  // Lost and disabled lanes go on dropping in the cycle of a restart that the
+  // lanes caused, but not at REACQUIRE or the first start
+  assign restart_drop = acq_start && !reacquire_q && (phase_q != PhaseInit);
 
   assign acq_start = (phase_q == PhaseInit) || reacquire_q ||
       ((phase_q == PhaseRun) && !(|lane_ctl_up)) || (timeout && !any_presented);
@@ -343,6 +348,7 @@ module jbf_afe
         .ctl_lane_timeout       (timeout),
         .ctl_lane_search_timeout(search_timeout),
         .ctl_lane_rewait        (rewait),
+        .ctl_lane_restart_drop  (restart_drop),
         .ctl_lane_search        (phase_q == PhaseSearch),
         .ctl_lane_expected_valid((phase_q == PhaseStart) || (phase_q == PhaseRun)),
         .ctl_lane_target_q      (target_q),

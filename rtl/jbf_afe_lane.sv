@@ -27,6 +27,7 @@ module jbf_afe_lane
     input logic                   ctl_lane_timeout,
     input logic                   ctl_lane_search_timeout,
     input logic                   ctl_lane_rewait,
+    input logic                   ctl_lane_restart_drop,
     input logic                   ctl_lane_search,
     input logic                   ctl_lane_expected_valid,
     input logic [FrameIndexW-1:0] ctl_lane_target_q,
@@ -169,6 +170,11 @@ module jbf_afe_lane
     if (ctl_lane_acq_start) begin
       state_next        = ctl_lane_enable ? LaneAcq : LaneOff;
       slip_pending_next = 1'b0;
+      // A restart that the lanes caused keeps the drops of the cycle
+      if (ctl_lane_restart_drop) begin
+        fifo_pop = fifo_valid && ((state_q == LaneOff) ||
+            (state_q == LaneLost && !(ctl_lane_expected_valid && expected_forward)));
+      end
     end else begin
       unique case (state_q)
         LaneOff: begin
