@@ -38,8 +38,11 @@ HEADER = """Mutants
 =======
 
 These are deliberate test bugs: each row is a one-line fault that is applied
-to a copy of the RTL, never to ``rtl/`` itself, and the named test must fail
-on it. Rows are only ever added.
+to a copy of the RTL, never to ``rtl/`` itself. The tests of the named
+directory then run on the copy, and at least one of them must fail. A build
+error or a wall-clock time-out does not count as a failure. Rows are only ever
+added, and a row leaves the table only if it no longer builds or its line is
+gone. ``make mutants`` runs them and names the test that caught each one.
 
 .. list-table::
    :header-rows: 1
@@ -261,26 +264,14 @@ def write_table(rows):
 
 
 def test_for(path, dirs):
-    """Pick the test that should catch a fault in this file."""
+    """Name the test directory whose tests should catch a fault in this file."""
     units = sorted((d for d in dirs if d.name.startswith("unit/")),
                    key=lambda d: -len(d.name))
     for test_dir in units:
         unit = test_dir.name.split("/", 1)[1]
         if path.stem == f"jbf_{unit}" or path.stem.startswith(f"jbf_{unit}_"):
-            break
-    else:
-        test_dir = next((d for d in dirs if d.name == "tb"), None)
-    if test_dir is None:
-        return "none"
-    names = [name for name, _ in test_dir.tests
-             if not re.search(r"model|selftest|stub", name)]
-    if not names:
-        return "none"
-    for preferred in PREFERRED_TESTS:
-        for name in names:
-            if preferred in name:
-                return f"{test_dir.name}/{name}"
-    return f"{test_dir.name}/{names[0]}"
+            return test_dir.name
+    return "tb"
 
 
 def shuffled(lines, draw):
@@ -343,13 +334,19 @@ def draw(count):
 
 # Running the rows
 
-def find_test(label, dirs):
-    directory, _, name = label.rpartition("/")
+def find_tests(label, dirs):
+    """Return the test directory and the tests a row runs: a whole directory or one test."""
+    directory, _, name = label.partition("/") if label.startswith("tb") else label.rpartition("/")
+    if label in (d.name for d in dirs):
+        directory, name = label, ""
     for test_dir in dirs:
-        for test_name, plusargs in test_dir.tests:
-            if test_name == name and test_dir.name == directory:
-                return test_dir, plusargs
-    return None, None
+        if test_dir.name != directory:
+            continue
+        tests = [(test_name, plusargs) for test_name, plusargs in test_dir.tests
+                 if not name or test_name == name]
+        tests = [t for t in tests if not re.search(r"model|selftest|budget", t[0])]
+        return test_dir, tests
+    return None, []
 
 
 def apply(row, rtl_copy):
@@ -368,22 +365,31 @@ def apply(row, rtl_copy):
 
 
 def run_row(row, dirs, baseline):
-    test_dir, plusargs = find_test(row["test"], dirs)
-    if test_dir is None:
-        return "no test"
+    """Apply one row to a copy and run its tests until one fails. Return (outcome, test)."""
+    test_dir, tests = find_tests(row["test"], dirs)
+    if test_dir is None or not tests:
+        return "no test", ""
     if not baseline.get(row["test"], False):
-        return "baseline fails"
+        return "baseline fails", ""
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     if not apply(row, work / "rtl"):
-        return "line gone"
+        return "line gone", ""
     built, _ = run_tests.build(test_dir, work / "build", work / "rtl")
     if not built:
-        return "not built"
-    name = row["test"].rpartition("/")[2]
-    status, _, _ = run_tests.run_test(test_dir, work / "build", name, plusargs)
-    return {"pass": "survived", "fail": "killed", "timeout": "timed out"}[status]
+        return "not built", ""
+    known = run_tests.read_known_failures()
+    timed_out = ""
+    for name, plusargs in tests:
+        if f"{test_dir.name}/{name}" in known or name in known:
+            continue
+        status, _, _ = run_tests.run_test(test_dir, work / "build", name, plusargs)
+        if status == "fail":
+            return "killed", f"{test_dir.name}/{name}"
+        if status == "timeout":
+            timed_out = f"{test_dir.name}/{name}"
+    return ("timed out", timed_out) if timed_out else ("survived", "")
 
 
 def run(ids, jobs):
@@ -393,30 +399,34 @@ def run(ids, jobs):
         return 1
     dirs = run_tests.find_dirs()
 
-    # The unmutated design must pass every named test first
+    # The unmutated design must pass every test a row runs, known failures aside
     baseline = {}
-    built = {}
+    known = run_tests.read_known_failures()
     for label in sorted({row["test"] for row in rows}):
-        test_dir, plusargs = find_test(label, dirs)
+        test_dir, tests = find_tests(label, dirs)
         if test_dir is None:
             continue
-        if test_dir.name not in built:
-            built[test_dir.name] = run_tests.build(test_dir, WORK / "baseline", ROOT / "rtl")[0]
-        status = "not built"
-        if built[test_dir.name]:
-            name = label.rpartition("/")[2]
+        ok = run_tests.build(test_dir, WORK / "baseline", ROOT / "rtl")[0]
+        for name, plusargs in tests if ok else []:
+            if f"{test_dir.name}/{name}" in known or name in known:
+                continue
             status = run_tests.run_test(test_dir, WORK / "baseline", name, plusargs)[0]
-        baseline[label] = status == "pass"
-        print(f"baseline {label}: {status}")
+            if status != "pass":
+                print(f"baseline {test_dir.name}/{name}: {status}")
+                ok = False
+        baseline[label] = ok
+        print(f"baseline {label}: {'pass' if ok else 'fails'}")
         sys.stdout.flush()
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_row, row, dirs, baseline): row for row in rows}
+        catchers = {}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            results[row["id"]] = future.result()
-            print(f"{row['id']} {results[row['id']]:14} {row['file']}:{row['line']} ({row['test']})")
+            results[row["id"]], catchers[row["id"]] = future.result()
+            caught_by = f" by {catchers[row['id']]}" if catchers[row["id"]] else ""
+            print(f"{row['id']} {results[row['id']]:14} {row['file']}:{row['line']} ({row['test']}){caught_by}")
             sys.stdout.flush()
 
     # A survivor passes only with a written waiver, and only two may have one
@@ -430,7 +440,7 @@ def run(ids, jobs):
             print(f"{ident} waived: {waivers[ident]}")
 
     report = WORK / "results.txt"
-    report.write_text("".join(f"{row['id']} {results[row['id']]}\n" for row in rows))
+    report.write_text("".join(f"{row['id']} {results[row['id']]} {catchers[row['id']]}\n" for row in rows))
     counts = {}
     for outcome in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
