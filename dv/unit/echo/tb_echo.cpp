@@ -22,8 +22,9 @@ constexpr int kSmallChannels = 2;
 constexpr int kNumLanes = 8;
 constexpr int kRing = 256;
 constexpr int kLatency = 5;
-constexpr int kPairW = 105;
-constexpr int kWindowW = 234;
+constexpr int kFracW = 9;
+constexpr int kPairW = 97 + kFracW;
+constexpr int kWindowW = 226 + kFracW;
 constexpr int kWriteW = 53;
 constexpr int kDemodLatency = 23;
 // Pair stream latency of the full ring (Echo ring section) and of the small one
@@ -72,14 +73,14 @@ enum : int {
   kRange = 18,
   kPhase = 39,
   kFraction = 55,
-  kBeforeStart = 63,
-  kWindowIndex = 67,
-  kSampleLast = 83,
-  kSampleFirst = 84,
-  kSample = 85,
-  kChannel = 97,
-  kBeam = 101,
-  kKind = 103
+  kBeforeStart = kFraction + kFracW,
+  kWindowIndex = kBeforeStart + 4,
+  kSampleLast = kWindowIndex + 16,
+  kSampleFirst = kSampleLast + 1,
+  kSample = kSampleFirst + 1,
+  kChannel = kSample + 12,
+  kBeam = kChannel + 4,
+  kKind = kBeam + 2
 };
 
 enum : int { kIdle = 0, kData = 1, kAbort = 2 };
