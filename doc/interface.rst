@@ -199,8 +199,10 @@ four beams per firing the remaining slots are idle.
 A free-running round counter starts at zero when alignment is acquired and
 restarts at every acquisition. Firings start on round boundaries. The round in
 which a line is fired is round 0 of that line. In round r the line delivers
-output sample n = r - L, where L is the line's read lag (see Geometry). The
-line ends after round L + depth - 1.
+baseband sample n = r - L, where L is the line's read lag (see Geometry). A
+line runs for N = ``depth`` + 15 (D - 1) samples per beam, with D the output
+decimation, so that the post filter can centre its last output (see Geometry
+and Post filter). The line ends after round L + N - 1.
 
 The demodulator decimates each channel by four with a per-channel phase
 stagger. Channel c completes one baseband sample per round, from the frame of
@@ -630,6 +632,38 @@ Two swap requests in one frame
   They make one swap.
 
 
+System offset
+-------------
+
+The receive delays count from the fire, and baseband sample k of a line
+stands for RF frame 4k + (c mod 4) counted from the frame released in slot 0
+of the fire round (see Demodulation). The block cannot know how long before
+the fire the front ends sampled that frame, because the time includes the
+front ends' own latency from sampling to the frame edge. ``SYS_OFFSET`` adds
+it to every delay::
+
+  SYS_OFFSET = 8 (f - s0) fine units
+
+where f is the core cycle in which the line is fired and s0 the core cycle in
+which the front ends sampled RF frame 0 of the line. The value holds while
+alignment holds. An acquisition can move it by one core cycle (8 fine units),
+because the frame clocks' phase against ``clk`` is resolved anew, so you must
+calibrate after every acquisition (sticky flag ``ACQUIRED`` in ``ERR``):
+
+1. Set ``SYS_OFFSET`` to 0 and ``POST`` to decimation 1, and fire one line
+   with one beam at a point reflector of known range, r output samples along
+   the beam.
+2. Find the output sample p of the echo's peak magnitude, refined by a
+   parabola through the peak and its two neighbours.
+3. Set ``SYS_OFFSET`` to 512 (p - r), because one output sample is 512 fine
+   units of round-trip delay.
+4. Fire the same line again. The peak then lies within 0.1 output sample of
+   r. Repeat step 3 once if it does not.
+
+The top-level test ``tb/calibrate`` runs this procedure, and the testbench
+checks the result against the value that the receive-front timing predicts.
+
+
 Limits
 ------
 
@@ -653,4 +687,5 @@ Limits
    * - Lines per frame
      - 1,024 firings
    * - Depth
-     - 4,095 baseband samples (30 cm needs 3,653)
+     - 4,095 baseband samples at decimation 1 (30 cm needs 3,653), and
+       4,095 - 15 (D - 1) at decimation D
