@@ -48,7 +48,7 @@ PNR_UNITS ?= $(UNITS)
 UNIT ?=
 TEST ?=
 
-.PHONY: all lint lint-lists elab test test-long coverage formal synth synth-top synth-stitch synth-unit pnr mutants clean help \
+.PHONY: all lint lint-lists elab test test-long coverage formal formal-ci synth synth-top synth-stitch synth-unit pnr mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -123,6 +123,10 @@ coverage:
 # Prove the sample path in SymbiYosys, then run the same properties in simulation
 formal:
 	bash dv/formal/run.sh
+
+# The proofs that fit CI, and the simulation of every property
+formal-ci:
+	bash dv/formal/run.sh ci
 
 # Synthesize the full build as one netlist, or SYNTH_UNIT alone
 synth: synth-$(if $(filter $(TOP),$(SYNTH_UNIT)),top,unit)

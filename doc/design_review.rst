@@ -27,12 +27,12 @@ Plan review
      - serious
      - ``jbf_tx`` reports the normalization shift plus the pattern centroid
        with each firing and ``jbf_delay`` adds it
-     - ``unit/tx`` tx_linear, tx_curved, tx_phased (t0 per mode, two patterns, asymmetric apertures); ``unit/delay`` sweeps add t0 in all three modes. At the top level only focused linear firings run so far
+     - ``unit/tx`` tx_linear, tx_curved, tx_phased (t0 per mode, two patterns, asymmetric apertures); ``unit/delay`` sweeps add t0 in all three modes; ``tb`` usecase_sector, usecase_curved, usecase_plane, usecase_diverging (every pulser pin against the transmit model, every delay from 5 mm within 1/16 RF sample)
    * - 2
      - A swap prepared the next frame's first firing from the old list
      - serious
      - As row 7
-     - ``unit/seq`` seq_swap, seq_swap_seed2 (requests at random phases and twice in a frame, each frame checked against one list); ``tb`` second_frame
+     - ``unit/seq`` seq_swap, seq_swap_seed2 (requests at random phases and twice in a frame, each frame checked against one list); ``tb`` second_frame, stream_swap, ctl_abort_swap
    * - 3
      - Acquisition at an index of 3 modulo 4 offset every channel's baseband
        samples by 1 to 3 RF samples, differently after each acquisition
@@ -53,13 +53,13 @@ Plan review
      - serious
      - No fix inside the block. ``SYS_OFFSET`` is calibrated by software and
        every acquisition raises a flag and increments ``ACQ_COUNT``
-     - ``unit/afe`` afe_reacquire_1, afe_reacquire_2; ``tb`` regs_access (REACQUIRE raises the flag) and calibrate (the ``SYS_OFFSET`` procedure)
+     - ``unit/afe`` afe_reacquire_1, afe_reacquire_2; ``tb`` regs_access (REACQUIRE raises the flag), fault_reacquire, fault_reacquire_command, and calibrate (the ``SYS_OFFSET`` procedure of the specification, checked against the value the receive-front timing predicts)
    * - 6
      - A core reset alone left the FIFO write pointers running, so stale frames
        were replayed
      - serious
      - Each FIFO resets as a whole through a two-way handshake
-     - ``tb`` reset_core, reset_lane (mid-traffic, access in the first cycle after each reset); ``unit/afe`` afe_core_reset_1/2, afe_fe_reset_1/2, afe_first_frame_1/2; ``formal`` FIFO proof
+     - ``tb`` reset_core, reset_lane, reset_lane_0, reset_lane_7 (mid-traffic, access in the first cycle after each reset, lane events and data against the model); ``unit/afe`` afe_core_reset_1/2, afe_fe_reset_1/2, afe_first_frame_1/2; ``formal`` FIFO proof
    * - 7
      - Entry 0 of list A was prefetched before a swap to list B and fired with
        B's receive settings; the copy-back collided with sequencer reads
@@ -67,7 +67,7 @@ Plan review
      - While a swap is pending entry 0 is not prefetched; the swap happens at
        the frame boundary and entry 0 is then fetched from the new bank;
        sequencer reads have priority over the copy
-     - ``unit/seq`` seq_swap, seq_swap_seed2 (requests at random phases and twice in a frame, each frame checked against one list); ``tb`` second_frame
+     - ``unit/seq`` seq_swap, seq_swap_seed2 (requests at random phases and twice in a frame, each frame checked against one list); ``tb`` stream_swap (swaps at a random point, in the last line, with the last line dropped and during the copy-back, TREADY at 70%), ctl_table_access
    * - 8
      - Abort closed the packet before the pipeline drained, leaving orphan
        beats; post filter state leaked between lines; stale square-root
@@ -75,13 +75,13 @@ Plan review
      - serious
      - In-band line markers and an abort marker, post state cleared at line
        start, a generation bit on square-root requests
-     - ``unit/delay`` delay_abort, ``unit/sum`` sum_abort, ``unit/post`` post_abort and post_leakage, ``unit/out`` out_abort, ``unit/seq`` seq_abort, ``unit/tx`` tx_abort, ``unit/sqrt`` sqrt_generation. Abort at the top level is not tested yet
+     - ``unit/delay`` delay_abort, ``unit/sum`` sum_abort, ``unit/post`` post_abort and post_leakage, ``unit/out`` out_abort, ``unit/seq`` seq_abort, ``unit/tx`` tx_abort, ``unit/sqrt`` sqrt_generation; ``tb`` ctl_abort, ctl_abort_sweep (aborts across a firing's rounds, each packet and the next line against the model), ctl_abort_swap
    * - 9
      - Zero-weight pairs raised out-of-window flags at shallow depth, marking
        every line
      - serious
      - Only weighted pairs count, and such a pair leaves the live sum
-     - ``unit/echo`` echo_random, echo_directed (weighted and unweighted pairs past the ring)
+     - ``unit/echo`` echo_random, echo_directed (weighted and unweighted pairs past the ring); ``tb`` corner_past_ring (out-of-window count, line marking and live sum against the model), corner_before_start
    * - 10
      - A restarted front end 83 frames ahead caused endless fill and drop; an
        index behind never rejoined; a silent lane stalled acquisition
@@ -89,32 +89,32 @@ Plan review
      - The index is a common timestamp, slip and missing decisions are bounded
        by the FIFO depth, a lane outside the window is lost and rejoins with
        no line in flight, acquisition has a timeout
-     - ``unit/afe`` afe_slip, afe_window, afe_lost, afe_silent, afe_silent_reset tests; ``tb`` reset_lane
+     - ``unit/afe`` afe_slip, afe_window, afe_lost, afe_silent, afe_silent_reset tests; ``tb`` reset_lane, fault_slip_late, fault_slip_early, fault_missing_1, fault_missing_3, fault_lost, fault_overflow, fault_disagree_ahead, fault_disagree_behind
    * - 11
      - Counting flops, on-chip memory exceeds 1.1 Mbit
      - serious
      - Memory is counted as RAM macro capacity; ``make synth`` reports macro
        bits against the limit beside all flop-held storage
-     - ``make synth`` memory report: 1,114,112 macro bits against 1,153,434, flop bits listed beside it
+     - ``make synth`` report of the whole design: 1,114,112 macro bits against 1,153,434, flop bits per unit beside it
    * - 12
      - One read lag per scan let plane waves at +-45 degrees spread past the
        ring; a 98 mm aperture exceeds it within one sample
      - serious
      - The read lag is set per firing; the ring's 41 mm limit on in-aperture
        spread is specified
-     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins). The geometry past the limit that raises the flag is not tested at the top level yet
+     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins); ``tb`` usecase_plane, usecase_diverging, corner_past_ring (a geometry past the limit raises the flag)
    * - 13
      - The two-lane layout at about 100,000 cells needs about 30 GB to route
      - serious
      - ``make pnr`` runs the two-lane build unit by unit
-     - ``make pnr`` is set up for the two-lane build unit by unit but has not been run
+     - ``make synth`` cell counts; ``make pnr`` is set up for the two-lane build unit by unit and has not yet completed a unit
    * - 14
      - A predicted delay step with bounded correction rang or lost lock near
        the surface
      - serious
      - R is updated each round to the exact floor of the square root by
        conditional-subtract stages over the geometric bound
-     - ``unit/delay`` delay_range_zero, delay_phased, delay_full_depth (every pair against the exact floor root and the exact geometry)
+     - ``unit/delay`` delay_range_zero, delay_phased, delay_full_depth (every pair against the exact root and the exact geometry); ``tb`` usecase_sector and usecase_sector_30cm (long run), every delay checked from 5 mm
 
 Second review
 -------------
@@ -134,7 +134,7 @@ Second review
      - serious
      - The swap waits for ``jbf_out`` to consume the last line's end or abort
        marker, whether it wrote a trailer or dropped the line
-     - ``unit/seq`` seq_swap_drop (the frame's last line held at the output for 3,000 cycles, then the swap)
+     - ``unit/seq`` seq_swap_drop (the frame's last line held at the output for 3,000 cycles, then the swap); ``tb`` stream_swap (the last line dropped whole with the swap pending)
    * - 16
      - A swap requested after entry 0 was prefetched (freeze, load, swap,
        unfreeze) fires the old entry 0 in the new frame
@@ -148,20 +148,20 @@ Second review
      - serious
      - The receive part of the read lag is computed per firing from its
        origin, angle and the array ends; the programmed lag is a margin
-     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins). The geometry past the limit that raises the flag is not tested at the top level yet
+     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins); ``tb`` lag_linear_ends (40 mm array, +45 degrees, lines from both ends; a known failure, see README)
    * - 18
      - Plane and diverging firings at -10 and +10 degrees have only one angle,
        so transmit and receive steering cannot differ
      - serious
      - The scan entry carries the transmit angle for plane and diverging
        firings; the firing's angle steers the receive beams
-     - ``unit/tx`` tx_linear, tx_curved, tx_phased and ``unit/delay`` sweeps (plane and diverging firings use the scan entry's transmit angle, receive beams the firing's angle)
+     - ``unit/tx`` tx_linear, tx_curved, tx_phased and ``unit/delay`` sweeps (plane and diverging firings use the scan entry's transmit angle, receive beams the firing's angle); ``tb`` usecase_plane, usecase_diverging
    * - 19
      - Four-frame FIFOs overflow within the permitted two frames of skew once
        slack, clock phase and pointer synchronization are counted
      - serious
      - Eight-frame FIFOs
-     - ``unit/afe`` afe_skew_max_high_1, afe_skew_max_low_1, afe_skew_reacquire_1/2 (two frames of skew each way over clock phases, no frame refused)
+     - ``unit/afe`` afe_skew_max_high_1, afe_skew_max_low_1, afe_skew_reacquire_1/2 (two frames of skew each way over clock phases, no frame refused); ``tb`` fault_skew_* (both directions, three clock phases each, and eight more in the long runs)
    * - 20
      - Rounding the delay to 1/64 baseband sample costs about 4 dB against the
        70 dB requirement at 20 mm and F/2

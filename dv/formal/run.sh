@@ -42,9 +42,17 @@ run_proof() {
   results+=("$line")
 }
 
+# The CI set leaves out the unbounded front proof and the late ring runs,
+# which take about 30 minutes together; make formal runs them all
+ci_proofs=("fifo" "front cover" "ring bmc")
+
 # Run only the proofs of one file if one is named, for example "ring"
 for proof in "${proofs[@]}"; do
-  [[ -n "${1:-}" && "${proof%% *}" != "$1" ]] && continue
+  if [[ "${1:-}" == "ci" ]]; then
+    printf '%s\n' "${ci_proofs[@]}" | grep -qx "$proof" || continue
+  elif [[ -n "${1:-}" && "${proof%% *}" != "$1" ]]; then
+    continue
+  fi
   # shellcheck disable=SC2086
   run_proof $proof
 done
