@@ -51,13 +51,17 @@ module jbf_demod_lane
   localparam int unsigned TrimHighW = ProductW - GainFracW + 1;
   localparam int unsigned TrimW = IqW;
   localparam int unsigned MixW = 2 * IqW;
-  localparam int unsigned MixFracW = 15;
+  localparam int unsigned MixFracW = 14;
   localparam int unsigned MixHighW = MixW - MixFracW + 1;
-  localparam int unsigned HbW = 15;
+  localparam int unsigned HbW = 16;
   localparam int unsigned PreW = HbW + 1;
-  localparam int unsigned HbProdW = PreW + HbCoeffW;
+  // Every tap but the centre is below one half, so its coefficient fits one
+  // bit less than the stored word. The pre-added pair takes that bit, which
+  // keeps the multiplier at 17 x 15.
+  localparam int unsigned TapCoeffW = HbCoeffW - 1;
+  localparam int unsigned HbProdW = PreW + TapCoeffW;
   localparam int unsigned AccW = 32;
-  localparam int unsigned OutShift = HbFracW - 2;
+  localparam int unsigned OutShift = HbFracW - 1;
   localparam int unsigned Components = 2;
 
   // Filter geometry
@@ -78,6 +82,28 @@ module jbf_demod_lane
   localparam logic signed [HbW-1:0] HbMin = {1'b1, {(HbW - 1) {1'b0}}};
   localparam logic signed [IqW-1:0] IqMax = {1'b0, {(IqW - 1) {1'b1}}};
   localparam logic signed [IqW-1:0] IqMin = {1'b1, {(IqW - 1) {1'b0}}};
+
+  // Check the narrowed tap coefficients
+  function automatic bit tap_coeffs_fit();
+    bit fit = 1'b1;
+    for (int j = 0; j < Hb1Taps; j++) begin
+      if (j != Hb1Centre && (Hb1Coeff[j] >= (1 <<< (TapCoeffW - 1)) ||
+                             Hb1Coeff[j] < -(1 <<< (TapCoeffW - 1)))) begin
+        fit = 1'b0;
+      end
+    end
+    for (int j = 0; j < Hb2Taps; j++) begin
+      if (j != (Hb2Taps - 1) / 2 && (Hb2Coeff[j] >= (1 <<< (TapCoeffW - 1)) ||
+                                     Hb2Coeff[j] < -(1 <<< (TapCoeffW - 1)))) begin
+        fit = 1'b0;
+      end
+    end
+    return fit;
+  endfunction
+
+  if (!tap_coeffs_fit()) begin : g_coeff_check
+    $error("A half-band tap coefficient does not fit %0d bits", TapCoeffW);
+  end
 
   // Clip a wider signed value to the filter or output width
   function automatic logic signed [HbW-1:0] clip_hb(input logic signed [AccW-1:0] value);
@@ -280,7 +306,7 @@ module jbf_demod_lane
     // scaling adds the 2^14 that rounds the 15-bit shift to nearest.
     always_ff @(posedge clk) begin
       for (int p = 0; p < Hb1Pairs; p++) begin
-        hb1_prod_q11[p] <= hb1_pre_q10[p] * signed'(HbCoeffW'(Hb1Coeff[2*p]));
+        hb1_prod_q11[p] <= hb1_pre_q10[p] * signed'(TapCoeffW'(Hb1Coeff[2*p]));
       end
       hb1_centre_q11 <= hb1_centre_q10;
     end
@@ -375,12 +401,12 @@ module jbf_demod_lane
     // HB2 products and pair sum
     always_ff @(posedge clk) begin
       for (int s = 0; s < PairsPerStep; s++) begin
-        hb2_prod_h3[s] <= hb2_pre_h2[s] * signed'(ctrl_lane_hb2_coeff_h2[s]);
+        hb2_prod_h3[s] <= hb2_pre_h2[s] * signed'(ctrl_lane_hb2_coeff_h2[s][TapCoeffW-1:0]);
       end
       hb2_sum_h4 <= AccW'(hb2_prod_h3[0]) + AccW'(hb2_prod_h3[1]);
     end
 
-    assign hb2_centre_term_d = AccW'(signed'({hb2_centre_q, 2'b01, (HbFracW - 3)'(0)}));
+    assign hb2_centre_term_d = AccW'(signed'({hb2_centre_q, 1'b1, (HbFracW - 2)'(0)}));
 
     // HB2 accumulate, rounding folded into the centre tap
     always_ff @(posedge clk) begin

@@ -115,7 +115,7 @@ struct ChannelModel {
     int64_t lo[2] = {cosine, nsine};
     int64_t k = int64_t(base[0].size());
     for (int comp = 0; comp < 2; ++comp) {
-      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 15), 15));
+      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 14), 16));
       half[comp].push_back(0);
     }
     if ((slot & 1) != (channel & 1)) return false;
@@ -123,15 +123,15 @@ struct ChannelModel {
       const auto& v = base[comp];
       int64_t acc = at(v, k - 5) * 16384 + 16384;
       for (int p = 0; p < 3; ++p) acc += kHb1[2 * p] * (at(v, k - 2 * p) + at(v, k - 10 + 2 * p));
-      half[comp][size_t(k)] = clip_bits(acc >> 15, 15);
+      half[comp][size_t(k)] = clip_bits(acc >> 15, 16);
     }
     if (slot != (channel & 3)) return false;
     int64_t out[2];
     for (int comp = 0; comp < 2; ++comp) {
       const auto& u = half[comp];
-      int64_t acc = at(u, k - 30) * 16384 + 4096;
+      int64_t acc = at(u, k - 30) * 16384 + 8192;
       for (int p = 0; p < 8; ++p) acc += kHb2[2 * p] * (at(u, k - 4 * p) + at(u, k - 60 + 4 * p));
-      out[comp] = clip_bits(acc >> 13, 16);
+      out[comp] = clip_bits(acc >> 14, 16);
     }
     out_i = out[0];
     out_q = out[1];
