@@ -70,6 +70,7 @@ void Model::clear_core() {
   target_valid_ = false;
   target_ = 0;
   target_written_q_ = false;
+  first_lane_ = 0;
   first_decision_ = 0;
   expected_ = 0;
   lane_up_ = 0;
@@ -171,6 +172,7 @@ void Model::start_wait(uint8_t lanes) {
   wait_first_ = edge_;
   target_valid_ = false;
   target_written_q_ = false;
+  first_lane_ = 0;
   lane_up_ = 0;
   frame_zero_.fill(true);
   for (int i = 0; i < kLanes; i++) {
@@ -347,7 +349,8 @@ void Model::core_edge() {
       }
 
       // Leave out the lanes that disagree with the target when enough others agree
-      if (searching && (n - search_first_ + 1) % kSearchTimeoutCycles == 0) {
+      bool search_timeout = searching && (n - search_first_ + 1) % kSearchTimeoutCycles == 0;
+      if (search_timeout) {
         int taking_part = 0;
         int agreeing = 0;
         for (const LaneState &lane : lanes_) {
@@ -363,12 +366,20 @@ void Model::core_edge() {
             stage.events.silent |= uint8_t(1u << i);
             stats.silent[i]++;
           }
+        } else {
+          first_lane_ = (first_lane_ + 1) % kLanes;
         }
+
+        // Clear the target and wait again, so that the cadence starts from fresh frames
+        phase_ = Phase::Wait;
+        target_valid_ = false;
+        for (LaneState &lane : lanes_) lane.settled = false;
       }
 
-      // Take a new target from the lowest lane ahead of the settled one
-      if (searching && !target_written_q_) {
-        for (int i = 0; i < kLanes; i++) {
+      // Take a new target from the first lane ahead, counting up from lane F
+      if (searching && !search_timeout && !target_written_q_) {
+        for (int step = 0; step < kLanes; step++) {
+          int i = (first_lane_ + step) % kLanes;
           if (lanes_[i].role == Role::Acquire && lanes_[i].ahead_q) {
             target_next = lanes_[i].head_q;
             target_write = true;
@@ -429,7 +440,7 @@ void Model::core_edge() {
     LaneState &lane = lanes_[i];
     lane.head_valid_q = head_valid[i];
     lane.head_q = head[i];
-    lane.ahead_q = head_valid[i] && (!target_valid_ || index_difference(head[i], target_) > 0);
+    lane.ahead_q = head_valid[i] && (!target_valid_ || inside(index_difference(head[i], target_), 1, kWindow));
     lane.equal_q = head_valid[i] && target_valid_ && head[i] == target_;
   }
   if (phase_ == Phase::Search || phase_ == Phase::Wait) {

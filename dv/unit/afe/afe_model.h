@@ -187,6 +187,7 @@ class Model {
   bool target_valid_ = false;
   uint8_t target_ = 0;
   bool target_written_q_ = false;
+  int first_lane_ = 0;
   int64_t first_decision_ = 0;
   uint8_t expected_ = 0;
   uint8_t lane_up_ = 0;
