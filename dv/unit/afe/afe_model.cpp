@@ -318,6 +318,8 @@ void Model::core_edge() {
 
     case Phase::Wait:
     case Phase::Search: {
+      if (reacquire_q_) break;
+
       // Keep the newest frame while waiting, chase the target while searching
       bool searching = phase_ == Phase::Search;
       bool all_equal = true;
@@ -406,7 +408,7 @@ void Model::core_edge() {
     }
 
     case Phase::Slack:
-      drop_between(n);
+      if (!reacquire_q_) drop_between(n);
       if (n + 1 == first_decision_) phase_ = Phase::Run;
       break;
 
