@@ -318,6 +318,7 @@ void Model::core_edge() {
 
     case Phase::Wait:
     case Phase::Search: {
+      // Every lane is down in the cycle after a REACQUIRE, so nothing is dropped in it
       if (reacquire_q_) break;
 
       // Keep the newest frame while waiting, chase the target while searching
