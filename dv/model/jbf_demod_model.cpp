@@ -101,10 +101,10 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
       double ideal_z = ideal_y * g / 1024.0;
 
       // Mixing
-      int64_t v_i = saturate(round_shift(z * cosine, 15), 15);
-      int64_t v_q = saturate(round_shift(z * negative_sine, 15), 15);
+      int64_t v_i = saturate(round_shift(z * cosine, 14), 16);
+      int64_t v_q = saturate(round_shift(z * negative_sine, 14), 16);
       state.v[f % 11] = {v_i, v_q};
-      state.ideal_v[f % 11] = {ideal_z * ideal_cos, ideal_z * ideal_nsin};
+      state.ideal_v[f % 11] = {2.0 * ideal_z * ideal_cos, 2.0 * ideal_z * ideal_nsin};
 
       // HB1 on frames of the channel's parity
       if ((f & 1) == (c & 1)) {
@@ -116,7 +116,7 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           sum_q += h1[j] * state.v[(f - j) % 11].imag();
           ideal_sum += double(h1[j]) * state.ideal_v[(f - j) % 11];
         }
-        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 14)) >> 15, 15), saturate((sum_q + (1 << 14)) >> 15, 15)};
+        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 14)) >> 15, 16), saturate((sum_q + (1 << 14)) >> 15, 16)};
         state.ideal_u[(f / 2) % 31] = ideal_sum / 32768.0;
       }
 
@@ -132,9 +132,9 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           ideal_sum += double(h2[j]) * state.ideal_u[(source / 2) % 31];
         }
         Sample out;
-        out.exact = {int(saturate((sum_i + (1 << 12)) >> 13, 16)), int(saturate((sum_q + (1 << 12)) >> 13, 16))};
-        out.unrounded = {double(sum_i) / 8192.0, double(sum_q) / 8192.0};
-        out.ideal = ideal_sum / 8192.0;
+        out.exact = {int(saturate((sum_i + (1 << 13)) >> 14, 16)), int(saturate((sum_q + (1 << 13)) >> 14, 16))};
+        out.unrounded = {double(sum_i) / 16384.0, double(sum_q) / 16384.0};
+        out.ideal = ideal_sum / 16384.0;
         baseband_[slot].push_back(out);
       }
     }
