@@ -18,6 +18,7 @@ import run_tests  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "table.rst"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 MAX_WAIVERS = 2
 WORK = ROOT / "build" / "mutants"
 SEED = "juterbog-bf mutants"
@@ -429,6 +430,14 @@ def run(ids, jobs):
             print(f"{row['id']} {results[row['id']]:14} {row['file']}:{row['line']} ({row['test']}){caught_by}")
             sys.stdout.flush()
 
+    # A survivor listed as equivalent passes only if eqy proves it again here
+    claimed = read_list(EQUIVALENT)
+    for ident, outcome in list(results.items()):
+        if outcome == "survived" and ident in claimed:
+            row = next(r for r in rows if r["id"] == ident)
+            results[ident] = "equivalent" if prove_equivalent(row) else "survived"
+            print(f"{ident} {results[ident]} by eqy: {claimed[ident]}")
+
     # A survivor passes only with a written waiver, and only two may have one
     waivers = read_waivers()
     if len(waivers) > MAX_WAIVERS:
@@ -445,17 +454,45 @@ def run(ids, jobs):
     for outcome in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    caught = counts.get("killed", 0) + counts.get("waived", 0)
+    caught = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("equivalent", 0)
     print(f"{caught} passed, {len(rows) - caught} failed")
     return 0 if caught == len(rows) else 1
 
 
+def prove_equivalent(row):
+    """Prove with eqy that a row's module equals the unmutated one."""
+    work = WORK / f"{row['id']}_eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    (work / "gate").mkdir(parents=True)
+    sources = [path for path in run_tests.read_file_list(ROOT / "rtl")
+               if not path.endswith("_checker.sv") and "/rtl/" in path]
+    shutil.copytree(ROOT / "rtl", work / "gate", dirs_exist_ok=True)
+    if not apply(row, work / "gate"):
+        return False
+    top = Path(row["file"]).stem
+    gold = " ".join(sources)
+    gate = " ".join(str(work / "gate" / Path(path).name) for path in sources)
+    (work / "check.eqy").write_text(
+        f"[gold]\nread_slang --top {top} {gold}\nprep -top {top}\n\n"
+        f"[gate]\nread_slang --top {top} {gate}\nprep -top {top}\n\n"
+        "[strategy simple]\nuse sat\n")
+    result = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True,
+                            env={**os.environ, "TMPDIR": "/tmp"})
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
 def read_waivers():
     """Return {id: reason} from the waiver list; a waiver without a reason is an error."""
+    return read_list(WAIVERS)
+
+
+def read_list(path):
+    """Return {id: reason} from a list of rows; a row without a reason is an error."""
     waivers = {}
-    if not WAIVERS.exists():
+    if not path.exists():
         return waivers
-    for line in WAIVERS.read_text().splitlines():
+    for line in path.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
             continue
