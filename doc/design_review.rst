@@ -166,6 +166,7 @@ Second review
      - Rounding the delay to 1/64 baseband sample costs about 4 dB against the
        70 dB requirement at 20 mm and F/2
      - serious
-     - Eight fraction bits reach the interpolator; the double-precision model
-       keeps delays unrounded
-     - ``unit/sum`` sum_point_snr (75.2 dB), sum_speckle_snr (72.9 dB); at the top level ``tb`` bmode tests reach 60 to 64 dB, a known issue
+     - Nine fraction bits reach the interpolator, the window position and
+       phase are rounded without bias, the rotation uses all 16 phase bits,
+       and the double-precision model keeps every delay unrounded
+     - ``unit/sum`` sum_point_snr (80.3 dB), sum_speckle_snr (78.9 dB); ``tb`` bmode_point_1beam (73.6 dB), bmode_point_4beam (71.5 dB), bmode_speckle_4beam (70.7 dB), bmode_budget (the error budget stage by stage)

@@ -303,3 +303,91 @@ C++ model of this section, on random taps, weights, flags and phases, on
 every phase and fraction in one sweep, on full-scale taps that saturate ``v``,
 on slots with very small live weight, and with aborts at random points of a
 slot.
+
+Accuracy of use case 1
+~~~~~~~~~~~~~~~~~~~~~~
+
+The beamformed IQ is measured against a double-precision model of the whole
+receive path. The model takes every delay and phase from the exact geometry,
+every weight from the exact window at the exact aperture position, the
+interpolation kernel at the exact fraction and the exact ``all / live`` ratio,
+and rounds nothing. It sees the same RF samples as the block and makes the same
+aperture decisions. The SNR of a line is the power of the model's output over
+the power of the difference between the block's output and the model's,
+summed over the whole line, for each beam. A test reports its worst line and
+beam. The requirement is 70 dB.
+
+The echoes come from a 128-element linear array of 0.3 mm pitch at 5 MHz, with
+the transmit focus at 15.8 mm, a receive F-number of 1.0 with a Hann window and
+a depth of 560 samples (46 mm), so that the receive aperture opens over the
+whole array. Point targets lie on the axis of every line at 8 to 44 mm and
+peak at -6 dBFS at the front end. Speckle has about 8 scatterers per square
+millimetre at -20 dBFS RMS. ``POST.out_gain`` is set so that the strongest
+output of the frame in the model reaches -1 dBFS, so that the rounding of the
+16-bit output is not what is measured.
+
+The table gives the worst line with one stage in its bit-exact arithmetic and
+every other stage in double precision (``make test UNIT=tb
+TEST=bmode_budget``). Independent terms add as noise powers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Points, 1 beam
+     - Points, 4 beams
+     - Speckle, 4 beams
+   * - Demodulator arithmetic
+     - 77.6 dB
+     - 77.0 dB
+     - 78.9 dB
+   * - Ring sample rounding
+     - 82.9 dB
+     - 80.7 dB
+     - 83.9 dB
+   * - Integer delay and phase
+     - 84.0 dB
+     - 80.6 dB
+     - 79.0 dB
+   * - Window fraction and 16-bit phase
+     - 80.1 dB
+     - 80.2 dB
+     - 76.0 dB
+   * - Interpolation coefficients
+     - 101.5 dB
+     - 101.5 dB
+     - 96.9 dB
+   * - Rotation
+     - 90.4 dB
+     - 90.3 dB
+     - 90.3 dB
+   * - Weights and renormalization gain
+     - 89.0 dB
+     - 88.6 dB
+     - 88.2 dB
+   * - Pair term and renormalization rounding
+     - 106.9 dB
+     - 106.1 dB
+     - 101.7 dB
+   * - Post filter rounding
+     - 120.5 dB
+     - 119.6 dB
+     - 122.1 dB
+   * - Output gain rounding
+     - 78.8 dB
+     - 77.4 dB
+     - 82.8 dB
+   * - All stages (bit-exact model)
+     - 73.2 dB
+     - 71.1 dB
+     - 71.0 dB
+
+Through ``jbf_top`` the block matches the bit-exact model sample for sample,
+and the worst lines reach 73.6 dB (points, one beam, ``bmode_point_1beam``),
+71.5 dB (points, four beams, ``bmode_point_4beam``), 70.7 dB (speckle, four
+beams, ``bmode_speckle_4beam``) and 71.5 dB with TREADY at 60%
+(``bmode_frame_short``), each measured by ``make test UNIT=tb``. The margin is
+small. The largest remaining terms are the delay and phase geometry and the
+rounding of the 16-bit output, and the demodulator term falls as the echo
+level falls, so the figure holds for echoes at the levels above.
+
