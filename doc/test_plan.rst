@@ -65,7 +65,8 @@ Test names are the directory and the name in its list, for example
      - ``tb``: fault_slip_late, fault_slip_early, fault_missing_1,
        fault_missing_3, fault_lost, fault_overflow, fault_skew_*,
        fault_disagree_ahead, fault_disagree_behind, fault_reacquire,
-       fault_reacquire_command, acquire_residue_0 to acquire_residue_3;
+       fault_reacquire_command, fault_disagree_first_ahead,
+       fault_disagree_first_behind, acquire_residue_0 to acquire_residue_3;
        ``unit/afe`` (37 tests against an independent model of the receive
        front)
    * - Resets of each domain alone, in mid-traffic, and an access in the first
@@ -100,7 +101,9 @@ Test names are the directory and the name in its list, for example
      - ``unit/sum`` (bit-exact, every phase and fraction in sum_sweep, SNR
        against double precision)
    * - Post filter centring and output gain
-     - ``unit/post`` post_centre_*, post_accuracy_*, post_gain_*
+     - ``tb``: post_centre (a reflector's peak on output r / D at D = 1, 2, 4
+       and 8, packets against the model); ``unit/post`` post_centre_*,
+       post_accuracy_*, post_gain_*
    * - Sample path: every front-end sample enters the ring once and in order
      - ``make formal`` (see ``dv/formal/README.rst``)
 
