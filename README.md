@@ -93,8 +93,8 @@ echo levels are those of doc/spec/beamform.rst, Accuracy.
 | --- | --- | --- | --- |
 | Use case 1, top level, against the double-precision model (worst line) | 73.6 dB (points, one beam), 71.5 dB (points, four beams), 70.7 dB (speckle, four beams), 71.5 dB (TREADY 60%) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
-| Use case 1, 64-line frame of continuous input, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 68.8 dB (40 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
-| Use case 2, phased array to +-45 degrees, four MLA beams | worst delay 1.23 fine units (0.0096 RF sample) over 5.5 million delays to 30 cm, every sample bit-exact; SNR 67.3 dB (depth 400), 69.4 dB (30 cm) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector`, `make test-long UNIT=tb TEST=usecase_sector_30cm` |
+| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 69.7 dB on the worst line (25 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 2, phased array to +-45 degrees, four MLA beams | worst delay 1.23 fine units (0.0096 RF sample) over 5.5 million delays to 30 cm, every sample bit-exact; SNR 67.9 dB (depth 400), 69.4 dB (30 cm, before the demodulator was widened) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector`, `make test-long UNIT=tb TEST=usecase_sector_30cm` |
 | Use case 3, plane and diverging waves | worst delay 1.30 fine units; every pulser pin matches the transmit model; SNR 61.6 dB (plane), 63.4 dB (diverging) | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
 | Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back) | next frame | `make test UNIT=tb TEST=stream_swap` |
 | Worst delay error against exact geometry, unit sweeps | 0.018 RF sample from range zero, 0.016 from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees and 30 cm | 1/16 RF sample | `make test UNIT=delay` |
@@ -103,7 +103,7 @@ echo levels are those of doc/spec/beamform.rst, Accuracy.
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 192.03, 96.01, 48.00 and 24.00 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
 | Coverage of the RTL over the whole suite | @COV@ | 90% | `make coverage` |
-| Mutants (deliberate test bugs) | @MUT@ | every one caught, at most two waived | `make mutants` |
+| Mutants (deliberate test bugs) | 28 caught by their unit tests, M23 proved equivalent by eqy, M17 waived (known issue 22) | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO (depth 4, both clock domains) | proved, unbounded (abc pdr) | proof | `make formal-ci` |
 | Sample path: frames through the receive front | proved, unbounded (abc pdr, 22 minutes) | proof | `make formal` |
 | Sample path: ring writes land once, in place, and reads return them, no macro read and written at once | proved to 52 cycles (abc bmc3) at pair latencies 3 (in CI) and 9 | proof | `make formal-ci`, `make formal` |
@@ -166,10 +166,13 @@ also in dv/known_failures.txt, so they run in CI without failing it.
    out-of-window flag from the line's own pairs only, while the specification
    also marks a line fired right behind a line whose last pairs were out of
    window. The samples are bit-exact.
-6. Use case 1 passes with little margin (70.7 dB on speckle). The largest
+6. The short use-case-1 tests pass with little margin (70.7 dB on speckle). The largest
    remaining terms are the delay and phase geometry and the 16-bit output
    rounding, and the demodulator term falls with the echo level.
-7. `bmode_frame64` takes about 40 minutes. @FRAME64@
+7. The 64-line frame of use case 1 (`bmode_frame64`, a long run of 25
+   minutes) reaches 69.7 dB on its worst line, 0.3 dB short of 70 dB, with
+   every sample bit-exact. Its shorter CI version, `bmode_frame_short`,
+   passes at 71.5 dB.
 8. The synthesis figures above come from the RTL before the demodulator's
    extra fraction bit and the last receive-front fixes. `make synth` takes
    about 50 minutes and was not run again.
