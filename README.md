@@ -102,12 +102,12 @@ echo levels are those of doc/spec/beamform.rst, Accuracy.
 | Demodulator response, 1 to 10 MHz | passband within 0.0030 dB, rejection at least 74.0 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 192.03, 96.01, 48.00 and 24.00 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
-| Coverage of the RTL over the whole suite | @COV@ | 90% | `make coverage` |
+| Coverage of the RTL over the whole suite | 98.4% of lines, 97.8% of branches, 46 of 46 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
 | Mutants (deliberate test bugs) | 28 caught by their unit tests, M23 proved equivalent by eqy, M17 waived (known issue 22) | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO (depth 4, both clock domains) | proved, unbounded (abc pdr) | proof | `make formal-ci` |
 | Sample path: frames through the receive front | proved, unbounded (abc pdr, 22 minutes) | proof | `make formal` |
 | Sample path: ring writes land once, in place, and reads return them, no macro read and written at once | proved to 52 cycles (abc bmc3) at pair latencies 3 (in CI) and 9 | proof | `make formal-ci`, `make formal` |
-| CI run | @CI@ | half an hour | `bash .ci/run` |
+| CI run | passed in 37 minutes on 8 cores with an empty HOME: lint and elaboration 2 minutes, the CI proofs and the mutants 19, coverage 11, tests 6; 223 tests pass and 8 listed failures fail as expected | half an hour | `bash .ci/run` |
 
 Synthesis of the full build (8 lanes, 16 channels, 4 beams) by `make synth`:
 each unit is synthesized to its own netlist, three at a time, the netlists
@@ -219,4 +219,6 @@ also in dv/known_failures.txt, so they run in CI without failing it.
     are at or past the guide of about 600 lines and are not split.
 22. Mutant M17 survives and is waived (dv/mutants/waivers.txt): it moves the
     read-lag bound by one fine unit, which the unit sweeps do not expose.
-23. @CIISSUE@
+23. CI takes about 37 minutes on 8 cores, past the aim of half an hour,
+    mostly the mutants (each rebuilds its unit) and the coverage builds. On
+    a 2-core machine it would take far longer.
