@@ -374,7 +374,10 @@ Timing of the receive front
          many frames as it holds are outstanding by that view
      * - Refused frame to ``event.overflow``
        - in the cycle that starts at the sixth core clock edge after the
-         frame clock edge
+         frame clock edge, or in the cycle after the lane's previous
+         ``event.overflow`` pulse if that is later. The refused frames cross
+         to the core side as a count, so every refused frame gives its own
+         pulse, even when several arrive within a few core cycles
      * - First acquisition after the core reset
        - starts in cycle 0, the first cycle after the reset is released. The
          wait begins in cycle 1

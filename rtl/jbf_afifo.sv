@@ -23,27 +23,36 @@ module jbf_afifo #(
     output logic             rd_overflow_q
 );
 
-  logic             wr_side_rst_n;
-  logic             rd_side_rst_n;
-  logic             wr_far_up;
-  logic             wr_accept;
-  logic             wr_full;
-  logic             wr_overflow;
-  logic             wr_overflow_toggle_q;
-  logic [ PtrW-1:0] wr_ptr_bin_q;
-  logic [ PtrW-1:0] wr_ptr_gray_q;
-  logic [ PtrW-1:0] wr_ptr_bin_next;
-  logic [ PtrW-1:0] wr_rd_ptr_gray;
-  logic [Width-1:0] mem_q                [Depth];
+  // Refused frames cross as a Gray count. The core side drains one per
+  // cycle, so a clock at least as fast as the frame clock never lets the
+  // count lap the core side's copy.
+  localparam int unsigned OverflowW = 3;
 
-  logic             rd_pop_accept;
-  logic [ PtrW-1:0] rd_ptr_bin_q;
-  logic [ PtrW-1:0] rd_ptr_gray_q;
-  logic [ PtrW-1:0] rd_ptr_bin_next;
-  logic [ PtrW-1:0] rd_wr_ptr_gray;
-  logic [ PtrW-1:0] rd_wr_ptr_bin;
-  logic             rd_overflow_toggle;
-  logic             rd_overflow_seen_q;
+  logic                 wr_side_rst_n;
+  logic                 rd_side_rst_n;
+  logic                 wr_far_up;
+  logic                 wr_accept;
+  logic                 wr_full;
+  logic                 wr_overflow;
+  logic [OverflowW-1:0] wr_overflow_bin_q;
+  logic [OverflowW-1:0] wr_overflow_gray_q;
+  logic [OverflowW-1:0] wr_overflow_bin_next;
+  logic [     PtrW-1:0] wr_ptr_bin_q;
+  logic [     PtrW-1:0] wr_ptr_gray_q;
+  logic [     PtrW-1:0] wr_ptr_bin_next;
+  logic [     PtrW-1:0] wr_rd_ptr_gray;
+  logic [    Width-1:0] mem_q                [Depth];
+
+  logic                 rd_pop_accept;
+  logic [     PtrW-1:0] rd_ptr_bin_q;
+  logic [     PtrW-1:0] rd_ptr_gray_q;
+  logic [     PtrW-1:0] rd_ptr_bin_next;
+  logic [     PtrW-1:0] rd_wr_ptr_gray;
+  logic [     PtrW-1:0] rd_wr_ptr_bin;
+  logic [OverflowW-1:0] rd_overflow_gray;
+  logic [OverflowW-1:0] rd_overflow_bin;
+  logic [OverflowW-1:0] rd_overflow_done_q;
+  logic                 rd_overflow_pending;
 
   function automatic logic [PtrW-1:0] bin_to_gray(input logic [PtrW-1:0] bin);
     return bin ^ (bin >> 1);
@@ -53,6 +62,19 @@ module jbf_afifo #(
     logic [PtrW-1:0] bin;
     bin[PtrW-1] = gray[PtrW-1];
     for (int i = int'(PtrW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [OverflowW-1:0] count_to_gray(input logic [OverflowW-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [OverflowW-1:0] gray_to_count(input logic [OverflowW-1:0] gray);
+    logic [OverflowW-1:0] bin;
+    bin[OverflowW-1] = gray[OverflowW-1];
+    for (int i = int'(OverflowW) - 2; i >= 0; i--) begin
       bin[i] = bin[i+1] ^ gray[i];
     end
     return bin;
@@ -128,11 +150,16 @@ module jbf_afifo #(
     end
   end
 
+  // Count refused frames
+  assign wr_overflow_bin_next = wr_overflow_bin_q + OverflowW'(1);
+
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
     if (!wr_side_rst_n) begin
-      wr_overflow_toggle_q <= 1'b0;
+      wr_overflow_bin_q  <= '0;
+      wr_overflow_gray_q <= '0;
     end else if (wr_overflow) begin
-      wr_overflow_toggle_q <= !wr_overflow_toggle_q;
+      wr_overflow_bin_q  <= wr_overflow_bin_next;
+      wr_overflow_gray_q <= count_to_gray(wr_overflow_bin_next);
     end
   end
 
@@ -161,21 +188,33 @@ module jbf_afifo #(
     end
   end
 
-  // Turn the overflow toggle into a pulse
-  jbf_sync u_overflow_sync (
+  // Bring the refused-frame count across
+  jbf_sync #(
+      .Width(OverflowW)
+  ) u_overflow_sync (
       .clk  (rd_clk),
       .rst_n(rd_side_rst_n),
-      .d    (wr_overflow_toggle_q),
-      .q    (rd_overflow_toggle)
+      .d    (wr_overflow_gray_q),
+      .q    (rd_overflow_gray)
   );
+
+  // Pulse once for every refused frame, one per cycle
+  assign rd_overflow_bin = gray_to_count(rd_overflow_gray);
+  assign rd_overflow_pending = rd_overflow_bin != rd_overflow_done_q;
 
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
-      rd_overflow_seen_q <= 1'b0;
-      rd_overflow_q      <= 1'b0;
+      rd_overflow_done_q <= '0;
+    end else if (rd_overflow_pending) begin
+      rd_overflow_done_q <= rd_overflow_done_q + OverflowW'(1);
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_overflow_q <= 1'b0;
     end else begin
-      rd_overflow_seen_q <= rd_overflow_toggle;
-      rd_overflow_q      <= rd_overflow_toggle ^ rd_overflow_seen_q;
+      rd_overflow_q <= rd_overflow_pending;
     end
   end
 

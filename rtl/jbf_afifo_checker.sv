@@ -5,14 +5,16 @@
 // The side resets also gate the assertions through disable iff, which is not a flop
 /* verilator lint_off SYNCASYNCNET */
 module jbf_afifo_checker #(
-    parameter  int unsigned Depth = 8,
+    parameter int unsigned Depth = 8,
+    parameter int unsigned OverflowW = 3,
     localparam int unsigned AddrW = $clog2(Depth),
-    localparam int unsigned PtrW  = AddrW + 1
+    localparam int unsigned PtrW = AddrW + 1
 ) (
     input logic            wr_clk,
     input logic            wr_side_rst_n,
     input logic            wr_full,
     input logic            wr_accept,
+    input logic            wr_overflow,
     input logic [PtrW-1:0] wr_ptr_bin_q,
     input logic [PtrW-1:0] wr_ptr_gray_q,
     input logic [PtrW-1:0] wr_rd_ptr_gray,
@@ -23,8 +25,12 @@ module jbf_afifo_checker #(
     input logic            rd_valid,
     input logic [PtrW-1:0] rd_ptr_bin_q,
     input logic [PtrW-1:0] rd_ptr_gray_q,
-    input logic [PtrW-1:0] rd_count
+    input logic [PtrW-1:0] rd_count,
+    input logic            rd_overflow_q
 );
+
+  // Two spare bits tell a lapped count from a full one
+  localparam int unsigned TallyW = OverflowW + 2;
 
   function automatic logic [PtrW-1:0] gray_to_bin(input logic [PtrW-1:0] gray);
     logic [PtrW-1:0] bin;
@@ -35,12 +41,15 @@ module jbf_afifo_checker #(
     return bin;
   endfunction
 
-  logic [PtrW-1:0] wr_seen_count;
-  logic [PtrW-1:0] wr_ptr_gray_prev_q;
-  logic [PtrW-1:0] rd_ptr_gray_prev_q;
-  logic [PtrW-1:0] wr_ptr_step;
-  logic [PtrW-1:0] rd_ptr_step;
-  logic [PtrW-1:0] true_count;
+  logic [  PtrW-1:0] wr_seen_count;
+  logic [  PtrW-1:0] wr_ptr_gray_prev_q;
+  logic [  PtrW-1:0] rd_ptr_gray_prev_q;
+  logic [  PtrW-1:0] wr_ptr_step;
+  logic [  PtrW-1:0] rd_ptr_step;
+  logic [  PtrW-1:0] true_count;
+  logic [TallyW-1:0] wr_refused_q;
+  logic [TallyW-1:0] rd_reported_q;
+  logic [TallyW-1:0] unreported;
 
   // Keep the previous pointers
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
@@ -58,6 +67,25 @@ module jbf_afifo_checker #(
       rd_ptr_gray_prev_q <= rd_ptr_gray_q;
     end
   end
+
+  // Tally refused frames and their pulses
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_refused_q <= '0;
+    end else if (wr_overflow) begin
+      wr_refused_q <= wr_refused_q + TallyW'(1);
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_reported_q <= '0;
+    end else if (rd_overflow_q) begin
+      rd_reported_q <= rd_reported_q + TallyW'(1);
+    end
+  end
+
+  assign unreported = wr_refused_q - rd_reported_q;
 
   assign wr_seen_count = wr_ptr_bin_q - gray_to_bin(wr_rd_ptr_gray);
   assign wr_ptr_step = wr_ptr_gray_q ^ wr_ptr_gray_prev_q;
@@ -100,8 +128,16 @@ module jbf_afifo_checker #(
   assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n)
       true_count <= PtrW'(Depth));
 
+  // Pulses never outrun the refused frames, and the count never laps
+  a_overflow_counted :
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n)
+      unreported < TallyW'((1 << OverflowW) - 1));
+
 endmodule
 
-bind jbf_afifo jbf_afifo_checker #(.Depth(Depth)) u_checker (.*);
+bind jbf_afifo jbf_afifo_checker #(
+    .Depth(Depth),
+    .OverflowW(OverflowW)
+) u_checker (.*);
 
 `endif

@@ -84,6 +84,7 @@ void Model::clear_core() {
   stages_.clear();
   element_q_.fill(0);
   overflow_due_.clear();
+  overflow_last_due_.fill(-1);
   out_lanes_.fill(Lane{});
   out_events_ = Events{};
   out_sched_ = Sched{};
@@ -156,11 +157,17 @@ void Model::frame_edge(int i) {
   int64_t outstanding = f.write_count - seen;
   stats.write_fill[i] = std::max(stats.write_fill[i], int(outstanding));
   if (outstanding >= kFifoFrames) {
+    stats.refused_run[i]++;
+    stats.refused_run_max[i] = std::max(stats.refused_run_max[i], stats.refused_run[i]);
     stats.refused[i]++;
     stats.overflow[i]++;
-    overflow_due_.push_back({edge_ + kOverflowDelay, uint8_t(1u << i)});
+    // Refused frames that reach the core side together leave one cycle apart
+    int64_t due = std::max(edge_ + kOverflowDelay, overflow_last_due_[i] + 1);
+    overflow_last_due_[i] = due;
+    overflow_due_.push_back({due, uint8_t(1u << i)});
     return;
   }
+  stats.refused_run[i] = 0;
   f.entries.push_back({in_.frame_index[i], in_.frame_seq[i], edge_ + 2});
   f.write_count++;
   stats.written[i]++;
@@ -479,10 +486,14 @@ void Model::core_edge() {
   }
   out_events_ = out.events;
   out_events_.overflow = 0;
-  while (!overflow_due_.empty() && overflow_due_.front().first <= edge_) {
-    if (overflow_due_.front().first == edge_) out_events_.overflow |= overflow_due_.front().second;
-    overflow_due_.pop_front();
+  for (const auto &due : overflow_due_) {
+    if (due.first == edge_) out_events_.overflow |= due.second;
   }
+  overflow_due_.erase(std::remove_if(overflow_due_.begin(), overflow_due_.end(),
+                                     [this](const std::pair<int64_t, uint8_t> &due) {
+                                       return due.first <= edge_;
+                                     }),
+                      overflow_due_.end());
   out_sched_.run = out.run;
   out_sched_.cycle = out.run ? out.cycle : 0;
   out_sched_.round = out.run ? out.round : 0;

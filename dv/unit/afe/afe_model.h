@@ -85,6 +85,8 @@ struct Stats {
   std::array<int, kLanes> written{}, refused{}, discarded{}, released{}, dropped{};
   std::array<int, kLanes> slip{}, missing{}, lost{}, overflow{}, silent{};
   std::array<int, kLanes> write_fill{};
+  // Refused frames on consecutive frame clock edges, now and at most
+  std::array<int, kLanes> refused_run{}, refused_run_max{};
   int acquired = 0;
   int decisions = 0;
 };
@@ -198,6 +200,7 @@ class Model {
   std::deque<Stage> stages_;
   std::array<int, kLanes> element_q_{};
   std::deque<std::pair<int64_t, uint8_t>> overflow_due_;
+  std::array<int64_t, kLanes> overflow_last_due_{};
   std::array<Lane, kLanes> out_lanes_{};
   Events out_events_{};
   Sched out_sched_{};

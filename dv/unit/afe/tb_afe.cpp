@@ -155,6 +155,8 @@ class Tb {
   std::array<int64_t, kLanes> lane_up_rise{};
   uint8_t lane_up = 0;
   int64_t idle_rise_cycle = 0;
+  std::array<int64_t, kLanes> overflow_cycle{};
+  int overflow_back_to_back = 0;
 
  private:
   void drive_frame(int lane, int64_t n);
@@ -258,6 +260,10 @@ bool Tb::compare() {
     seen_missing[i] += (got.missing >> i) & 1;
     seen_lost[i] += (got.lost >> i) & 1;
     seen_overflow[i] += (got.overflow >> i) & 1;
+    if ((got.overflow >> i) & 1) {
+      if (seen_overflow[i] > 1 && overflow_cycle[i] == cycle - 1) overflow_back_to_back++;
+      overflow_cycle[i] = cycle;
+    }
     seen_silent[i] += (got.silent >> i) & 1;
     if (((dut->tb_lane_up >> i) & 1) && !((lane_up >> i) & 1)) {
       lane_up_rise[i] = cycle;
@@ -700,6 +706,45 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
   };
   list.push_back(overflow);
+
+  // Two lanes refuse frames on consecutive frame edges, each one counted
+  Scenario burst;
+  burst.name = "overflow_burst";
+  burst.cycles = 7000;
+  // Hold the core clock for two frame periods while the FIFOs are full, so
+  // that two refused frames reach the core side together
+  burst.clock_stop_from = 2750 * kCorePs + kCorePs / 2 + 1;
+  burst.clock_stop_to = burst.clock_stop_from + 2 * kFramePs;
+  burst.on_frame = [](Tb &, int lane, int64_t n, FrameStim &stim) {
+    if ((lane == 0 || lane == kLanes - 1) && n >= 150 && n < 180) {
+      stim.index = uint8_t(stim.index + kWindow);
+    }
+  };
+  burst.check = [](Tb &tb) {
+    const Stats &s = tb.model.stats;
+    for (int i : {0, kLanes - 1}) {
+      if (s.refused_run_max[i] < 3) {
+        return "lane " + std::to_string(i) + " refused at most " +
+               std::to_string(s.refused_run_max[i]) + " frames in a row";
+      }
+      if (tb.seen_overflow[i] != s.refused[i]) {
+        return "lane " + std::to_string(i) + ": " + std::to_string(tb.seen_overflow[i]) +
+               " overflow events for " + std::to_string(s.refused[i]) + " refused frames";
+      }
+    }
+    if (tb.overflow_back_to_back == 0) {
+      return std::string("no two overflow events in consecutive cycles");
+    }
+    uint8_t burst_lanes = uint8_t(1u | (1u << (kLanes - 1)));
+    if (total(tb.seen_overflow, uint8_t(~burst_lanes)) != 0) {
+      return std::string("overflow on a lane that kept up");
+    }
+    printf("[afe] refused in a row: lane 0 %d, lane %d %d, %d events right behind another\n",
+           s.refused_run_max[0], kLanes - 1, s.refused_run_max[kLanes - 1],
+           tb.overflow_back_to_back);
+    return std::string();
+  };
+  list.push_back(burst);
 
   // Disabled lanes stay silent whatever they send
   Scenario disabled;
