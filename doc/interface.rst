@@ -233,9 +233,8 @@ Acquisition
   lane whose index does not come to agree with the others within about five
   frame periods is also left out with its ``LANE_SILENT`` flag, provided at
   least half of the remaining lanes agree (see the search timeout below). A
-  left-out lane is treated as lost, so a lane whose index is stuck can rejoin
-  for one slot when the expected index passes its index and is then lost
-  again. The cadence starts with two frames of slack: the first release takes place
+  left-out lane is treated as lost and joins later by the rejoin rule below.
+  The cadence starts with two frames of slack: the first release takes place
   two frame periods later and releases index k. Every acquisition increments
   ``ACQ_COUNT``, sets ``STATUS.ACQUIRED`` and raises the ``ACQUIRED`` sticky
   flag, because the firing-to-sample latency can differ by one core cycle
@@ -274,15 +273,35 @@ Steady state
   lane that is lost at a release also drops its head if the head is outside
   the window.
 
-  A lost lane drops every frame that is behind the expected index or more
-  than 8 ahead of it, and keeps a head from d = 0 to 8. At a release at which
-  its head has d = 0 and ``seq_afe_idle_q`` was high in the previous cycle (no
-  line in flight), the lane rejoins and delivers the head frame with no event.
-  A head that is ahead waits until the expected index reaches it, so a lane
-  rejoins without ``MISSING`` events even though its first frames after a
-  front-end reset are ahead of the cadence by the slack. A lane whose front end
-  is in reset is lost at the next release. It rejoins like any lost lane once
-  its FIFO is out of reset and its frames are inside the window.
+  A lost lane delivers zero frames and raises no event. Between releases it
+  drops every head that is behind the expected index or more than 8 ahead of
+  it, and keeps a head from d = 0 to 8. A head that is ahead waits until the
+  expected index reaches it, so a lane rejoins without ``MISSING`` events even
+  though its first frames after a front-end reset are ahead of the cadence by
+  the slack. A lane whose front end is in reset is lost at the next release.
+
+Rejoin
+  A lost lane rejoins only after a run of frames in sequence, so that a lane
+  whose index is stuck, or that sends garbage indices, never delivers a frame.
+  The lane counts a run of releases. A release counts toward the run when the
+  lane's head has d = 0 at it, and that head is then dropped without being
+  delivered. The run restarts at zero at a release at which the head has any
+  other d or the FIFO is empty, whenever the lane drops a head between
+  releases, whenever its FIFO is in reset, and when the lane becomes lost.
+  The lane rejoins at a release at which its head has d = 0, the run already
+  counts 3 releases and ``seq_afe_idle_q`` was high in the previous cycle (no
+  line in flight). It delivers that head with no event, so the frames k,
+  k + 1, k + 2 are dropped and frame k + 3 is the first one delivered, in
+  four consecutive slots. While a line is in flight the run stops at 3 and
+  the lane goes on dropping each in-sequence head until the first release
+  with ``seq_afe_idle_q`` high.
+
+  Until it rejoins, the lane's bit in ``STATUS.LANE_UP`` is low, its samples
+  are zero with ``sample.zeroed`` high, and it raises no ``SLIP``,
+  ``MISSING`` or ``LOST`` event and marks no line. ``LANE_ERR.LOST`` was set
+  once, at the release that lost the lane, and stays set until software
+  clears it. ``lane_up`` rises with the first sample of the slot that
+  delivers the rejoining frame.
 
   A frame that arrives while the FIFO is full is discarded and raises
   ``LANE_ERR.OVERFLOW``. With two frames of skew between front ends, plus any
@@ -384,13 +403,17 @@ Timing of the receive front
      * - ``REACQUIRE`` in cycle n
        - every lane is down from cycle n+1, so a release decided in cycle n+1
          delivers zero frames and raises no event, while a slot already
-         being presented keeps its frame. The wait begins in cycle n+2, with
-         ``LANE_EN`` as in cycle n+1, ``lane_up`` falls in cycle n+4 and
-         ``run`` in cycle n+5
+         being presented keeps its frame. During a wait or search, cycle n+1
+         applies none of the acquisition rules: no lane drops a frame, T does
+         not move, no match is taken, no lane is left out and no
+         ``event.silent`` follows, even if it is a timeout cycle. The wait
+         begins in cycle n+2, with ``LANE_EN`` as in cycle n+1, ``lane_up``
+         falls in cycle n+4 and ``run`` in cycle n+5
      * - Timeout
        - in the 64C-th cycle of the wait and search, counted from the first
-         wait cycle, and again every 64C cycles until the match.
-         ``event.silent`` follows three cycles later
+         wait cycle of the acquisition, and again every 64C cycles until the
+         match. The count does not restart when a search returns to the
+         wait. ``event.silent`` follows three cycles later
      * - Search timeout
        - in the (4C + 16)-th cycle of the search, counted from the first
          search cycle, and again every 4C + 16 cycles until the match.
@@ -427,7 +450,10 @@ Timing of the receive front
      The expected index becomes T.
   #. Timeout. A lane that has not presented by a timeout cycle is left out.
      It no longer holds the wait, so the wait can end in the timeout cycle
-     itself. If no lane has presented, a new acquisition starts at once.
+     itself. If no lane has presented, a new acquisition starts at once, and
+     in that cycle no lane taking part drops a frame, while lost and disabled
+     lanes drop as before. Otherwise the wait or search rules apply in the
+     timeout cycle as in any other cycle.
   #. Search timeout. In a search timeout cycle that is not a match cycle, if
      at least one lane's registered head equals T and these lanes are at
      least half of the lanes still taking part, every other lane is left out.
@@ -435,7 +461,14 @@ Timing of the receive front
      from the lane with the wrong index. In both cases T is cleared and the
      acquisition returns to the wait in the next cycle, and every lane still
      taking part must again get down to one frame, so that the cadence does
-     not start from the old frames that the lanes held at T. The time of
+     not start from the old frames that the lanes held at T. In the search
+     timeout cycle itself the search rules still apply to the drops (a head
+     behind T is dropped), but T does not move, and a match in that cycle
+     takes precedence over the timeout.
+  #. Left-out lanes. Until the match, a lane that has been left out drops
+     its head in every cycle, so its FIFO keeps no frame for longer than a
+     cycle. From the match cycle onwards it follows the rules of a lost lane
+     and keeps a head from d = 0 to 8. The time of
      4C + 16 cycles covers two frames of skew between front ends with margin,
      and a lane that holds its head at T keeps at most seven frames (fourteen
      with C = 2) meanwhile, so no frame is refused.

@@ -55,6 +55,33 @@ Frame boundary and swap
   cycle in which a swap is applied stays pending for the next frame. A swap requested while the
   scan is idle takes effect at once.
 
+Copy-back
+  The copy-back reads the four macros of the active bank at one address per
+  cycle and writes them to the shadow bank two cycles later, so it moves the
+  1,024 words in 256 steps. ``STATUS.COPY_BUSY`` is high from the cycle after
+  the swap is applied for exactly 258 + S cycles, where S is the number of
+  cycles in which the sequencer reads the firing table while the copy-back
+  still has steps to read. The sequencer's reads take precedence and stall
+  the copy-back by one cycle each. The sequencer reads one entry after the
+  swap and one after every firing, and firings are at least one round
+  (64 cycles) apart, so S is at most 6 and the copy-back ends within
+  264 cycles of the swap. An abort during the copy-back can add one read,
+  and one cycle, for the entry it makes the sequencer fetch again. No swap is
+  applied while ``COPY_BUSY`` is high. A swap requested during the copy-back
+  is applied at the first frame boundary after it ends, even with the scan
+  idle.
+
+  During the copy-back every register except the firing table is read and
+  written as at any other time, with no wait state. The shadow scan
+  registers and the scan table read back what software last wrote,
+  ``STATUS.COPY_BUSY`` reads as 1 and ``STATUS.SWAP_PENDING`` as 0 unless
+  ``CMD.SWAP`` was written again. A read or a full-strobe write of the
+  firing-table window waits with ``apb_pready`` low until ``COPY_BUSY`` has
+  fallen, and is then carried out on the new shadow bank. A read returns the
+  entry of the newly active list, and a write lands after the copy-back, so
+  it is never overwritten by it. A write with partial strobes does not wait
+  and completes with ``apb_pslverr``, as at any other time.
+
 Freeze
   ``CTRL.FREEZE`` stops the scan before the next firing. Clearing it resumes
   with that firing.

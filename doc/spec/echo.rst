@@ -56,8 +56,13 @@ A pair is weighted when ``in_aperture`` is set, ``dead`` is clear and
 than n, where N is the channel's newest stored index and n its count. The
 count is zero after reset. Each stored write sets N to its index. The count
 grows by one, up to 256, when the index is N + 1, and otherwise it restarts at
-one. It therefore restarts at the first write after a reset and after every
-re-acquisition, when the round counter starts again from zero.
+one. It therefore restarts at the first write after a reset and after a
+re-acquisition, when the round counter starts again from zero, except when
+the channel's last index before the re-acquisition was 65,535. The first
+index after it, 0, is then N + 1, so the count goes on growing from its old
+value and the samples stored before the re-acquisition stay held. They are
+never read as echo, because a tap of a line fired in the new cadence reaches
+an index before 0 only when its ``tap_before_start`` is set.
 
 When a weighted pair has at least one tap that is neither held nor before the
 start, ``out_of_window`` is set in its output and ``echo_all_oow_q`` pulses for

@@ -10,8 +10,9 @@ clearing write is counted after the clear. Reserved bits
 read as zero and ignore writes. An access to an address not listed below
 completes with ``apb_pslverr`` high and has no effect; a read returns zero.
 APB transfers complete in one wait-free access phase, except firing-table
-reads, which take one wait state, and table accesses during the copy-back
-after a swap, which wait until it ends. ``sw/jbf_regs.h`` gives every
+reads, which take one wait state, and firing-table accesses during the
+copy-back after a swap, which wait until it ends (see Scan control,
+Copy-back). ``sw/jbf_regs.h`` gives every
 address and field below for software.
 
 Access types: RW read-write, RO read-only, WO write-only (reads return zero),
