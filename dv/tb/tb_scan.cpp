@@ -313,7 +313,7 @@ void ScanCheck::judge(size_t index) {
       continue;
     }
     int64_t fire = fire_cycle_of(config, line, *firing);
-    if (!aligned_) align(config, line, packet, fire);
+    if (!aligned_ && align_round0) align(config, line, packet, fire);
     int64_t round = std::llround(double(fire - bench.round0_cycle) / 64.0);
     jbf::LineResult result = bench.model.line(config, line, bench.acquired_frame + 4 * round);
     size_t sent = std::min<size_t>(trailer.sample_count, packet.i.size());

@@ -47,6 +47,8 @@ class ScanCheck {
   size_t late_echoes = 0;       // firings whose echoes began before they were added to the scene         // lines with a weighted tap where the ring timing is unspecified
   bool check_pulses = true;
   bool verbose = true;
+  // Search nine alignments of round 0 on the first line, or take it from the receive-front model
+  bool align_round0 = true;
 
   // Program a list before acquisition so that the model's demodulator history matches
   void start(const jbf::Config& first, double tone, double noise);

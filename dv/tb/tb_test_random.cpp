@@ -5,6 +5,7 @@
 #include <numeric>
 
 #include "../../sw/jbf_regs.h"
+#include "tb_budget.h"
 #include "tb_program.h"
 #include "tb_scan.h"
 #include "tb_tests.h"
@@ -14,6 +15,7 @@ namespace tb {
 namespace {
 
 constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
+constexpr double kFullScale = 8192.0;
 
 class Draw {
  public:
@@ -144,6 +146,75 @@ jbf::Config random_config(Env& env, const Args& args) {
   return config;
 }
 
+// Peak and RMS of the echo field of a set of scatterers, every firing of the list fired alone
+struct FieldLevel {
+  double peak = 0.0;
+  double rms = 0.0;
+};
+
+FieldLevel field_level(const jbf::Config& config, const EchoScene& model, const std::vector<Scatterer>& scatterers) {
+  FieldLevel level;
+  double sum = 0.0;
+  size_t count = 0;
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    EchoScene scene;
+    scene.element_x = model.element_x;
+    scene.element_z = model.element_z;
+    scene.cycles_per_fine = model.cycles_per_fine;
+    scene.sigma_fine = model.sigma_fine;
+    scene.amplitude_scale = 1.0;
+    scene.scatterers = scatterers;
+    jbf::Line line = make_line(config, 0, f);
+    jbf::TxPlan plan = jbf::transmit_plan(config, line);
+    std::vector<int64_t> edges(kElements, -1);
+    for (int e = 0; e < kElements; e++)
+      if (plan.delay[e] >= 0) edges[e] = plan.delay[e];
+    std::vector<int> sign(kElements, 1);
+    int64_t first = scene.add_firing(edges, sign, 0.0);
+    if (first == INT64_MAX) continue;
+    int64_t last = first + 4 * int64_t(longest_line(config)) + 64;
+    for (int64_t frame = first; frame <= last; frame++)
+      for (int e = 0; e < kElements; e++) {
+        double value = scene.value(frame, e);
+        level.peak = std::max(level.peak, std::fabs(value));
+        sum += value * value;
+        count++;
+      }
+  }
+  level.rms = count ? std::sqrt(sum / double(count)) : 0.0;
+  return level;
+}
+
+// Speckle over the region that the beams of the list cross, about 8 scatterers per square millimetre
+std::vector<Scatterer> speckle_cloud(const jbf::Config& config, std::mt19937_64& rng, unsigned limit) {
+  double left = 1e30, right = -1e30, near = 1e30, far = -1e30;
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    jbf::Line line = make_line(config, 0, f);
+    for (unsigned b = 0; b < line.scan.beams; b++) {
+      jbf::BeamGeometry beam = jbf::beam_geometry(config, line, b);
+      for (double sample : {0.0, double(line.scan.depth)}) {
+        jbf::Point point = jbf::beam_point(beam, sample);
+        left = std::min(left, point.x);
+        right = std::max(right, point.x);
+        near = std::min(near, point.z);
+        far = std::max(far, point.z);
+      }
+    }
+  }
+  left -= 2.0 * kFinePerMm;
+  right += 2.0 * kFinePerMm;
+  near = std::max(near, 2.0 * kFinePerMm);
+  far += 2.0 * kFinePerMm;
+  double area = (right - left) * (far - near) / (kFinePerMm * kFinePerMm);
+  unsigned count = unsigned(std::min(8.0 * std::max(area, 0.0), double(limit)));
+  std::uniform_real_distribution<double> lateral(left, right);
+  std::uniform_real_distribution<double> axial(near, far);
+  std::normal_distribution<double> amplitude(0.0, 1.0);
+  std::vector<Scatterer> cloud;
+  for (unsigned k = 0; k < count; k++) cloud.push_back({lateral(rng), axial(rng), amplitude(rng)});
+  return cloud;
+}
+
 }  // namespace
 
 void test_random_config(Env& env, const Args& args) {
@@ -152,7 +223,9 @@ void test_random_config(Env& env, const Args& args) {
   ScanCheck scan(env);
   scan.lists = {config};
   scan.verbose = args.number("verbose", 0) != 0;
-  double tone = double(draw.pick("tone", 0, 3000));
+  scan.align_round0 = false;
+  double tone = double(draw.pick("tone", 0, 300));
+  double noise = draw.real(1.0, 8.0);
 
   // Place a target on each firing's beam
   std::vector<Scatterer> points;
@@ -169,39 +242,139 @@ void test_random_config(Env& env, const Args& args) {
   for (unsigned k = 0; k < count; k++)
     points.push_back({draw.real(-8.0, 8.0) * kFinePerMm, draw.real(6.0, 30.0) * kFinePerMm, draw.real(0.3, 1.0)});
   count = unsigned(points.size());
-  scan.add_echoes(config, points, double(draw.pick("echo", 2000, 8000)));
-  scan.start(config, tone, draw.real(20.0, 400.0));
+  scan.add_echoes(config, points, 1.0);
+
+  // Fire the echoes with each pattern's first sign and centroid, as the model frame below does
+  env.on_firing = [&env, &scan, config](const Firing& firing) {
+    const jbf::FiringEntry& entry = config.firing[(env.firings.size() - 1) % config.firing_count];
+    const jbf::Pattern& pattern = config.pattern[config.scan[entry.scan_index].pattern];
+    int level = 1;
+    for (unsigned h = 0; h < pattern.length; h++)
+      if (pattern.level[h] == 1 || pattern.level[h] == 2) {
+        level = pattern.level[h];
+        break;
+      }
+    std::vector<int> sign(kElements, level == 2 ? -1 : 1);
+    int64_t first = env.frontends.scene.add_firing(firing.edge_cycle, sign, pattern.centroid);
+    if (first <= env.frontends.presented_max) scan.late_echoes++;
+  };
+
+  // Scale the points to peak at the use-case level, or to a forced peak, and add speckle below them
+  EchoScene& scene = env.frontends.scene;
+  FieldLevel point_level = field_level(config, scene, points);
+  double point_peak = double(args.number("echo", 0));
+  if (point_peak <= 0.0) point_peak = kFullScale * std::pow(10.0, kPointPeakDbfs / 20.0);
+  for (Scatterer& point : points) point.amplitude *= point_peak / std::max(point_level.peak, 1e-9);
+  std::vector<Scatterer> cloud;
+  if (args.number("speckle", 1)) {
+    cloud = speckle_cloud(config, env.rng, unsigned(args.number("speckle_limit", 4000)));
+    FieldLevel cloud_level = field_level(config, scene, cloud);
+    double scale = kFullScale * std::pow(10.0, kSpeckleRmsDbfs / 20.0) / std::max(cloud_level.rms, 1e-9);
+    for (Scatterer& scatterer : cloud) scatterer.amplitude *= scale;
+  }
+  scene.scatterers = points;
+  scene.scatterers.insert(scene.scatterers.end(), cloud.begin(), cloud.end());
+  std::printf("random: points peak at %.0f LSB, %zu speckle scatterers at %.0f dBFS RMS, tone %.0f, noise %.1f LSB\n",
+              point_peak, cloud.size(), kSpeckleRmsDbfs, tone, noise);
+
+  // Put the strongest output of the frame at -1 dBFS in the double-precision model
+  if (args.number("gain", -1) < 0) {
+    jbf::Config unit = config;
+    unit.out_gain = 0x0100;
+    ModelFrame frame(unit, scene, 1);
+    std::vector<jbf::LineResult> results = frame.run({});
+    double ideal = 0.0, exact = 0.0;
+    size_t invalid = 0;
+    for (const jbf::LineResult& result : results)
+      for (size_t k = 0; k < result.ideal_i.size(); k++) {
+        double magnitude = std::hypot(result.ideal_i[k], result.ideal_q[k]);
+        if (!std::isfinite(magnitude)) {
+          invalid++;
+          continue;
+        }
+        ideal = std::max(ideal, magnitude);
+        exact = std::max(exact, std::hypot(double(result.i[k]), double(result.q[k])));
+      }
+    long gain = std::lround(256.0 * kOutputPeak * 32768.0 / std::max(ideal, 1e-9));
+    config.out_gain = uint16_t(std::clamp(gain, 1L, 0xFFFFL));
+    std::printf("random: model frame at unit gain peaks at %.1f (double precision), %.0f (bit-exact), %zu samples "
+                "not finite\n",
+                ideal, exact, invalid);
+    env.expect(invalid == 0, "the double-precision model gave %zu samples that are not finite", invalid);
+    scan.lists = {config};
+  }
+  std::printf("random: output gain 0x%04X\n", config.out_gain);
+  scan.start(config, tone, noise);
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
 
-  // Draw the sink pattern
+  // Draw the sink pattern, with one long stall on some seeds
   env.ready_probability = draw.pick("ready", 55, 100) / 100.0;
   env.ready_burst_low = unsigned(draw.pick("burst", 0, 24));
-  std::printf("random: %u points, tone %.0f, TREADY %.0f%% with bursts up to %u\n", count, tone, env.ready_probability * 100,
-              env.ready_burst_low);
+  uint64_t stall = uint64_t(args.number("stall", 0));
+  uint64_t frame_cycles = 0;
+  for (unsigned f = 0; f < config.firing_count; f++) frame_cycles += 64ull * make_line(config, 0, f).scan.pri;
+  uint64_t stall_start = stall ? uint64_t(draw.real(0.1, 0.6) * double(frame_cycles)) : 0;
+  std::printf("random: %u points, TREADY %.0f%% with bursts up to %u, %s\n", count, env.ready_probability * 100,
+              env.ready_burst_low,
+              stall ? ("a stall of " + std::to_string(stall) + " cycles " + std::to_string(stall_start) +
+                       " cycles into the first frame").c_str()
+                    : "no stall");
 
   unsigned frames = unsigned(args.number("frames", 2));
+  double ready = env.ready_probability;
   for (unsigned frame = 0; frame < frames; frame++) {
     size_t target = env.parser.packets.size() + config.firing_count;
     env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+    uint64_t frame_start = env.cycle_count;
     env.run_until(
         [&] {
+          uint64_t since = env.cycle_count - frame_start;
+          if (frame == 0 && stall) env.ready_probability = since >= stall_start && since < stall_start + stall ? 0.0 : ready;
           return env.parser.packets.size() >= target ||
                  (env.parser.packets.size() + env.read(JBF_DROP_COUNT) >= target && !env.parser.in_packet());
         },
         1500000, "the frame");
+    env.ready_probability = ready;
     scan.wait_idle(200000);
     scan.settle();
   }
   env.ready_probability = 1.0;
-  scan.account(env.read(JBF_DROP_COUNT));
+  uint32_t drop_count = env.read(JBF_DROP_COUNT);
+  scan.account(drop_count);
   scan.check_sequence();
 
+  // Judge every packet against the double-precision model, per line and beam
   size_t saturated = 0, truncated = 0;
-  for (const PacketRecord& record : scan.records) truncated += record.truncated;
+  double worst_snr = 999.0;
+  std::string worst_where = "none";
+  size_t snr_lines = 0;
+  jbf::ReceiveModel model(scan.bench.frames);
+  model.acquired(env.afe_acquired_frame);
+  for (const PacketRecord& record : scan.records) {
+    const jbf::Packet& packet = env.parser.packets[record.packet];
+    truncated += record.truncated;
+    saturated += packet.trailer.saturated;
+    env.expect(packet.i.size() == packet.trailer.sample_count, "packet %zu carries %zu samples, trailer says %u",
+               record.packet, packet.i.size(), packet.trailer.sample_count);
+    if (record.list < 0 || record.fire_round < 0 || packet.i.empty()) continue;
+    jbf::Line line = make_line(config, record.frame, record.firing);
+    jbf::LineResult result = model.line(config, line, scan.bench.acquired_frame + 4 * record.fire_round);
+    std::vector<double> i(packet.i.begin(), packet.i.end());
+    std::vector<double> q(packet.q.begin(), packet.q.end());
+    std::vector<LineSnr> beams = beam_line_snr(result, line.scan.beams, i, q);
+    snr_lines++;
+    for (size_t b = 0; b < beams.size(); b++) {
+      if (beams[b].signal <= 0.0) continue;
+      if (beams[b].db() < worst_snr) {
+        worst_snr = beams[b].db();
+        worst_where = "line " + std::to_string(record.frame) + "." + std::to_string(record.firing) + " beam " +
+                      std::to_string(b);
+      }
+    }
+  }
   int peak = 0;
   size_t zero = 0, total = 0;
   for (const jbf::Packet& packet : env.parser.packets) {
-    saturated += packet.trailer.saturated;
     for (size_t k = 0; k < packet.i.size(); k++) {
       peak = std::max({peak, std::abs(int(packet.i[k])), std::abs(int(packet.q[k]))});
       zero += packet.i[k] == 0 && packet.q[k] == 0;
@@ -211,17 +384,34 @@ void test_random_config(Env& env, const Args& args) {
   std::printf("random: peak sample %d, %zu of %zu samples zero, %zu firings with late echoes\n", peak, zero, total,
               scan.late_echoes);
   uint32_t err = env.read(JBF_ERR);
-  std::printf("random: %zu packets, %zu truncated, %zu saturated, %llu samples bit-exact, %zu lines where the ring "
-              "timing is unspecified, ERR 0x%03X\n",
-              scan.records.size(), truncated, saturated, static_cast<unsigned long long>(scan.samples_compared),
-              scan.uncertain, err);
+  uint32_t trunc_count = env.read(JBF_TRUNC_COUNT);
+  std::printf("random: %zu packets, %zu truncated (TRUNC_COUNT %u), %u dropped, %zu saturated, %llu samples "
+              "bit-exact, %zu lines where the ring timing is unspecified, ERR 0x%03X\n",
+              scan.records.size(), truncated, trunc_count, drop_count, saturated,
+              static_cast<unsigned long long>(scan.samples_compared), scan.uncertain, err);
+  std::printf("random: SNR against the double-precision model %.1f dB on the worst line and beam (%s, %zu lines)\n",
+              worst_snr, worst_where.c_str(), snr_lines);
   env.expect(scan.unmatched == 0, "%zu packets differ from the model", scan.unmatched);
   env.expect(scan.samples_compared > 0, "no samples compared");
+
+  // Counters and sticky flags of the output stream
+  env.expect(trunc_count == truncated, "TRUNC_COUNT %u, %zu packets marked truncated", trunc_count, truncated);
+  env.expect(((err & JBF_ERR_TRUNCATED_MASK) != 0) == (truncated > 0), "ERR.TRUNCATED %d with %zu truncated",
+             (err & JBF_ERR_TRUNCATED_MASK) != 0, truncated);
+  env.expect(((err & JBF_ERR_DROPPED_MASK) != 0) == (drop_count > 0), "ERR.DROPPED %d with %u dropped",
+             (err & JBF_ERR_DROPPED_MASK) != 0, drop_count);
+  if (args.number("expect_truncation", 0)) env.expect(truncated > 0, "the stall truncated no packet");
+
   // A saturated sample that truncation dropped may raise the flag without a marked packet
   bool flag = (err & JBF_ERR_SATURATED_MASK) != 0;
   env.expect(flag == (saturated > 0) || (flag && truncated > 0), "ERR.SATURATED %d with %zu saturated packets", flag,
              saturated);
   if (args.number("expect_saturation", 0)) env.expect(saturated > 0, "no packet saturated at this gain");
+  double target = double(args.number("snr", 70));
+  if (args.number("snr_check", 1)) {
+    env.expect(snr_lines > 0, "no line to measure the SNR on");
+    env.expect(worst_snr >= target, "SNR %.1f dB on %s, below %.0f dB", worst_snr, worst_where.c_str(), target);
+  }
 }
 
 static Registration random_config_test("random_config", test_random_config);
