@@ -17,7 +17,7 @@
 #include "verilated.h"
 
 #include "../model/jbf_packet.h"
-#include "../unit/afe/afe_model.h"
+#include "tb_afe_model.h"
 #include "tb_frontend.h"
 
 namespace tb {
