@@ -144,7 +144,8 @@ FrameOut FrontEnds::next_frame(int lane) {
   if (!out.valid) return out;
   const std::array<int16_t, 128>& samples = frame(global);
   for (int channel = 0; channel < 16; channel++) out.samples[channel] = samples[lane * 16 + channel];
-  out.index = uint8_t(global + drive.index_shift + index_base);
+  int64_t indexed = global >= drive.stuck_first && global <= drive.stuck_last ? drive.stuck_first : global;
+  out.index = uint8_t(indexed + drive.index_shift + index_base);
   return out;
 }
 

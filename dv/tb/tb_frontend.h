@@ -48,6 +48,8 @@ struct LaneDrive {
   int64_t first_frame = 0;     // no frame before this global frame
   int64_t skip_first = -1;     // frames from skip_first to skip_last are not presented
   int64_t skip_last = -1;
+  int64_t stuck_first = -1;    // frames from stuck_first to stuck_last carry the index of stuck_first
+  int64_t stuck_last = -1;
 };
 
 struct FrameOut {
