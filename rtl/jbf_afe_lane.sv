@@ -63,6 +63,9 @@ module jbf_afe_lane
   // Index window of the steady-state decisions, a power of two
   localparam int unsigned Window = 8;
   localparam int unsigned WindowW = $clog2(Window);
+  // In-sequence heads a lost lane drops before the one it rejoins with
+  localparam int unsigned RejoinRun = 3;
+  localparam int unsigned RunW = $clog2(RejoinRun + 1);
 
   typedef struct packed {
     logic [FrameIndexW-1:0]           index;
@@ -89,6 +92,9 @@ module jbf_afe_lane
   logic                                       settled_q;
   logic                                       slip_pending_q;
   logic                                       slip_pending_next;
+  logic        [       RunW-1:0]              run_q;
+  logic        [       RunW-1:0]              run_next;
+  logic                                       run_done;
   logic                                       release_frame;
   logic                                       slip_now;
   logic                                       missing_now;
@@ -153,14 +159,18 @@ module jbf_afe_lane
   assign lane_ctl_settled = settled_q || (fifo_count <= CountW'(AcqKeep));
 
   // Leave out a lane that presents nothing, or whose head does not reach the
-  // target while another lane's does
-  assign silent_now = lane_ctl_acq && ((ctl_lane_timeout && !lane_ctl_presented) ||
-      (ctl_lane_search_timeout && !lane_ctl_at_target_q));
+  // target while another lane's does, unless the acquisition restarts
+  assign silent_now = lane_ctl_acq && !ctl_lane_acq_start &&
+      ((ctl_lane_timeout && !lane_ctl_presented) ||
+       (ctl_lane_search_timeout && !lane_ctl_at_target_q));
+
+  assign run_done = run_q == RunW'(RejoinRun);
 
   // Decide drops, releases and lane events
   always_comb begin
     state_next        = state_q;
     slip_pending_next = slip_pending_q;
+    run_next          = '0;
     fifo_pop          = 1'b0;
     release_frame     = 1'b0;
     slip_now          = 1'b0;
@@ -222,15 +232,23 @@ module jbf_afe_lane
         end
 
         LaneLost: begin
-          // Rejoin only on the expected frame. A head that is ahead is kept
-          // until the cadence reaches it, which avoids a MISSING event for
-          // every frame of slack.
-          if (ctl_lane_decide_q && fifo_valid && expected_match && ctl_lane_idle_q) begin
-            state_next    = LaneUp;
-            release_frame = 1'b1;
-            fifo_pop      = 1'b1;
+          // Rejoin only after a run of expected frames, one per release. A
+          // head that is ahead is kept until the cadence reaches it, which
+          // avoids a MISSING event for every frame of slack.
+          if (ctl_lane_decide_q && fifo_valid && expected_match) begin
+            fifo_pop = 1'b1;
+            if (run_done && ctl_lane_idle_q) begin
+              state_next    = LaneUp;
+              release_frame = 1'b1;
+            end else begin
+              run_next = run_done ? run_q : run_q + RunW'(1);
+            end
           end else begin
             fifo_pop = fifo_valid && !(ctl_lane_expected_valid && expected_forward);
+            // Hold the run between releases unless a head is dropped
+            if (!ctl_lane_decide_q && !fifo_pop && fifo_up) begin
+              run_next = run_q;
+            end
           end
         end
 
@@ -245,9 +263,11 @@ module jbf_afe_lane
     if (!rst_n) begin
       state_q        <= LaneOff;
       slip_pending_q <= 1'b0;
+      run_q          <= '0;
     end else begin
       state_q        <= state_next;
       slip_pending_q <= slip_pending_next;
+      run_q          <= run_next;
     end
   end
 

@@ -188,6 +188,7 @@ void Model::start_wait(uint8_t lanes) {
     lane.presented = false;
     lane.settled = false;
     lane.slip_pending = false;
+    lane.run = 0;
   }
 }
 
@@ -208,15 +209,17 @@ void Model::timeout(Stage &stage) {
 
 void Model::drop_between(int64_t cycle) {
   for (int i = 0; i < kLanes; i++) {
+    LaneState &lane = lanes_[i];
+    if (!fifo_up(i, cycle)) lane.run = 0;
     int count = visible_count(i, cycle);
     if (count == 0) continue;
     int d = index_difference(fifos_[i].entries.front().index, expected_);
-    LaneState &lane = lanes_[i];
     if (lane.role == Role::Up && inside(d, -kWindow, -1)) {
       pop(i, false);
       lane.slip_pending = true;
     } else if (lane.role == Role::Lost && (d < 0 || d > kWindow)) {
       pop(i, false);
+      lane.run = 0;
     } else if (lane.role == Role::Off) {
       pop(i, false);
     }
@@ -234,10 +237,20 @@ void Model::decide(int64_t cycle, Stage &stage) {
     int d = count > 0 ? index_difference(fifos_[i].entries.front().index, expected_) : 0;
     bool zero = true;
 
-    // Rejoin a lost lane whose head is the expected frame, with no line in flight
-    if (lane.role == Role::Lost && live && count > 0 && d == 0 && idle_q_) {
-      lane.role = Role::Up;
-      lane.slip_pending = false;
+    // Rejoin a lost lane after a run of expected heads, with no line in flight
+    bool counted = false;
+    if (lane.role == Role::Lost && live && count > 0 && d == 0) {
+      if (lane.run == kRejoinRun && idle_q_) {
+        lane.role = Role::Up;
+        lane.slip_pending = false;
+        lane.run = 0;
+      } else {
+        pop(i, false);
+        lane.run = std::min(lane.run + 1, kRejoinRun);
+        counted = true;
+      }
+    } else if (lane.role == Role::Lost) {
+      lane.run = 0;
     }
 
     if (lane.role == Role::Up) {
@@ -271,9 +284,10 @@ void Model::decide(int64_t cycle, Stage &stage) {
         stage.events.lost |= bit;
         stats.lost[i]++;
         lane.role = Role::Lost;
+        lane.run = 0;
       }
     } else if (lane.role == Role::Lost) {
-      if (count > 0 && (d < 0 || d > kWindow)) pop(i, false);
+      if (!counted && count > 0 && (d < 0 || d > kWindow)) pop(i, false);
     } else if (count > 0) {
       pop(i, false);
     }
@@ -341,9 +355,8 @@ void Model::core_edge() {
           if (!searching && count[i] <= 1) lane.settled = true;
           if (!searching && count[i] > 1) pop(i, false);
           if (searching && head_valid[i] && target_valid_ && index_difference(head[i], target_) < 0) pop(i, false);
-        } else if (lane.role == Role::Off) {
-          if (count[i] > 0) pop(i, false);
-        } else if (count[i] > 1) {
+        } else if (count[i] > 0) {
+          // Disabled and left-out lanes keep nothing before the match
           pop(i, false);
         }
       }

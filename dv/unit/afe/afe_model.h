@@ -7,9 +7,16 @@
 #include <deque>
 #include <utility>
 
+// Each unit test directory gives its configuration and design top here,
+// found through the include path of its own build. The top-level testbench
+// builds the model alone, in the full configuration.
+#if __has_include(<afe_build.h>)
+#include <afe_build.h>
+#endif
+
 namespace afe {
 
-// The full build by default; a smaller build sets these when compiling
+// The full build by default; a smaller build sets these in its afe_build.h
 #ifndef AFE_LANES
 #define AFE_LANES 8
 #endif
@@ -31,6 +38,8 @@ constexpr int kStartCycles = 2 * kSlotCycles;
 constexpr int kSearchTimeoutCycles = 4 * kSlotCycles + 16;
 constexpr int kOutputDelay = 3;
 constexpr int kOverflowDelay = 6;
+// Expected heads a lost lane drops before the one it rejoins with
+constexpr int kRejoinRun = 3;
 
 // Sample value of channel c of the frame presented as number seq on a lane
 inline uint16_t frame_sample(int lane, uint32_t seq, int channel) {
@@ -143,6 +152,7 @@ class Model {
     bool presented = false;
     bool settled = false;
     bool slip_pending = false;
+    int run = 0;  // releases in a row that found a lost lane's head expected
     bool head_valid_q = false;
     uint8_t head_q = 0;
     bool ahead_q = false;

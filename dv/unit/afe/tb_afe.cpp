@@ -11,7 +11,6 @@
 #include <string>
 #include <vector>
 
-#include "Vtb_afe.h"
 #include "afe_model.h"
 #include "verilated.h"
 
@@ -101,7 +100,7 @@ struct AsyncReset {
 class Tb {
  public:
   Tb(VerilatedContext *context, const Scenario &scenario, uint32_t seed)
-      : dut(new Vtb_afe{context}), model(in), rng(seed), scenario_(scenario) {
+      : dut(new TbTop{context}), model(in), rng(seed), scenario_(scenario) {
     for (int i = 0; i < kLanes; i++) {
       phase[i] = pick_phase();
       skew[i] = 0;
@@ -137,7 +136,7 @@ class Tb {
 
   bool run();
 
-  std::unique_ptr<Vtb_afe> dut;
+  std::unique_ptr<TbTop> dut;
   Inputs in;
   Model model;
   std::array<int64_t, kLanes> phase{};
@@ -153,6 +152,7 @@ class Tb {
   int64_t last_acquired_cycle = -1;
   int64_t zeroed_dead = 0;
   std::array<int64_t, kLanes> lane_up_rise{};
+  std::array<int, kLanes> lane_up_rises{};
   uint8_t lane_up = 0;
   int64_t idle_rise_cycle = 0;
   std::array<int64_t, kLanes> overflow_cycle{};
@@ -267,6 +267,7 @@ bool Tb::compare() {
     seen_silent[i] += (got.silent >> i) & 1;
     if (((dut->tb_lane_up >> i) & 1) && !((lane_up >> i) & 1)) {
       lane_up_rise[i] = cycle;
+      lane_up_rises[i]++;
     }
   }
   if (got.acquired) {
@@ -644,6 +645,68 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
   };
   list.push_back(window);
+
+  // A lane stuck on one index for more than two index wraps never rejoins
+  // until its frames are in sequence again
+  Scenario stuck;
+  stuck.name = "stuck";
+  stuck.cycles = 14000 * kSlotCycles / 16 + 4000;
+  stuck.on_frame = [](Tb &tb, int lane, int64_t n, FrameStim &stim) {
+    if (lane == kLanes - 1 && n >= 150 && n < 700) stim.index = tb.normal_index(lane, 150);
+  };
+  stuck.check = [](Tb &tb) {
+    const int lane = kLanes - 1;
+    if (tb.seen_lost[lane] != 1 || total(tb.seen_lost) != 1) {
+      return std::string("expected the stuck lane lost exactly once");
+    }
+    if (tb.lane_up_rises[lane] != 2) {
+      return "the stuck lane came up " + std::to_string(tb.lane_up_rises[lane]) +
+             " times, expected at the acquisition and once after it recovered";
+    }
+    if (tb.lane_up_rise[lane] < 700 * kSlotCycles) {
+      return std::string("the stuck lane rejoined before its frames were in sequence");
+    }
+    // The stuck lane slips before it is lost, and its FIFO fills while the
+    // stuck index is just ahead of the cadence
+    if (total(tb.seen_missing) != 0 || total(tb.seen_slip, uint8_t(~(1u << lane))) != 0) {
+      return std::string("unexpected missing frame, or a slip on another lane");
+    }
+    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+  };
+  list.push_back(stuck);
+
+  // One lane's index disagrees with the others by 20 at acquisition. With
+  // eight lanes the first target comes from that lane, so the first search
+  // times out without a majority and the second leaves the lane out.
+  Scenario search;
+  search.name = "search_timeout";
+  search.cycles = 9000;
+  search.setup = [](Tb &tb) {
+    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
+  };
+  search.on_frame = [](Tb &, int lane, int64_t n, FrameStim &stim) {
+    int wrong = kLanes > 2 ? 0 : kLanes - 1;
+    if (lane == wrong && n < 300) stim.index = uint8_t(stim.index + 20);
+  };
+  search.check = [](Tb &tb) {
+    int wrong = kLanes > 2 ? 0 : kLanes - 1;
+    if (tb.seen_silent[wrong] != 1 || total(tb.seen_silent) != 1) {
+      return std::string("expected the disagreeing lane left out once");
+    }
+    if (tb.seen_acquired != 1) return std::string("expected one acquisition");
+    int64_t searches = kLanes > 2 ? 2 : 1;
+    if (tb.last_acquired_cycle < searches * kSearchTimeoutCycles) {
+      return std::string("acquired before the search timed out");
+    }
+    if (tb.lane_up_rise[wrong] < 300 * kSlotCycles) {
+      return std::string("the disagreeing lane came up before its index agreed");
+    }
+    if (total(tb.seen_lost) + total(tb.seen_overflow) != 0) {
+      return std::string("unexpected lost lane or overflow");
+    }
+    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+  };
+  list.push_back(search);
 
   // A lane silent at acquisition, starting later
   Scenario silent;

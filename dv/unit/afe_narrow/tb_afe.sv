@@ -1,0 +1,1 @@
+../afe/tb_afe.sv
