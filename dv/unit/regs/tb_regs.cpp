@@ -19,6 +19,11 @@
 namespace {
 
 constexpr uint64_t kWatchdogCycles = 2000000;
+// Copy-back of the firing table: 256 steps, two cycles to the last write, and
+// at most 264 cycles at the sequencer's highest read rate
+constexpr int kCopySteps = 256;
+constexpr int kCopyPipeline = 2;
+constexpr int kCopyBound = 264;
 
 std::unique_ptr<VerilatedContext> context;
 std::unique_ptr<Vjbf_regs> dut;
@@ -721,6 +726,132 @@ void test_table() {
   std::printf("table tests done\n");
 }
 
+// Length of the copy-back in cycles with sequencer reads in the given cycles,
+// counted from the first cycle after the swap, by the rule of Scan control
+int copy_cycles_expected(const std::vector<int>& reads) {
+  int stalls = 0;
+  for (int t : reads) {
+    if ((t - 1) - stalls < kCopySteps) stalls++;
+  }
+  return kCopySteps + kCopyPipeline + stalls;
+}
+
+// Run one copy-back with sequencer reads in the given cycles and return its length
+int measure_copy(const std::vector<int>& reads) {
+  apply_swap();
+  int busy = 0;
+  for (int t = 1; t < 2000; t++) {
+    dut->eval();
+    if (!dut->regs_seq_copy_busy_q) break;
+    busy++;
+    bool read = std::find(reads.begin(), reads.end(), t) != reads.end();
+    dut->seq_regs_fire_req_q = read;
+    dut->seq_regs_fire_addr_q = rng() % JBF_FIRING_ENTRIES;
+    tick();
+  }
+  dut->seq_regs_fire_req_q = 0;
+  idle(2);
+  return busy;
+}
+
+// Copy-back length, and every register read during it
+void test_copyback() {
+  auto map = build_map();
+  std::map<uint32_t, uint32_t> expect;
+  for (const auto& reg : map) {
+    expect[reg.address] = reg.reset;
+  }
+  // Fixed status inputs, so that STATUS has a known value
+  dut->seq_regs_scanning_q = 1;
+  dut->afe_regs_lane_up_q = 0xA5;
+  for (const auto& reg : map) {
+    if (reg.access != Access::kRw) continue;
+    uint32_t data = rng();
+    write_reg(reg.address, data);
+    expect[reg.address] = data & reg.mask;
+  }
+  std::vector<uint32_t> list(JBF_FIRING_ENTRIES);
+  for (uint32_t f = 0; f < JBF_FIRING_ENTRIES; f++) {
+    list[f] = rng();
+    write_reg(JBF_FIRING(f), list[f]);
+  }
+
+  // Length without and with sequencer reads at the highest rate the sequencer has
+  std::vector<std::vector<int>> patterns = {
+      {}, {1, 65, 129, 193, 257}, {2, 3, 100, 101, 258, 259, 260}, {1, 2, 3, 4, 5, 6}};
+  for (size_t p = 0; p < patterns.size(); p++) {
+    int measured = measure_copy(patterns[p]);
+    int expected = copy_cycles_expected(patterns[p]);
+    std::printf("copy-back with %zu sequencer reads: %d cycles, expected %d\n",
+                patterns[p].size(), measured, expected);
+    check(measured == expected, "copy-back took " + std::to_string(measured) +
+                                    " cycles, expected " + std::to_string(expected));
+    if (p < 2) {
+      check(measured <= kCopyBound, "copy-back longer than its bound of " +
+                                        std::to_string(kCopyBound) + " cycles");
+    }
+  }
+  // The list read back after all the swaps is still list A in both banks
+  for (int i = 0; i < 32; i++) {
+    uint32_t f = rng() % JBF_FIRING_ENTRIES;
+    check(seq_read(f) == list[f], "active entry " + std::to_string(f) + " after the swaps");
+  }
+
+  // Every register reads as usual during a copy-back, with no wait state
+  std::vector<size_t> order(map.size());
+  for (size_t i = 0; i < order.size(); i++) order[i] = i;
+  std::shuffle(order.begin(), order.end(), rng);
+  size_t next = 0;
+  int copies = 0;
+  while (next < order.size()) {
+    apply_swap();
+    copies++;
+    while (next < order.size()) {
+      dut->eval();
+      if (!dut->regs_seq_copy_busy_q) break;
+      const auto& reg = map[order[next]];
+      ApbResult result = apb_access(false, reg.address, 0, 0);
+      uint32_t want = expect[reg.address];
+      if (reg.address == JBF_STATUS) {
+        want = JBF_STATUS_SCANNING_MASK | JBF_STATUS_COPY_BUSY_MASK | (0xA5u << 8);
+      }
+      check(!result.error && result.waits == 0,
+            std::string(reg.name) + " waited or failed during the copy-back");
+      check(result.data == want, std::string(reg.name) + " at " + hex(reg.address) +
+                                     " reads " + hex(result.data) + " during the copy-back, expected " +
+                                     hex(want));
+      next++;
+    }
+    wait_copy_done();
+  }
+  std::printf("%zu registers read during %d copy-backs\n", map.size(), copies);
+
+  // The firing table waits for the end of the copy-back, within the bound
+  apply_swap();
+  ApbResult waited = apb_access(false, JBF_FIRING(9), 0, 0);
+  check(!dut->regs_seq_copy_busy_q, "table read completed during the copy-back");
+  check(waited.data == list[9], "table read after the copy-back");
+  check(waited.waits >= kCopySteps && waited.waits <= kCopyBound + 2,
+        "table read waited " + std::to_string(waited.waits) + " cycles");
+  std::printf("table read at the swap waited %d cycles\n", waited.waits);
+
+  // A table write waits too, and the copy-back never overwrites it
+  apply_swap();
+  idle(10);
+  ApbResult written = apb_access(true, JBF_FIRING(9), 0x5A5A0009u, 0xF);
+  check(!written.error && written.waits > 100, "table write did not wait for the copy-back");
+  check(read_reg(JBF_FIRING(9)) == 0x5A5A0009u, "table write during the copy-back lost");
+  check(seq_read(9) == list[9], "table write during the copy-back reached the active list");
+
+  // A partial-strobe table write completes at once with an error
+  apply_swap();
+  ApbResult partial = apb_access(true, JBF_FIRING(10), 0x12345678u, 0x3);
+  check(partial.error && partial.waits == 0, "partial table write during the copy-back");
+  wait_copy_done();
+  check(read_reg(JBF_FIRING(10)) == list[10], "partial table write changed the entry");
+  std::printf("copy-back tests done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -753,6 +884,8 @@ int main(int argc, char** argv) {
     test_errors();
   } else if (test == "table") {
     test_table();
+  } else if (test == "copyback") {
+    test_copyback();
   } else {
     fail("unknown test " + test);
   }
