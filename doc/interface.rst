@@ -464,14 +464,14 @@ Timing of the receive front
      not start from the old frames that the lanes held at T. In the search
      timeout cycle itself the search rules still apply to the drops (a head
      behind T is dropped), but T does not move, and a match in that cycle
-     takes precedence over the timeout.
-  #. Left-out lanes. Until the match, a lane that has been left out drops
-     its head in every cycle, so its FIFO keeps no frame for longer than a
-     cycle. From the match cycle onwards it follows the rules of a lost lane
-     and keeps a head from d = 0 to 8. The time of
-     4C + 16 cycles covers two frames of skew between front ends with margin,
-     and a lane that holds its head at T keeps at most seven frames (fourteen
-     with C = 2) meanwhile, so no frame is refused.
+     takes precedence over the timeout. The time of 4C + 16 cycles covers
+     two frames of skew between front ends with margin, and a lane that
+     holds its head at T keeps at most seven frames (fourteen with C = 2)
+     meanwhile, so no frame is refused.
+  #. Left-out lanes. Up to and including the match cycle, a lane that has
+     been left out drops its head in every cycle, so its FIFO keeps no frame
+     for longer than a cycle. From the next cycle it follows the rules of a
+     lost lane and keeps a head from d = 0 to 8.
 
 
 .. include:: spec/demod.rst
