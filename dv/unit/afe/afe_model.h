@@ -7,9 +7,12 @@
 #include <deque>
 #include <utility>
 
-// Each test directory gives its configuration and design top here, found
-// through the include path of its own build
+// Each unit test directory gives its configuration and design top here,
+// found through the include path of its own build. The top-level testbench
+// builds the model alone, in the full configuration.
+#if __has_include(<afe_build.h>)
 #include <afe_build.h>
+#endif
 
 namespace afe {
 
