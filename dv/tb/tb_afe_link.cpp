@@ -356,10 +356,8 @@ void Model::core_edge() {
         } else if (lane.role == Role::Off) {
           if (count[i] > 0) pop(i, false);
         } else if (count[i] > 0) {
-          // A left-out lane keeps nothing until the match, and from the match cycle on it keeps a
-          // head from T to T + 8 as a lost lane
-          int d = index_difference(head[i], target_);
-          if (!match || d < 0 || d > kWindow) pop(i, false);
+          // A left-out lane keeps nothing up to the match, and then follows the lost-lane rules
+          pop(i, false);
         }
       }
 
