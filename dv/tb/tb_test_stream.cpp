@@ -6,6 +6,7 @@
 #include "../../sw/jbf_regs.h"
 #include "tb_program.h"
 #include "tb_scan.h"
+#include "tb_tap.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -255,7 +256,317 @@ void test_stream_backpressure(Env& env, const Args& args) {
   env.expect(aborted == 1, "%zu aborted packets, one abort was issued in a line", aborted);
 }
 
+// Two swap requests in one frame make one swap. A list loaded after that swap stays in the
+// shadow, so a second swap would show as a frame of that list.
+void test_stream_swap_twice(Env& env, const Args& args) {
+  jbf::Config list_a = control_list(4, 40, 0);
+  jbf::Config list_b = control_list(3, 48, 1);
+  list_b.scan[0].beams = 3;
+  set_pri(list_b, 6);
+  jbf::Config list_c = control_list(5, 44, 2);
+  list_c.scan[0].beams = 4;
+  set_pri(list_c, 6);
+  ScanCheck scan(env);
+  scan.lists = {list_a, list_b, list_c};
+  scan.start(list_a, 3000, 200);
+  unsigned gap = unsigned(args.number("gap", 0));
+
+  // Request twice inside one frame of list A
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  env.run_until([&] { return position(env).frame >= 1 && position(env).firing == 0; }, 400000, "the second frame");
+  load_tables(env, list_b);
+  env.run_until([&] { return position(env).firing == 1; }, 400000, "line 1");
+  Position before = position(env);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  uint64_t first_request = env.cycle_count;
+  env.cycle(gap);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  uint64_t second_request = env.cycle_count;
+  Position after = position(env);
+  std::printf("stream: swap requests at cycles %llu and %llu, lines %u.%u and %u.%u\n",
+              static_cast<unsigned long long>(first_request), static_cast<unsigned long long>(second_request),
+              before.frame, before.firing, after.frame, after.firing);
+  env.expect(before.frame == after.frame && after.firing < list_a.firing_count - 1,
+             "the two requests did not fall in one frame");
+  env.expect((scan.status() & JBF_STATUS_SWAP_PENDING_MASK) != 0, "SWAP_PENDING clear after two requests");
+
+  // Count the copy-backs until two frames after the swap
+  unsigned copies = 0;
+  bool busy = false;
+  unsigned pending_frames = 0;
+  env.run_until(
+      [&] {
+        unsigned status = scan.status();
+        bool now_busy = (status & JBF_STATUS_COPY_BUSY_MASK) != 0;
+        copies += now_busy && !busy;
+        busy = now_busy;
+        if ((status & JBF_STATUS_SWAP_PENDING_MASK) && position(env).frame > after.frame) pending_frames++;
+        return position(env).frame >= after.frame + 3;
+      },
+      800000, "three more frames");
+  std::printf("stream: %u copy-backs, SWAP_PENDING seen %u times after the swap frame\n", copies, pending_frames);
+  env.expect(copies == 1, "%u copy-backs after two requests in one frame", copies);
+
+  // Load a third list with no request; it must never fire
+  wait_swap_done(scan);
+  unsigned loaded_frame = position(env).frame;
+  load_tables(env, list_c);
+  env.run_until([&] { return position(env).frame >= loaded_frame + 3; }, 800000, "three frames after the load");
+  env.write(JBF_CTRL, 0);
+  finish(scan);
+
+  // Frames up to the requests' frame run list A, every later one list B
+  std::map<unsigned, unsigned> frame_mask;
+  for (const PacketRecord& record : scan.records) {
+    auto found = frame_mask.find(record.frame);
+    unsigned mask = found == frame_mask.end() ? ~0u : found->second;
+    frame_mask[record.frame] = mask & record.matches;
+  }
+  for (const auto& [frame, mask] : frame_mask) {
+    unsigned expected = frame <= after.frame ? 1u : 2u;
+    env.expect(mask == expected, "frame %u matches lists 0x%X, expected 0x%X", frame, mask, expected);
+  }
+  std::printf("stream_swap_twice: %zu packets over %zu frames, last frame %u\n", scan.records.size(),
+              frame_mask.size(), frame_mask.empty() ? 0u : frame_mask.rbegin()->first);
+}
+
+namespace {
+
+// Every shadow register, the scan table included, and the control registers that hold still
+std::vector<uint32_t> register_addresses() {
+  std::vector<uint32_t> addresses;
+  for (uint32_t address = 0x0000; address <= 0x0034; address += 4)
+    if (address != JBF_CMD && address != JBF_STATUS) addresses.push_back(address);
+  for (uint32_t address = 0x0100; address <= 0x0128; address += 4) addresses.push_back(address);
+  for (uint32_t address = 0x0140; address <= 0x017C; address += 4) addresses.push_back(address);
+  for (uint32_t address = 0x0200; address <= 0x028C; address += 4) addresses.push_back(address);
+  for (uint32_t address = 0x0300; address <= 0x07FC; address += 4) addresses.push_back(address);
+  for (uint32_t address = 0x0800; address <= 0x087C; address += 4) addresses.push_back(address);
+  return addresses;
+}
+
+// Table words of one bank: the list's own entries, then a pattern to the end of the table
+uint32_t table_word(const jbf::Config& config, unsigned entry, uint32_t salt) {
+  if (entry < config.firing_count) return firing_word(config.firing[entry]);
+  uint32_t x = (entry + 1) * 0x9E3779B1u ^ salt;
+  x ^= x >> 15;
+  x *= 0x2C1B3C6Du;
+  return x ^ (x >> 12);
+}
+
+void load_table(Env& env, const jbf::Config& config, uint32_t salt) {
+  for (unsigned f = 0; f < 1024; f++) env.write(JBF_FIRING(f), table_word(config, f, salt));
+}
+
+bool copy_busy(Env& env) { return (env.read(JBF_STATUS) & JBF_STATUS_COPY_BUSY_MASK) != 0; }
+
+// Request a swap of an idle scan and poll until its copy-back shows; returns the cycles from the
+// request's completion to the first read that saw COPY_BUSY, or -1
+int64_t swap_idle(Env& env) {
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  uint64_t done = env.cycle_count;
+  while (env.cycle_count - done < 32) {
+    uint64_t setup = env.cycle_count;
+    if (copy_busy(env)) return int64_t(setup - done);
+  }
+  return -1;
+}
+
+// Poll STATUS back to back through one copy-back and bound its length from the polls
+struct CopyTiming {
+  int64_t first_busy = -1;
+  int64_t last_busy = -1;
+  int64_t first_idle = -1;
+  int64_t shortest() const { return last_busy - first_busy + 1; }
+};
+
+CopyTiming time_copy(Env& env, uint64_t limit) {
+  CopyTiming timing;
+  uint64_t start = env.cycle_count;
+  while (env.cycle_count - start < limit) {
+    int64_t setup = int64_t(env.cycle_count);
+    bool busy = copy_busy(env);
+    if (busy && timing.first_busy < 0) timing.first_busy = setup;
+    if (busy) timing.last_busy = setup;
+    if (!busy && timing.first_busy >= 0) {
+      timing.first_idle = setup;
+      break;
+    }
+  }
+  return timing;
+}
+
+}  // namespace
+
+// Register and table accesses during the copy-back after a swap, and its length against the bound
+void test_stream_copyback(Env& env, const Args& args) {
+  const int64_t bound = args.number("bound", 264);
+  TapLog& tap = tap_log();
+  tap.cycle = &env.cycle_count;
+  jbf::Config list_a = control_list(4, 40, 0);
+  jbf::Config list_b = control_list(3, 48, 1);
+  ScanCheck scan(env);
+  scan.lists = {list_a, list_b};
+  scan.start(list_a, 3000, 200);
+  wait_swap_done(scan);
+  const uint32_t salt_a = 0x5A5A0000u, salt_b = 0x0000A5A5u;
+
+  // Banks: A active, B in the shadow; a read during the copy-back must see B, never the stale A
+  load_tables(env, list_a);
+  load_table(env, list_a, salt_a);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  wait_swap_done(scan);
+  const unsigned entries[] = {0, 1, 2, 511, 1023};
+  const jbf::Config* lists[] = {&list_b, &list_a};
+  const uint32_t salts[] = {salt_b, salt_a};
+  for (size_t k = 0; k < std::size(entries); k++) {
+    const jbf::Config& next = *lists[k % 2];
+    uint32_t salt = salts[k % 2];
+    load_tables(env, next);
+    load_table(env, next, salt);
+    int64_t latency = swap_idle(env);
+    std::printf("stream: swap of the idle scan seen on COPY_BUSY %lld cycles after the request\n",
+                static_cast<long long>(latency));
+    env.expect(latency >= 0, "no copy-back within 32 cycles of a swap of an idle scan");
+    unsigned waits = 0;
+    bool slverr = false;
+    uint32_t value = env.read(JBF_FIRING(entries[k]), &slverr, &waits);
+    uint64_t done = env.cycle_count;
+    bool still_busy = copy_busy(env);
+    uint32_t expected = table_word(next, entries[k], salt);
+    std::printf("stream: entry %u read during the copy-back waited %u cycles, 0x%08X (new list 0x%08X)\n",
+                entries[k], waits, value, expected);
+    env.expect(value == expected && !slverr, "entry %u read 0x%08X during the copy-back, the new list has 0x%08X",
+               entries[k], value, expected);
+    env.expect(!still_busy, "the read of entry %u completed at cycle %llu with COPY_BUSY still high", entries[k],
+               static_cast<unsigned long long>(done));
+    env.expect(waits > 100, "the read of entry %u waited only %u cycles", entries[k], waits);
+    wait_swap_done(scan);
+  }
+
+  // A full-strobe write waits and lands after the copy-back; a partial one fails at once
+  const unsigned written = 700, partial = 701;
+  uint32_t before_partial = table_word(list_b, partial, salt_b);
+  load_tables(env, list_b);
+  load_table(env, list_b, salt_b);
+  swap_idle(env);
+  unsigned waits = 0;
+  bool slverr = env.write(JBF_FIRING(partial), 0x12345678u, 0x3, &waits);
+  env.expect(slverr && waits == 0, "partial-strobe table write in the copy-back: PSLVERR %d after %u waits", slverr,
+             waits);
+  slverr = env.write(JBF_FIRING(written), 0xCAFE0001u, 0xF, &waits);
+  bool still_busy = copy_busy(env);
+  env.expect(!slverr && waits > 100 && !still_busy, "table write in the copy-back: PSLVERR %d after %u waits, "
+             "COPY_BUSY %d after it", slverr, waits, still_busy);
+  wait_swap_done(scan);
+  uint32_t value = env.read(JBF_FIRING(written));
+  env.expect(value == 0xCAFE0001u, "entry %u reads 0x%08X after a write during the copy-back", written, value);
+  value = env.read(JBF_FIRING(partial));
+  env.expect(value == before_partial, "entry %u reads 0x%08X after a partial write, 0x%08X before", partial, value,
+             before_partial);
+  env.write(JBF_FIRING(written), table_word(list_b, written, salt_b));
+
+  // Every other register reads as before, with no wait state, in chunks that fit one copy-back
+  std::vector<uint32_t> addresses = register_addresses();
+  std::vector<uint32_t> expected(addresses.size());
+  for (size_t k = 0; k < addresses.size(); k++) expected[k] = env.read(addresses[k]);
+  for (unsigned f = 0; f < list_b.firing_count; f++) {
+    size_t s = list_b.firing[f].scan_index;
+    uint32_t word0 = env.read(JBF_SCAN_WORD0(s));
+    env.expect(word0 == scan_word0(list_b.scan[s]), "scan word 0 of entry %zu reads 0x%08X", s, word0);
+  }
+  size_t checked = 0, chunk = 90;
+  for (size_t first = 0; first < addresses.size(); first += chunk) {
+    swap_idle(env);
+    uint32_t status = env.read(JBF_STATUS);
+    env.expect((status & JBF_STATUS_COPY_BUSY_MASK) && !(status & JBF_STATUS_SWAP_PENDING_MASK),
+               "STATUS 0x%08X at the start of the copy-back", status);
+    for (size_t k = first; k < std::min(addresses.size(), first + chunk); k++) {
+      bool error = false;
+      unsigned count = 0;
+      uint32_t read = env.read(addresses[k], &error, &count);
+      env.expect(read == expected[k] && !error && count == 0,
+                 "register 0x%04X reads 0x%08X after %u waits in the copy-back, 0x%08X before", addresses[k], read,
+                 count, expected[k]);
+      checked++;
+    }
+    status = env.read(JBF_STATUS);
+    env.expect((status & JBF_STATUS_COPY_BUSY_MASK) != 0, "the copy-back ended before the chunk from 0x%04X was read",
+               addresses[first]);
+    wait_swap_done(scan);
+  }
+  std::printf("stream: %zu register reads inside copy-backs\n", checked);
+
+  // A register write in the copy-back takes effect with no wait
+  swap_idle(env);
+  env.write(JBF_READ_LAG, 0x5A5, 0xF, &waits);
+  value = env.read(JBF_READ_LAG);
+  env.expect(waits == 0 && value == 0x5A5 && copy_busy(env), "READ_LAG write in the copy-back: %u waits, reads 0x%X",
+             waits, value);
+  env.write(JBF_READ_LAG, expected[std::find(addresses.begin(), addresses.end(), JBF_READ_LAG) - addresses.begin()]);
+  wait_swap_done(scan);
+
+  // A swap requested in the copy-back of an idle scan is applied once it ends
+  swap_idle(env);
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  uint32_t status = env.read(JBF_STATUS);
+  env.expect((status & JBF_STATUS_COPY_BUSY_MASK) && (status & JBF_STATUS_SWAP_PENDING_MASK),
+             "STATUS 0x%08X after a second request in the copy-back", status);
+  size_t rises = tap.copy_rise.size();
+  CopyTiming first_copy = time_copy(env, 2000);
+  env.run_until([&] { return tap.copy_rise.size() > rises; }, 400, "the copy-back of the second request");
+  status = env.read(JBF_STATUS);
+  env.expect((status & JBF_STATUS_COPY_BUSY_MASK) && !(status & JBF_STATUS_SWAP_PENDING_MASK),
+             "STATUS 0x%08X after the second request was applied", status);
+  wait_swap_done(scan);
+  std::printf("stream: the request made in the copy-back was applied %lld cycles after it ended\n",
+              static_cast<long long>(tap.copy_rise.back() - first_copy.first_idle));
+
+  // Copy-backs of an idle scan, then of swaps applied at frame boundaries while lines fire
+  std::vector<int64_t> shortest;
+  for (int k = 0; k < 4; k++) {
+    env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+    shortest.push_back(time_copy(env, 2000).shortest());
+  }
+  std::printf("stream: idle copy-backs seen on STATUS for at least %lld, %lld, %lld and %lld cycles\n",
+              static_cast<long long>(shortest[0]), static_cast<long long>(shortest[1]),
+              static_cast<long long>(shortest[2]), static_cast<long long>(shortest[3]));
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  for (int k = 0; k < 6; k++) {
+    Position now = position(env);
+    env.cycle(uint64_t(env.rng() % 2000));
+    env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+    env.run_until([&] { return copy_busy(env) || (scan.status() & JBF_STATUS_SWAP_PENDING_MASK) == 0; }, 400000,
+                  "the swap");
+    CopyTiming timing = time_copy(env, 2000);
+    shortest.push_back(timing.shortest());
+    std::printf("stream: swap requested after line %u.%u, copy-back seen on STATUS for at least %lld cycles\n",
+                now.frame, now.firing, static_cast<long long>(timing.shortest()));
+  }
+  env.write(JBF_CTRL, 0);
+  finish(scan);
+
+  // Lengths against the bound: from STATUS at two-cycle resolution, and exactly from the net
+  for (int64_t length : shortest)
+    env.expect(length <= bound, "COPY_BUSY read high over %lld cycles, the bound is %lld",
+               static_cast<long long>(length), static_cast<long long>(bound));
+  int64_t longest = 0, briefest = INT64_MAX;
+  for (size_t k = 0; k < std::min(tap.copy_rise.size(), tap.copy_fall.size()); k++) {
+    int64_t length = tap.copy_fall[k] - tap.copy_rise[k];
+    longest = std::max(longest, length);
+    briefest = std::min(briefest, length);
+  }
+  std::printf("stream_copyback: %zu copy-backs of %lld to %lld cycles, %zu timed on STATUS (longest at least %lld)\n",
+              tap.copy_fall.size(), static_cast<long long>(briefest), static_cast<long long>(longest),
+              shortest.size(), static_cast<long long>(*std::max_element(shortest.begin(), shortest.end())));
+  env.expect(!tap.copy_fall.empty(), "no copy-back seen");
+  env.expect(longest <= bound && briefest >= 258, "copy-backs of %lld to %lld cycles, specified 258 to %lld",
+             static_cast<long long>(briefest), static_cast<long long>(longest), static_cast<long long>(bound));
+}
+
 static Registration swap("stream_swap", test_stream_swap);
+static Registration copyback("stream_copyback", test_stream_copyback);
+static Registration swap_twice("stream_swap_twice", test_stream_swap_twice);
 static Registration backpressure("stream_backpressure", test_stream_backpressure);
 
 }  // namespace tb
