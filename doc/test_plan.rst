@@ -52,7 +52,10 @@ Test names are the directory and the name in its list, for example
      - ``tb``: usecase_sector; usecase_sector_30cm (long run); ``unit/delay``
        delay_phased, delay_full_depth, delay_sector_edge
    * - Use case 3: plane and diverging waves, swap in mid-scan
-     - ``tb``: usecase_plane, usecase_diverging, stream_swap, ctl_abort_swap;
+     - ``tb``: usecase_plane, usecase_diverging, stream_swap, stream_swap_twice,
+       stream_swap_twice_gap (two requests in one frame make one swap),
+       stream_copyback (every register and table access during the copy-back,
+       and its length against the specified bound), ctl_abort_swap;
        usecase_plane_16, usecase_diverging_16, stream_swap_long (long runs);
        ``unit/seq`` seq_swap, seq_swap_freeze, seq_swap_drop
    * - Curved arrays
@@ -66,7 +69,11 @@ Test names are the directory and the name in its list, for example
        fault_missing_3, fault_lost, fault_overflow, fault_skew_*,
        fault_disagree_ahead, fault_disagree_behind, fault_reacquire,
        fault_reacquire_command, fault_disagree_first_ahead,
-       fault_disagree_first_behind, acquire_residue_0 to acquire_residue_3;
+       fault_disagree_first_behind, acquire_residue_0 to acquire_residue_3,
+       receive_overflow (refused frames on consecutive frame edges, each
+       pulse against the model), receive_stuck (a lane stuck on one index
+       never rejoins), receive_recover (a recovered lane rejoins after the
+       specified run);
        ``unit/afe`` (37 tests against an independent model of the receive
        front)
    * - Resets of each domain alone, in mid-traffic, and an access in the first
@@ -89,7 +96,15 @@ Test names are the directory and the name in its list, for example
        directivity, gain saturation
      - ``tb``: random_seed_1 to random_seed_4, random_map_dead,
        random_window_rect, random_window_hann, random_window_tukey,
-       random_directivity, random_gain_saturation; random_long_* (long runs)
+       random_directivity, random_gain_saturation, random_truncate_1 and
+       random_truncate_2 (a stall that truncates packets); random_long_*
+       (long runs). Each runs point echoes at -6 dBFS and speckle at -20 dBFS
+       RMS, with the output gain at -1 dBFS, and checks its worst line and
+       beam against the double-precision model at 70 dB
+   * - Two identical firings give identical output
+     - ``tb``: repeat_firing, repeat_firing_odd (NCO phases half a turn
+       apart), repeat_firing_5mhz (NCO phases that differ, bit-exact against
+       the model only)
    * - Demodulator and its filters
      - ``unit/demod`` (bit-exact against an independent model, and the
        frequency response from 1 to 10 MHz)
