@@ -267,9 +267,14 @@ void test_random_config(Env& env, const Args& args) {
   for (Scatterer& point : points) point.amplitude *= point_peak / std::max(point_level.peak, 1e-9);
   std::vector<Scatterer> cloud;
   if (args.number("speckle", 1)) {
-    cloud = speckle_cloud(config, env.rng, unsigned(args.number("speckle_limit", 4000)));
-    FieldLevel cloud_level = field_level(config, scene, cloud);
-    double scale = kFullScale * std::pow(10.0, kSpeckleRmsDbfs / 20.0) / std::max(cloud_level.rms, 1e-9);
+    cloud = speckle_cloud(config, env.rng, unsigned(args.number("speckle_limit", 2000)));
+
+    // Probe the level on a share of the cloud; random amplitudes add as powers
+    size_t probed = std::min<size_t>(cloud.size(), 250);
+    std::vector<Scatterer> share(cloud.begin(), cloud.begin() + probed);
+    FieldLevel cloud_level = field_level(config, scene, share);
+    double rms = cloud_level.rms * std::sqrt(double(cloud.size()) / double(std::max<size_t>(probed, 1)));
+    double scale = kFullScale * std::pow(10.0, kSpeckleRmsDbfs / 20.0) / std::max(rms, 1e-9);
     for (Scatterer& scatterer : cloud) scatterer.amplitude *= scale;
   }
   scene.scatterers = points;
@@ -304,6 +309,7 @@ void test_random_config(Env& env, const Args& args) {
     scan.lists = {config};
   }
   std::printf("random: output gain 0x%04X\n", config.out_gain);
+  std::fflush(stdout);
   scan.start(config, tone, noise);
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
 
@@ -366,9 +372,15 @@ void test_random_config(Env& env, const Args& args) {
     for (size_t b = 0; b < beams.size(); b++) {
       if (beams[b].signal <= 0.0) continue;
       if (beams[b].db() < worst_snr) {
+        // Give the beam's level and the SNR that the output rounding alone would leave
+        size_t count = (i.size() + beams.size() - 1 - b) / beams.size();
+        double rms = std::sqrt(beams[b].signal / double(std::max<size_t>(count, 1)));
+        double rounding = 10.0 * std::log10(beams[b].signal / (double(count) * 2.0 / 12.0));
         worst_snr = beams[b].db();
-        worst_where = "line " + std::to_string(record.frame) + "." + std::to_string(record.firing) + " beam " +
-                      std::to_string(b);
+        char text[160];
+        std::snprintf(text, sizeof(text), "line %u.%u beam %zu, RMS %.0f LSB, output rounding alone %.1f dB",
+                      record.frame, record.firing, b, rms, rounding);
+        worst_where = text;
       }
     }
   }
