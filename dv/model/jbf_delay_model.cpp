@@ -1,6 +1,7 @@
 // Receive delays and beam geometry
 
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <stdexcept>
 
@@ -77,6 +78,53 @@ SinCos sincos_unit(int angle_in) {
   }
 }
 
+struct BeamExcess {
+  int64_t high;  // receive term from above
+  int64_t low;   // receive and transmit terms from below
+};
+
+// Bounds of R - s and T - s over every pair of one beam that the F-number test can admit
+BeamExcess beam_excess(const Config& config, int64_t origin_x, int64_t origin_z, SinCos beam, SinCos relative,
+                       int64_t along, int64_t across, bool focused, unsigned depth) {
+  int64_t last = config.element_last & 127;
+  int64_t end_x[2] = {config.element_x[0], config.element_x[last]};
+  int64_t end_z[2] = {config.element_z[0], config.element_z[last]};
+  int64_t x_low = std::min(end_x[0], end_x[1]);
+  int64_t x_high = std::max(end_x[0], end_x[1]);
+  int64_t z_high = std::max<int64_t>({end_z[0], end_z[1], 0});
+  int64_t fn = config.fnumber;
+  int64_t sine = std::abs(beam.sin);
+
+  // Largest receive excess at the array ends
+  int64_t centre = config.array_type == kCurved ? origin_x : std::clamp(origin_x, x_low, x_high);
+  int64_t outside = std::abs(origin_x - centre);
+  int64_t height = std::max({std::abs(origin_z - end_z[0]), std::abs(origin_z - end_z[1]), std::abs(origin_z)});
+  int64_t base = fn * fn * 65536 + (int64_t{1} << 22);
+  int64_t ratio_out = isqrt64(uint64_t(base + ((fn * sine + 3) >> 2))) + 1 - 256 * fn;
+  int64_t tilt = (fn * sine) >> 7;
+  int64_t ratio_in = std::max<int64_t>(isqrt64(uint64_t(base - ((tilt * tilt) >> 14))) + 1 - 256 * fn, 0);
+  int64_t end_term = 0;
+  int64_t projection = INT64_MAX;
+  for (int j = 0; j < 2; j++) {
+    int64_t eta = centre - end_x[j];
+    int64_t ratio = eta * beam.sin >= 0 ? ratio_out : ratio_in;
+    end_term = std::max(end_term, (ratio * std::abs(eta) + 2047) >> 11);
+    projection = std::min(projection, ((origin_x - end_x[j]) * beam.sin) >> 22);
+  }
+
+  // Smallest transmit excess, at the deepest sample
+  int64_t deepest = 256 * (int64_t(run_length(depth, config.decim_log2)) - 1);
+  int64_t slope = (int64_t{1} << 22) - relative.cos;
+  if (focused) slope += std::abs(relative.sin);
+  int64_t transmit_low = along - ((deepest * slope) >> 22) - 1;
+  if (focused) transmit_low -= across;
+
+  BeamExcess out;
+  out.high = outside + height + end_term + 16;
+  out.low = projection + std::min<int64_t>(0, origin_z - z_high) - 16 + transmit_low;
+  return out;
+}
+
 struct LineGeometry::State {
   unsigned beams = 1;
   int64_t cb_base = 0;  // 32 (t0 + sys_offset)
@@ -139,6 +187,8 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
 
   int64_t spread = 0;
   int64_t reach_past_focus = 0;
+  int64_t excess_high = INT64_MIN;
+  int64_t excess_low = INT64_MAX;
   bool focused = line.firing.mode == kFocused;
   for (unsigned b = 0; b < st.beams; b++) {
     int m = 2 * int(b) - (int(st.beams) - 1);
@@ -164,6 +214,11 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     int64_t reach_b = along + across + (side >> 22) + (side >> 28);
     if (focused) reach_past_focus = b == 0 ? reach_b : std::max(reach_past_focus, reach_b);
 
+    // Excess bounds of the beam's weighted pairs
+    BeamExcess excess = beam_excess(config, obx, obz, step, relative, along, across, focused, line.scan.depth);
+    excess_high = std::max(excess_high, excess.high);
+    excess_low = std::min(excess_low, excess.low);
+
     // Exact beam for the double-precision path
     double phi = curved ? double(wrap16(16 * o + m * sp)) : 0.0;
     double theta_exact = double(theta) / 128.0 * M_PI / 180.0;
@@ -174,16 +229,17 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     st.ideal_beam[b].direction = {std::sin(theta_exact), std::cos(theta_exact)};
   }
 
-  // Read lag
+  // Read lag from the upper bound, and the ring test from the lower one
   int64_t e0x = config.element_x[0], e0z = config.element_z[0];
   int64_t elx = config.element_x[config.element_last & 127], elz = config.element_z[config.element_last & 127];
-  int64_t reach = std::max(bound(st.origin_ix - e0x, st.origin_iz - e0z), bound(st.origin_ix - elx, st.origin_iz - elz));
-  int64_t lag = int64_t(config.read_lag) +
-                ((t0 + int64_t(config.sys_offset) + reach + spread + std::max(spread, reach_past_focus) +
-                  kDemodDelayFine + 511) >>
-                 9) +
-                4;
+  int64_t line_offset = t0 + int64_t(config.sys_offset);
+  int64_t upper = line_offset + excess_high + std::max(spread, reach_past_focus);
+  int64_t lower = line_offset + excess_low;
+  int64_t lag = int64_t(config.read_lag) + ((upper + kDemodDelayFine + 511) >> 9) + 4;
   read_lag_ = unsigned(std::clamp<int64_t>(lag, 16, 4095));
+  unfit_ = int64_t(read_lag_) - ((lower + kDemodDelayFine - 384) >> 9) > 254;
+  excess_upper_ = upper;
+  excess_lower_ = lower;
 
   st.cb_base = 32 * (t0 + int64_t(config.sys_offset));
   st.nco_phase = int64_t((uint64_t(config.nco_step) * uint64_t(4 * fire_round)) & 0xFFFF);

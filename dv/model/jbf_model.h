@@ -49,6 +49,7 @@ struct LineResult {
   std::vector<std::vector<double>> mixed_i;  // one per budget mask, same scale
   std::vector<std::vector<double>> mixed_q;
   bool out_of_window = false;
+  bool lag_range = false;  // the line's delay spread does not fit the echo ring
   bool saturated = false;
   bool uncertain = false;  // a weighted tap sits where the ring timing is not specified
   unsigned read_lag = 0;

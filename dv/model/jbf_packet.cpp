@@ -38,6 +38,7 @@ PacketTrailer decode_trailer(uint64_t data) {
   trailer.out_of_window = field(data, 19, 1);
   trailer.saturated = field(data, 20, 1);
   trailer.acquired = field(data, 21, 1);
+  trailer.lag_range = field(data, 22, 1);
   trailer.frame_index = field(data, 32, 16);
   trailer.firing_index = field(data, 48, 10);
   return trailer;
@@ -53,7 +54,7 @@ uint64_t encode_trailer(const PacketTrailer& trailer) {
   return place(trailer.sample_count, 0, 16) | place(trailer.truncated, 16, 1) |
          place(trailer.aborted, 17, 1) | place(trailer.lane_event, 18, 1) |
          place(trailer.out_of_window, 19, 1) | place(trailer.saturated, 20, 1) |
-         place(trailer.acquired, 21, 1) | place(trailer.frame_index, 32, 16) |
+         place(trailer.acquired, 21, 1) | place(trailer.lag_range, 22, 1) | place(trailer.frame_index, 32, 16) |
          place(trailer.firing_index, 48, 10);
 }
 
@@ -112,7 +113,7 @@ void PacketParser::close_packet(const Beat& beat) {
   const PacketTrailer& trailer = packet.trailer;
   const PacketHeader& header = packet.header;
 
-  if (field(beat.data, 22, 10) != 0) error("trailer bits 31:22 not zero", beat.cycle);
+  if (field(beat.data, 23, 9) != 0) error("trailer bits 31:23 not zero", beat.cycle);
   if (field(beat.data, 58, 6) != 0) error("trailer bits 63:58 not zero", beat.cycle);
   if (trailer.frame_index != header.frame_index) error("trailer frame index differs from header", beat.cycle);
   if (trailer.firing_index != header.firing_index)

@@ -32,6 +32,7 @@ struct PacketTrailer {
   bool out_of_window;
   bool saturated;
   bool acquired;
+  bool lag_range;
   unsigned frame_index;
   unsigned firing_index;
 };

@@ -176,6 +176,7 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
 
   LineGeometry geometry(config, line, plan.t0, fire_round);
   result.read_lag = geometry.read_lag();
+  result.lag_range = geometry.unfit();
   ApodTerms terms = apod_terms(config);
   unsigned beams = line.scan.beams;
   unsigned depth = unsigned(run_length(line.scan.depth, config.decim_log2));

@@ -126,6 +126,10 @@ class LineGeometry {
  public:
   LineGeometry(const Config& config, const Line& line, int64_t t0, int64_t fire_round);
   unsigned read_lag() const { return read_lag_; }
+  // The line's delay spread does not fit the echo ring (lag-range report)
+  bool unfit() const { return unfit_; }
+  int64_t excess_upper() const { return excess_upper_; }
+  int64_t excess_lower() const { return excess_lower_; }
   // Advance to output sample n (0, 1, 2 and so on) and fill every beam and pair
   void step(unsigned n);
   const BeamPoint& beam(unsigned b) const { return beams_[b]; }
@@ -138,6 +142,9 @@ class LineGeometry {
   int64_t t0_;
   int64_t fire_round_;
   unsigned read_lag_ = 0;
+  bool unfit_ = false;
+  int64_t excess_upper_ = 0;
+  int64_t excess_lower_ = 0;
   std::array<BeamPoint, 4> beams_{};
   std::array<std::array<PairGeometry, 128>, 4> pairs_{};
   std::shared_ptr<State> state_;
