@@ -3,9 +3,11 @@
 #include "lag_bound.h"
 
 #include <algorithm>
+#include <climits>
 #include <cstdlib>
 
 #include "../../model/jbf_fixed.h"
+#include "../../model/jbf_stages.h"
 
 namespace lag {
 
@@ -17,8 +19,8 @@ int64_t wrap16(int64_t angle) { return int64_t(int16_t(uint16_t(angle & 0xFFFF))
 int64_t rnd(int64_t q14) { return (q14 + (1 << 13)) >> 14; }
 
 int64_t norm_bound(int64_t dx, int64_t dz) {
-  int64_t a = std::llabs(dx);
-  int64_t b = std::llabs(dz);
+  int64_t a = std::abs(dx);
+  int64_t b = std::abs(dz);
   return std::max(a, b) + (std::min(a, b) >> 1);
 }
 
@@ -51,12 +53,20 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
   jbf::SinCos d = jbf::sincos_unit(int(beta));
   int64_t focus = 8192 * int64_t(line.firing.focus);
 
-  // Array ends, beam spread and reach past the focal plane
+  // Array ends and the F-number ratio terms
   int64_t last = config.element_last & 127;
-  int64_t ends = std::max(norm_bound(ox - config.element_x[0], oz - config.element_z[0]),
-                          norm_bound(ox - config.element_x[last], oz - config.element_z[last]));
+  int64_t x0 = config.element_x[0], z0 = config.element_z[0];
+  int64_t x1 = config.element_x[last], z1 = config.element_z[last];
+  int64_t x_lo = std::min(x0, x1), x_hi = std::max(x0, x1);
+  int64_t z_hi = std::max<int64_t>({z0, z1, 0});
+  int64_t fn = config.fnumber;
+  int64_t s_max = 256 * (int64_t(jbf::run_length(line.scan.depth, config.decim_log2)) - 1);
+  bool focused = line.firing.mode == jbf::kFocused;
+
   int64_t spread = 0;
   int64_t reach = 0;
+  int64_t upper = INT64_MIN;
+  int64_t lower = INT64_MAX;
   for (int64_t b = 0; b < beams; b++) {
     int64_t m = 2 * b - (beams - 1);
     int64_t bx, bz;
@@ -66,21 +76,48 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
     spread = std::max(spread, norm_bound(dx, dz));
     int64_t theta = curved ? wrap16(16 * o + m * sp + 32 * line.firing.angle)
                            : wrap16(32 * line.firing.angle + (phased ? m * sp : 0));
+    jbf::SinCos beam = jbf::sincos_unit(int(theta));
     jbf::SinCos relative = jbf::sincos_unit(int(wrap16(theta - beta)));
+
+    // Transmit terms
     int64_t along = ((dx * d.sin + dz * d.cos) >> 8) >> 14;
-    int64_t across = std::llabs((dx * d.cos - dz * d.sin) >> 22);
+    int64_t across = std::abs((dx * d.cos - dz * d.sin) >> 22);
     int64_t gap = std::max<int64_t>(focus - along, 0);
-    int64_t side = gap * std::llabs(relative.sin);
+    int64_t side = gap * std::abs(relative.sin);
     int64_t reach_b = along + across + (side >> 22) + (side >> 28);
-    if (line.firing.mode == jbf::kFocused) reach = b == 0 ? reach_b : std::max(reach, reach_b);
+    if (focused) reach = b == 0 ? reach_b : std::max(reach, reach_b);
+    int64_t k = (int64_t{1} << 22) - relative.cos + (focused ? std::abs(relative.sin) : 0);
+    int64_t transmit_low = along - ((s_max * k) >> 22) - 1 - (focused ? across : 0);
+
+    // Receive terms
+    int64_t rho = curved ? bx : std::clamp(bx, x_lo, x_hi);
+    int64_t w = std::abs(bx - rho);
+    int64_t zeta = std::max({std::abs(bz - z0), std::abs(bz - z1), std::abs(bz)});
+    int64_t sine = std::abs(beam.sin);
+    int64_t g_out = jbf::isqrt64(uint64_t((fn * fn << 16) + (int64_t{1} << 22) + ((fn * sine + 3) >> 2))) + 1 - 256 * fn;
+    int64_t u = (fn * sine) >> 7;
+    int64_t g_in = std::max<int64_t>(
+        0, jbf::isqrt64(uint64_t((fn * fn << 16) + (int64_t{1} << 22) - ((u * u) >> 14))) + 1 - 256 * fn);
+    int64_t h = 0;
+    int64_t across_low = INT64_MAX;
+    for (int64_t x_end : {x0, x1}) {
+      int64_t eta = rho - x_end;
+      int64_t g = eta * beam.sin >= 0 ? g_out : g_in;
+      h = std::max(h, (g * std::abs(eta) + 2047) >> 11);
+      across_low = std::min(across_low, ((bx - x_end) * beam.sin) >> 22);
+    }
+    int64_t receive_high = w + zeta + h + 16;
+    int64_t receive_low = across_low + std::min<int64_t>(0, bz - z_hi) - 16;
+    upper = std::max(upper, receive_high);
+    lower = std::min(lower, receive_low + transmit_low);
   }
 
-  out.largest = ends + spread + std::max(spread, reach);
-  out.smallest = -(ends + spread);
-  int64_t lag = int64_t(config.read_lag) +
-                ((t0 + int64_t(config.sys_offset) + out.largest + kDemodDelayFine + 511) >> 9) + 4;
+  out.largest = upper + std::max(spread, reach);
+  out.smallest = lower;
+  int64_t offset = t0 + int64_t(config.sys_offset);
+  int64_t lag = int64_t(config.read_lag) + ((offset + out.largest + kDemodDelayFine + 511) >> 9) + 4;
   out.read_lag = unsigned(std::clamp<int64_t>(lag, 16, 4095));
-  out.fits = true;
+  out.fits = int64_t(out.read_lag) - ((offset + out.smallest + kDemodDelayFine - 384) >> 9) <= 254;
   return out;
 }
 

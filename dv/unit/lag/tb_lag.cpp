@@ -246,6 +246,7 @@ class LineMaker {
 struct Tally {
   uint64_t lines = 0;
   uint64_t unfit = 0;
+  uint64_t unfit_losing = 0;  // reported lines whose exact delays do leave the ring
   uint64_t failures = 0;
   uint64_t pairs = 0;
   double worst_high = std::numeric_limits<double>::infinity();  // bound less the largest excess
@@ -297,6 +298,7 @@ int main(int argc, char** argv) {
 
     // Model against the text
     if (geometry.read_lag() != bound.read_lag) fail(tally, "the model's read lag differs from the text's", index, config, line);
+    if (geometry.unfit() == bound.fits) fail(tally, "the model's lag-range report differs from the text's", index, config, line);
     if (!bound.fits) tally.unfit++;
     if (truth.weighted == 0) continue;
 
@@ -307,6 +309,7 @@ int main(int argc, char** argv) {
     tally.worst_low = std::min(tally.worst_low, low);
     if (high < -kRoundingTolerance) fail(tally, "a weighted pair's excess is above the largest-excess bound", index, config, line);
     if (low < -kRoundingTolerance) fail(tally, "a weighted pair's excess is below the smallest-excess bound", index, config, line);
+    if (!bound.fits && (truth.late || truth.early)) tally.unfit_losing++;
     if (bound.fits) {
       tally.tightest_late = std::max(tally.tightest_late, truth.late_rounds);
       if (truth.late) fail(tally, "a line that fits has weighted taps past the newest index", index, config, line);
@@ -318,9 +321,9 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(tally.failures), tally.worst_high, tally.worst_low);
   }
 
-  std::printf("%s: %llu lines, %llu weighted pairs, %llu lines reported unfit\n", test.c_str(),
-              static_cast<unsigned long long>(tally.lines), static_cast<unsigned long long>(tally.pairs),
-              static_cast<unsigned long long>(tally.unfit));
+  std::printf("%s: %llu lines, %llu weighted pairs, %llu lines reported unfit, %llu of them losing pairs\n",
+              test.c_str(), static_cast<unsigned long long>(tally.lines), static_cast<unsigned long long>(tally.pairs),
+              static_cast<unsigned long long>(tally.unfit), static_cast<unsigned long long>(tally.unfit_losing));
   std::printf("%s: worst margin of the largest-excess bound %.2f fine units, of the smallest-excess bound %.2f fine "
               "units; latest tap of a fitting line %+.0f rounds from the newest held index\n",
               test.c_str(), tally.worst_high, tally.worst_low, tally.tightest_late);
