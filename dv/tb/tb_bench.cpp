@@ -373,6 +373,8 @@ void Bench::on_packet(const jbf::Packet& packet) {
              trailer.out_of_window, result.out_of_window);
   env.expect(trailer.saturated == result.saturated, "packet %zu saturated flag %d, model %d", index,
              trailer.saturated, result.saturated);
+  env.expect(trailer.lag_range == result.lag_range, "packet %zu lag-range flag %d, model %d", index,
+             trailer.lag_range, result.lag_range);
   size_t count = std::min(packet.i.size(), result.i.size());
   env.expect(packet.i.size() == result.i.size(), "packet %zu has %zu samples, model %zu", index, packet.i.size(),
              result.i.size());

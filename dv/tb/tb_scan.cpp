@@ -372,6 +372,8 @@ void ScanCheck::judge(size_t index) {
                  trailer.saturated, chosen_result.saturated);
       env.expect(trailer.out_of_window == chosen_result.out_of_window, "packet %zu out-of-window flag %d, model %d",
                  index, trailer.out_of_window, chosen_result.out_of_window);
+      env.expect(trailer.lag_range == chosen_result.lag_range, "packet %zu lag-range flag %d, model %d", index,
+                 trailer.lag_range, chosen_result.lag_range);
     }
     if (firing && check_pulses)
       check_firing(env, lists[record.list], make_line(lists[record.list], header.frame_index, header.firing_index),
