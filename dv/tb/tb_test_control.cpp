@@ -51,6 +51,12 @@ void fill_table(jbf::Config& config, uint32_t salt) {
   }
 }
 
+// Acquire and program one list, with a tone and noise on every channel
+void start_scan(ScanCheck& scan, const jbf::Config& list) {
+  scan.lists = {list};
+  scan.start(list, 3000, 200);
+}
+
 uint32_t err_clear(Env& env) {
   uint32_t err = env.read(JBF_ERR);
   env.write(JBF_ERR, JBF_ERR_ALL_MASK);
@@ -69,8 +75,7 @@ void finish(ScanCheck& scan) {
 void test_ctl_trigger(Env& env, const Args&) {
   jbf::Config list = control_list(4, 48, 0);
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
   uint64_t pri = pri_cycles(list);
 
   // Run on the trigger with no edge
@@ -147,8 +152,7 @@ void test_ctl_pri_stretch(Env& env, const Args&) {
   jbf::Config list = control_list(4, 48, 0);
   for (jbf::ScanEntry& entry : list.scan) entry.pri = 1;
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
   err_clear(env);
 
   // Poll and clear PRI_STRETCH through one frame
@@ -191,8 +195,7 @@ void test_ctl_pri_stretch(Env& env, const Args&) {
 void test_ctl_freeze(Env& env, const Args&) {
   jbf::Config list = control_list(6, 48, 1);
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
   uint64_t pri = pri_cycles(list);
 
   // Freeze while line 0.1 receives
@@ -242,8 +245,7 @@ void test_ctl_freeze(Env& env, const Args&) {
 void test_ctl_single_run(Env& env, const Args&) {
   jbf::Config list = control_list(3, 48, 0);
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
   uint64_t pri = pri_cycles(list);
 
   // Scan one frame on CMD.SINGLE
@@ -288,8 +290,7 @@ void test_ctl_single_run(Env& env, const Args&) {
 void test_ctl_abort(Env& env, const Args&) {
   jbf::Config list = control_list(4, 48, 0);
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
   uint64_t pri = pri_cycles(list);
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
 
@@ -359,8 +360,7 @@ void test_ctl_abort_sweep(Env& env, const Args& args) {
   int to = int(args.number("to", -60));
   jbf::Config list = control_list(2, 48, 0);
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
   uint64_t pri = pri_cycles(list);
   env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
   size_t fired = 0;
@@ -522,8 +522,7 @@ void test_ctl_invalid(Env& env, const Args&) {
 void test_ctl_table_access(Env& env, const Args& args) {
   jbf::Config list = control_list(4, 48, 0);
   ScanCheck scan(env);
-  scan.lists = {list};
-  scan.start(list, 3000, 200);
+  start_scan(scan, list);
 
   // Access the shadow while scanning
   std::printf("ctl_table_access: shadow accesses while scanning\n");

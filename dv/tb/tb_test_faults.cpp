@@ -82,6 +82,15 @@ void wait_into_line(Env& env, Bench& bench, size_t index, uint64_t cycles) {
   env.cycle(cycles);
 }
 
+// Pick the line after the first as the one a fault will mark, and check every line before it in full
+size_t mark_next_line(Env& env, Bench& bench) {
+  wait_into_line(env, bench, 1, 1500);
+  size_t marked = bench.firings_seen - 1;
+  bench.policy.assign(marked, Bench::kCheckAll);
+  bench.policy.push_back(Bench::kLaneEventChecked);
+  return marked;
+}
+
 // Flags against the model's events, and no stray error
 void check_flags(Env& env, const EventCount& since) {
   print_events(env, since);
@@ -112,6 +121,14 @@ void check_event_placement(Env& env, Bench& bench, const EventCount& since, size
   }
 }
 
+// Run two lines past the marked one, stop, and check the flags and where the events fell
+void stop_after_marked(Env& env, Bench& bench, const EventCount& before, size_t marked, const char* what) {
+  env.run_until([&] { return env.parser.packets.size() >= marked + 3; }, 800000, what);
+  env.write(JBF_CTRL, 0);
+  check_flags(env, before);
+  check_event_placement(env, bench, before, marked);
+}
+
 void check_samples(Env& env, Bench& bench) {
   std::printf("faults: %llu samples compared, %llu differ from the bit-exact model\n",
               static_cast<unsigned long long>(bench.samples_compared),
@@ -136,19 +153,13 @@ void test_fault_slip(Env& env, const Args& args) {
   Bench bench(env);
   start_traffic(env, bench, config);
 
-  wait_into_line(env, bench, 1, 1500);
-  size_t marked = bench.firings_seen - 1;
-  bench.policy.assign(marked, Bench::kCheckAll);
-  bench.policy.push_back(Bench::kLaneEventChecked);
+  size_t marked = mark_next_line(env, bench);
   EventCount before = snapshot(env);
   std::printf("faults: lane %d slips %s by a frame at cycle %llu, inside line %zu\n", lane,
               direction > 0 ? "late" : "early", static_cast<unsigned long long>(env.cycle_count), marked);
   env.frontends.lanes[lane].lag += direction > 0 ? 1 : -1;
 
-  env.run_until([&] { return env.parser.packets.size() >= marked + 3; }, 800000, "lines after the slip");
-  env.write(JBF_CTRL, 0);
-  check_flags(env, before);
-  check_event_placement(env, bench, before, marked);
+  stop_after_marked(env, bench, before, marked, "lines after the slip");
   unsigned slips = lane_total(env.afe_slip, before.slip, lane);
   unsigned missing = lane_total(env.afe_missing, before.missing, lane);
   if (direction > 0)
@@ -168,10 +179,7 @@ void test_fault_missing(Env& env, const Args& args) {
   Bench bench(env);
   start_traffic(env, bench, config);
 
-  wait_into_line(env, bench, 1, 1500);
-  size_t marked = bench.firings_seen - 1;
-  bench.policy.assign(marked, Bench::kCheckAll);
-  bench.policy.push_back(Bench::kLaneEventChecked);
+  size_t marked = mark_next_line(env, bench);
   EventCount before = snapshot(env);
   int64_t skip = env.now / kFrameTicks + 4;
   env.frontends.lanes[lane].skip_first = skip;
@@ -179,10 +187,7 @@ void test_fault_missing(Env& env, const Args& args) {
   std::printf("faults: lane %d leaves out %d frames from frame %lld, inside line %zu\n", lane, count,
               static_cast<long long>(skip), marked);
 
-  env.run_until([&] { return env.parser.packets.size() >= marked + 3; }, 800000, "lines after the gap");
-  env.write(JBF_CTRL, 0);
-  check_flags(env, before);
-  check_event_placement(env, bench, before, marked);
+  stop_after_marked(env, bench, before, marked, "lines after the gap");
   unsigned missing = lane_total(env.afe_missing, before.missing, lane);
   env.expect(missing == unsigned(count), "%d frames left out, model raises %u MISSING", count, missing);
   check_samples(env, bench);
@@ -198,10 +203,7 @@ void test_fault_lost(Env& env, const Args& args) {
   uint32_t acquisitions = env.read(JBF_ACQ_COUNT);
 
   // Lost under line 1, back once that line has ended
-  wait_into_line(env, bench, 1, 1500);
-  size_t marked = bench.firings_seen - 1;
-  bench.policy.assign(marked, Bench::kCheckAll);
-  bench.policy.push_back(Bench::kLaneEventChecked);
+  size_t marked = mark_next_line(env, bench);
   EventCount before = snapshot(env);
   drive.index_shift = 40;
   std::printf("faults: lane %d jumps 40 frames ahead inside line %zu\n", lane, marked);
@@ -266,20 +268,14 @@ void test_fault_overflow(Env& env, const Args& args) {
   start_traffic(env, bench, config);
   LaneDrive& drive = env.frontends.lanes[lane];
 
-  wait_into_line(env, bench, 1, 1500);
-  size_t marked = bench.firings_seen - 1;
-  bench.policy.assign(marked, Bench::kCheckAll);
-  bench.policy.push_back(Bench::kLaneEventChecked);
+  size_t marked = mark_next_line(env, bench);
   EventCount before = snapshot(env);
   drive.index_shift = ahead;
   std::printf("faults: lane %d runs %d frames ahead inside line %zu\n", lane, ahead, marked);
   env.cycle(16 * 24);
   drive.index_shift = 0;
 
-  env.run_until([&] { return env.parser.packets.size() >= marked + 3; }, 800000, "lines after the overflow");
-  env.write(JBF_CTRL, 0);
-  check_flags(env, before);
-  check_event_placement(env, bench, before, marked);
+  stop_after_marked(env, bench, before, marked, "lines after the overflow");
   env.expect(lane_total(env.afe_overflow, before.overflow, lane) > 0, "the model saw no refused frame");
   check_samples(env, bench);
 }

@@ -1,0 +1,341 @@
+// Imaging scenarios of the use-case and read-lag tests
+
+#include "tb_scenario.h"
+
+#include <algorithm>
+#include <chrono>
+#include <cmath>
+#include <string>
+#include <vector>
+
+#include "../../sw/jbf_regs.h"
+#include "../checkers/jbf_checker_model.h"
+#include "tb_program.h"
+
+namespace tb {
+
+// Probe-independent settings: two half-cycles at the centre frequency
+jbf::Config base_config(double centre_mhz) {
+  jbf::Config config;
+  config.nco_step = uint16_t(std::lround(centre_mhz * 1e6 / jbf::kRfRate * 65536.0));
+  config.fnumber = 0x20;
+  config.window = jbf::kHann;
+  config.decim_log2 = 0;
+  config.out_gain = 0x0100;
+  jbf::Pattern& pattern = config.pattern[0];
+  pattern.half_cycle = unsigned(std::lround(600.0 / centre_mhz / 2.0));
+  pattern.length = 2;
+  pattern.level[0] = 1;
+  pattern.level[1] = 2;
+  pattern.centroid = pattern.half_cycle;
+  config.firing_count = 0;
+  return config;
+}
+
+// Linear array of 128 elements
+jbf::Config linear_probe(double pitch_fine, double centre_mhz) {
+  jbf::Config config = base_config(centre_mhz);
+  config.array_type = jbf::kLinear;
+  config.element_last = 127;
+  for (int e = 0; e < 128; e++) config.element_x[e] = int32_t(std::lround((e - 63.5) * pitch_fine));
+  return config;
+}
+
+// Phased array of 64 elements at half a wavelength; the upper 64 slots carry the same elements again
+jbf::Config phased_probe(double centre_mhz) {
+  jbf::Config config = base_config(centre_mhz);
+  config.array_type = jbf::kPhased;
+  config.element_last = 63;
+  double pitch = 0.5 * 128.0 * jbf::kRfRate / (centre_mhz * 1e6);
+  for (int e = 0; e < 64; e++) config.element_x[e] = int32_t(std::lround((e - 31.5) * pitch));
+  for (int slot = 0; slot < 128; slot++) config.channel_map[slot] = uint8_t(slot % 64);
+  config.fnumber = 0x10;
+  return config;
+}
+
+// Curved array of 128 elements on an arc around (0, -R)
+jbf::Config curved_probe(double radius_mm, double pitch_mm, double centre_mhz) {
+  jbf::Config config = base_config(centre_mhz);
+  config.array_type = jbf::kCurved;
+  config.element_last = 127;
+  config.curve_radius = uint32_t(fine(radius_mm));
+  double radius = config.curve_radius;
+  for (int e = 0; e < 128; e++) {
+    double arc = (e - 63.5) * pitch_mm / radius_mm;
+    config.element_x[e] = int32_t(std::lround(radius * std::sin(arc)));
+    config.element_z[e] = int32_t(std::lround(radius * std::cos(arc) - radius));
+  }
+  return config;
+}
+
+jbf::ScanEntry scan_entry(unsigned beams, unsigned spacing, unsigned depth, int tx_angle) {
+  jbf::ScanEntry scan;
+  scan.beams = beams;
+  scan.mla_spacing = spacing;
+  scan.depth = depth;
+  scan.pattern = 0;
+  scan.pri = 0;
+  scan.tx_angle = tx_angle;
+  return scan;
+}
+
+jbf::FiringEntry firing_entry(unsigned mode, unsigned scan_index, int origin, int angle, unsigned focus) {
+  jbf::FiringEntry entry;
+  entry.mode = mode;
+  entry.scan_index = scan_index;
+  entry.origin = origin;
+  entry.angle = angle;
+  entry.focus = focus;
+  return entry;
+}
+
+// Focused shot along z on the same probe, for SYS_OFFSET and frame alignment
+jbf::Config calibration_for(const jbf::Config& probe, double focus_mm) {
+  jbf::Config config = probe;
+  config.read_lag = 0;
+  config.tx_aperture = 0;
+  config.dead.fill(false);
+  config.fnumber = 0x20;
+  config.window = jbf::kHann;
+  config.cos_limit = 0;
+  config.scan = {};
+  config.scan[0] = scan_entry(1, 0, 256);
+  config.firing.assign(1, firing_entry(jbf::kFocused, 0, 0, 0, focus_units(focus_mm)));
+  config.firing_count = 1;
+  return config;
+}
+
+void add_polar_points(std::vector<Scatterer>& scatterers, double origin_mm, const std::vector<double>& degrees,
+                      const std::vector<double>& ranges_mm, unsigned depth) {
+  double deepest = depth * 256.0 / kFinePerMm;
+  for (double angle : degrees)
+    for (double range : ranges_mm) {
+      if (range > deepest - 2.0) continue;
+      double radians = angle * M_PI / 180.0;
+      scatterers.push_back({(origin_mm + range * std::sin(radians)) * kFinePerMm, range * std::cos(radians) * kFinePerMm,
+                            1.0});
+    }
+}
+
+namespace {
+
+// The newest index of a channel that a pair of slot s sees in its own round R, after the write
+// timing of Demodulation and the C/2-cycle hold of Echo ring
+int64_t newest_seen(int64_t round, unsigned slot, int channel) {
+  int q = channel % 4;
+  int arrival = 16 * int(slot) + channel + 36;
+  int write = 16 * q + 4 * (channel / 4) + 26;
+  return arrival - write >= 8 ? round : round - 1;
+}
+
+}  // namespace
+
+LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
+  LineForecast forecast;
+  jbf::TxPlan plan = jbf::transmit_plan(config, line);
+  jbf::LineGeometry geometry(config, line, plan.t0, 0);
+  jbf::ApodTerms terms = jbf::apod_terms(config);
+  forecast.read_lag = geometry.read_lag();
+  unsigned beams = std::min(line.scan.beams, 4u);
+  std::vector<std::vector<bool>> inside(beams, std::vector<bool>(128, false));
+  for (unsigned b = 0; b < beams; b++) {
+    int offset = 2 * int(b) - (int(beams) - 1);
+    int angle = 32 * line.firing.angle;
+    if (config.array_type != jbf::kLinear) angle += offset * int(line.scan.mla_spacing);
+    if (config.array_type == jbf::kCurved) angle += 16 * line.firing.origin;
+    angle = int(int16_t(uint16_t(angle & 0xFFFF)));
+    if (std::abs(angle) > std::abs(forecast.edge_angle)) forecast.edge_angle = angle;
+  }
+
+  size_t samples = jbf::run_length(line.scan.depth, config.decim_log2);
+  for (unsigned n = 0; n < samples; n++) {
+    geometry.step(n);
+    int64_t round = int64_t(geometry.read_lag()) + n;
+    for (unsigned b = 0; b < beams; b++) {
+      const jbf::BeamPoint& point = geometry.beam(b);
+      for (int slot = 0; slot < 128; slot++) {
+        const jbf::PairGeometry& pair = geometry.pair(b, slot);
+        int element = config.channel_map[slot] & 127;
+        jbf::ApodResult apod = jbf::apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x,
+                                            point.ideal_center_x);
+        if (apod.in_aperture && !inside[b][slot] && n > 0) forecast.entered++;
+        inside[b][slot] = apod.in_aperture;
+        if (!apod.in_aperture || apod.dead || apod.weight == 0) continue;
+        forecast.weighted++;
+        int64_t newest = newest_seen(round, b, slot % 16);
+        bool before = false, outside = false, disputed = false;
+        for (int t = 0; t < 4; t++) {
+          if ((pair.tap_before_start >> t) & 1) {
+            before = true;
+            continue;
+          }
+          int64_t index = pair.window_index + t;
+          bool held = index <= newest && index >= newest - 255;
+          outside |= !held;
+          disputed |= held != (index >= round - 255 && index <= round - 2);
+          forecast.worst_excess_rounds = std::max(forecast.worst_excess_rounds, double(index - newest));
+        }
+        forecast.before_start += before;
+        forecast.disputed += disputed;
+        if (outside) {
+          forecast.out_of_window++;
+          forecast.first_out_of_window = std::min(forecast.first_out_of_window, n);
+        }
+      }
+    }
+  }
+  return forecast;
+}
+
+Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
+  auto wall_start = std::chrono::steady_clock::now();
+  Outcome outcome;
+  jbf::Config& config = scenario.imaging;
+  std::printf("%s: %u firings, array type %u, NCO step %u\n", scenario.name.c_str(), config.firing_count,
+              config.array_type, config.nco_step);
+
+  // Calibrate on the calibration probe, then image with each slot carrying its mapped element
+  setup_scene(env, scenario.calibration, "none", 0.0);
+  for (int slot = 0; slot < 128; slot++)
+    env.frontends.slot_element[slot] = scenario.calibration.channel_map[slot] & 127;
+  Bench bench(env);
+  bench.dump_mismatches = args.number("dump", 0) != 0;
+  bench.start(scenario.calibration);
+  uint32_t offset = bench.calibrate(scenario.calibration);
+  setup_scene(env, config, "none", 0.0);
+  env.frontends.scene.scatterers = scenario.scatterers;
+  env.frontends.scene.amplitude_scale *= scenario.echo_scale;
+  for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot] & 127;
+  std::printf("%s: %zu point reflectors\n", scenario.name.c_str(), scenario.scatterers.size());
+  config.sys_offset = scenario.keep_sys_offset_zero ? 0 : offset;
+  double gain = 256.0 * scenario.gain_peak / std::max(1.0, bench.calibration_peak);
+  config.out_gain = uint16_t(std::clamp(std::lround(gain), 1L, 0xFFFFL));
+
+  // One PRI for every entry, longer than any line, so that no firing waits
+  unsigned pri = longest_line(config) + 2;
+  for (unsigned f = 0; f < config.firing_count; f++) config.scan[config.firing[f].scan_index].pri = pri;
+  std::printf("%s: SYS_OFFSET %u, output gain 0x%04X, read-lag margin %u rounds\n", scenario.name.c_str(),
+              config.sys_offset, config.out_gain, config.read_lag);
+
+  // Forecast of every line from the model alone
+  uint64_t before_start = 0, entered = 0, predicted_oow = 0, disputed = 0;
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    jbf::Line line;
+    line.firing = config.firing[f];
+    line.scan = config.scan[line.firing.scan_index];
+    LineForecast forecast = forecast_line(config, line);
+    std::printf("%s: line %u: mode %u origin %d angle %d tx angle %d focus %u, read lag %u, outer beam %.3f deg, "
+                "%llu weighted pairs, %llu before the start, %llu out of window (first at sample %d), %llu where "
+                "the bench model's ring rule differs, %llu aperture entries, latest tap %+.0f rounds from the newest sample\n",
+                scenario.name.c_str(), f, line.firing.mode, line.firing.origin, line.firing.angle, line.scan.tx_angle,
+                line.firing.focus, forecast.read_lag, forecast.edge_angle / 128.0,
+                static_cast<unsigned long long>(forecast.weighted),
+                static_cast<unsigned long long>(forecast.before_start),
+                static_cast<unsigned long long>(forecast.out_of_window),
+                forecast.first_out_of_window == UINT32_MAX ? -1 : int(forecast.first_out_of_window),
+                static_cast<unsigned long long>(forecast.disputed), static_cast<unsigned long long>(forecast.entered),
+                forecast.worst_excess_rounds);
+    before_start += forecast.before_start;
+    entered += forecast.entered;
+    predicted_oow += forecast.out_of_window;
+    disputed += forecast.disputed;
+    outcome.forecasts.push_back(forecast);
+  }
+
+  // The frame, from clean counters
+  jbf_checker::delay_summary() = jbf_checker::DelaySummary{};
+  bench.apply(config);
+  env.write(JBF_OOW_COUNT, 0);
+  env.write(JBF_ERR, 0x3FF);
+  env.frontends.tone_amplitude = scenario.tone;
+  env.frontends.tone_cycles_per_frame = config.nco_step / 65536.0;
+
+  // The first firing waits a whole PRI from the calibration shot
+  uint64_t budget = 200000 + uint64_t(pri + 8) * 64;
+  for (unsigned f = 0; f < config.firing_count; f++) budget += uint64_t(config.scan[config.firing[f].scan_index].pri + 8) * 64;
+  env.watchdog_cycles = std::max<uint64_t>(env.watchdog_cycles, env.cycle_count + budget + 100000);
+  size_t first_packet = env.parser.packets.size();
+  bench.run_single_frame(budget);
+  env.cycle(200);
+
+  // Packets: one per firing, nothing dropped or truncated
+  env.expect(env.parser.packets.size() - first_packet == config.firing_count, "%zu packets for %u firings",
+             env.parser.packets.size() - first_packet, config.firing_count);
+  for (size_t k = first_packet; k < env.parser.packets.size(); k++) {
+    const jbf::Packet& packet = env.parser.packets[k];
+    env.expect(!packet.trailer.truncated && packet.header.dropped == 0, "packet %zu truncated or after a drop", k);
+    outcome.any_trailer_oow |= packet.trailer.out_of_window;
+    outcome.trailer_oow.push_back(packet.trailer.out_of_window);
+  }
+  outcome.oow_count = env.read(JBF_OOW_COUNT);
+  uint32_t err = env.read(JBF_ERR);
+  outcome.err = err;
+  env.expect(env.read(JBF_DROP_COUNT) == 0, "DROP_COUNT not zero");
+  env.expect(env.read(JBF_TRUNC_COUNT) == 0, "TRUNC_COUNT not zero");
+  uint32_t allowed = scenario.expect_out_of_window ? JBF_ERR_OUT_OF_WINDOW_MASK : 0u;
+  env.expect((err & ~allowed) == 0, "ERR 0x%03X after the frame", err);
+
+  // Out-of-window events against the forecast
+  std::printf("%s: OOW_COUNT %u, forecast %llu weighted pairs out of window\n", scenario.name.c_str(),
+              outcome.oow_count, static_cast<unsigned long long>(predicted_oow));
+  env.expect(disputed == 0, "%llu weighted pairs read a tap that the bench model classifies differently from Echo ring",
+             static_cast<unsigned long long>(disputed));
+  if (scenario.expect_out_of_window) {
+    env.expect(predicted_oow > 0, "the geometry was meant to leave the ring, but the model forecasts no loss");
+    env.expect(outcome.oow_count > 0, "OOW_COUNT is zero");
+    env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,
+               static_cast<unsigned long long>(predicted_oow));
+    env.expect((err & JBF_ERR_OUT_OF_WINDOW_MASK) != 0, "ERR.OUT_OF_WINDOW not raised");
+    env.expect(outcome.any_trailer_oow, "no trailer marked out of window");
+  } else {
+    env.expect(predicted_oow == 0, "the model forecasts %llu weighted pairs out of window for a legal geometry",
+               static_cast<unsigned long long>(predicted_oow));
+    env.expect(outcome.oow_count == 0, "OOW_COUNT %u for a legal geometry", outcome.oow_count);
+    env.expect(!outcome.any_trailer_oow, "a trailer is marked out of window");
+  }
+  env.expect(before_start >= scenario.min_before_start, "%llu weighted pairs before the start, wanted at least %llu",
+             static_cast<unsigned long long>(before_start),
+             static_cast<unsigned long long>(scenario.min_before_start));
+  env.expect(entered >= scenario.min_entered, "%llu aperture entries, wanted at least %llu",
+             static_cast<unsigned long long>(entered), static_cast<unsigned long long>(scenario.min_entered));
+
+  // Samples against the bit-exact and double-precision models
+  env.expect(bench.samples_compared > 0, "no samples compared");
+  double snr = bench.snr_db();
+  std::printf("%s: %llu samples compared, %llu bit-exact mismatches, peak %.0f\n", scenario.name.c_str(),
+              static_cast<unsigned long long>(bench.samples_compared),
+              static_cast<unsigned long long>(bench.exact_mismatches), bench.peak_magnitude);
+  std::printf("%s: SNR %.1f dB against the double-precision model, %.1f dB against exact geometry\n",
+              scenario.name.c_str(), snr, bench.exact_geometry_snr_db());
+  env.expect(bench.exact_mismatches == 0, "%llu samples differ from the bit-exact model",
+             static_cast<unsigned long long>(bench.exact_mismatches));
+  if (scenario.snr_check) env.expect(snr >= 70.0, "SNR %.1f dB below 70 dB", snr);
+
+  // Delays used against the exact geometry, from the bound checker
+  const jbf_checker::DelaySummary& delays = jbf_checker::delay_summary();
+  std::printf("%s: %llu delays checked from 5 mm, worst error %.3f fine units (%.4f RF sample) at beam %d sample %d "
+              "slot %d; %llu nearer, worst %.3f; %llu outside the limits\n",
+              scenario.name.c_str(), static_cast<unsigned long long>(delays.checked), delays.worst,
+              delays.worst / 128.0, delays.worst_beam, delays.worst_sample, delays.worst_slot,
+              static_cast<unsigned long long>(delays.near), delays.worst_near,
+              static_cast<unsigned long long>(delays.outside));
+  env.expect(delays.checked > 0, "no delay checked from 5 mm");
+  env.expect(delays.worst <= 8.0, "worst delay error %.3f fine units above 1/16 RF sample", delays.worst);
+  env.expect(delays.outside == 0, "%llu pairs outside the limits of the Geometry section",
+             static_cast<unsigned long long>(delays.outside));
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+  std::printf("%s: %.1f s of wall-clock time, %llu cycles\n", scenario.name.c_str(), seconds,
+              static_cast<unsigned long long>(env.cycle_count));
+  return outcome;
+}
+
+Scenario scenario_on(const char* name, const jbf::Config& probe, const Args& args) {
+  Scenario scenario;
+  scenario.name = name;
+  scenario.calibration = calibration_for(probe, 15.0);
+  scenario.imaging = probe;
+  scenario.snr_check = args.number("snr_check", 1) != 0;
+  return scenario;
+}
+
+}  // namespace tb

@@ -1,0 +1,79 @@
+// Imaging scenarios of the use-case and read-lag tests
+
+#pragma once
+
+#include <cmath>
+#include <string>
+#include <vector>
+
+#include "../model/jbf_stages.h"
+#include "tb_bench.h"
+
+namespace tb {
+
+constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
+constexpr double kFocusStep = 64.0 * 128.0;  // fine units per focus step
+
+inline int32_t fine(double mm) { return int32_t(std::lround(mm * kFinePerMm)); }
+inline unsigned focus_units(double mm) { return unsigned(std::lround(mm * kFinePerMm / kFocusStep)); }
+inline int quarter_degrees(double degrees) { return int(std::lround(degrees * 4.0)); }
+
+// Probes
+jbf::Config base_config(double centre_mhz);
+jbf::Config linear_probe(double pitch_fine, double centre_mhz);
+jbf::Config phased_probe(double centre_mhz);
+jbf::Config curved_probe(double radius_mm, double pitch_mm, double centre_mhz);
+
+// Table entries
+jbf::ScanEntry scan_entry(unsigned beams, unsigned spacing, unsigned depth, int tx_angle = 0);
+jbf::FiringEntry firing_entry(unsigned mode, unsigned scan_index, int origin, int angle, unsigned focus);
+jbf::Config calibration_for(const jbf::Config& probe, double focus_mm);
+void add_polar_points(std::vector<Scatterer>& scatterers, double origin_mm, const std::vector<double>& degrees,
+                      const std::vector<double>& ranges_mm, unsigned depth);
+
+// What the model predicts for a line before it runs, from the Geometry, Apodization and Echo ring sections
+struct LineForecast {
+  uint64_t weighted = 0;
+  uint64_t before_start = 0;     // weighted pairs with a tap before the firing's first sample
+  uint64_t out_of_window = 0;    // weighted pairs with a tap the ring does not hold
+  uint64_t disputed = 0;         // weighted pairs with a tap where the ring rule of the bench model differs
+  uint64_t entered = 0;          // pairs whose element enters the aperture after sample 0
+  uint64_t newest = 0;           // weighted pairs with a tap on the newest index their read sees
+  unsigned first_out_of_window = UINT32_MAX;
+  unsigned read_lag = 0;
+  bool unfit = false;
+  double worst_excess_rounds = -1e9;  // latest tap beyond the newest sample, rounds
+  int edge_angle = 0;                 // outermost beam angle, 1/128 degree
+};
+
+LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line);
+
+// One imaging frame through the top with every check of the bench
+struct Scenario {
+  std::string name;
+  jbf::Config imaging;
+  jbf::Config calibration;
+  std::vector<Scatterer> scatterers;
+  bool keep_sys_offset_zero = false;  // program SYS_OFFSET 0 after calibrating
+  double tone = 0.0;                  // continuous wave into every channel after calibration
+  bool expect_out_of_window = false;
+  bool snr_check = true;
+  uint64_t min_before_start = 0;
+  uint64_t min_entered = 0;
+  double gain_peak = 8000.0;
+  double echo_scale = 1.0;  // echo level relative to the focused calibration scene
+};
+
+struct Outcome {
+  std::vector<LineForecast> forecasts;
+  uint32_t oow_count = 0;
+  uint32_t err = 0;
+  bool any_trailer_oow = false;
+  std::vector<bool> trailer_oow;  // per packet of the frame, in firing order
+};
+
+// Image on a probe, calibrated by a focused shot at 15 mm on the same probe
+Scenario scenario_on(const char* name, const jbf::Config& probe, const Args& args);
+Outcome run_scenario(Env& env, const Args& args, Scenario& scenario);
+
+}  // namespace tb
