@@ -119,6 +119,13 @@ void add_polar_points(std::vector<Scatterer>& scatterers, double origin_mm, cons
 
 namespace {
 
+#ifdef JBF_ERR_LAG_RANGE_MASK
+constexpr uint32_t kErrLagRange = JBF_ERR_LAG_RANGE_MASK;
+#else
+constexpr uint32_t kErrLagRange = 1u << 10;
+#endif
+constexpr uint32_t kErrAll = JBF_ERR_ALL_MASK | kErrLagRange;
+
 // The newest index of a channel that a pair of slot s sees in its own round R, after the write
 // timing of Demodulation and the C/2-cycle hold of Echo ring
 int64_t newest_seen(int64_t round, unsigned slot, int channel) {
@@ -136,6 +143,7 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
   jbf::LineGeometry geometry(config, line, plan.t0, 0);
   jbf::ApodTerms terms = jbf::apod_terms(config);
   forecast.read_lag = geometry.read_lag();
+  forecast.unfit = geometry.unfit();
   unsigned beams = std::min(line.scan.beams, 4u);
   std::vector<std::vector<bool>> inside(beams, std::vector<bool>(128, false));
   for (unsigned b = 0; b < beams; b++) {
@@ -163,7 +171,7 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
         if (!apod.in_aperture || apod.dead || apod.weight == 0) continue;
         forecast.weighted++;
         int64_t newest = newest_seen(round, b, slot % 16);
-        bool before = false, outside = false, disputed = false;
+        bool before = false, outside = false, disputed = false, on_round = false, past_round = false;
         for (int t = 0; t < 4; t++) {
           if ((pair.tap_before_start >> t) & 1) {
             before = true;
@@ -172,11 +180,15 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
           int64_t index = pair.window_index + t;
           bool held = index <= newest && index >= newest - 255;
           outside |= !held;
+          if (held && index == round) on_round = true;
+          if (index == round + 1) past_round = true;
           disputed |= held != (index >= round - 255 && index <= round - 2);
           forecast.worst_excess_rounds = std::max(forecast.worst_excess_rounds, double(index - newest));
         }
         forecast.before_start += before;
         forecast.disputed += disputed;
+        forecast.on_round += on_round;
+        forecast.past_round += past_round;
         if (outside) {
           forecast.out_of_window++;
           forecast.first_out_of_window = std::min(forecast.first_out_of_window, n);
@@ -210,6 +222,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   config.sys_offset = scenario.keep_sys_offset_zero ? 0 : offset;
   double gain = 256.0 * scenario.gain_peak / std::max(1.0, bench.calibration_peak);
   config.out_gain = uint16_t(std::clamp(std::lround(gain), 1L, 0xFFFFL));
+  if (scenario.adjust) scenario.adjust(config);
 
   // One PRI for every entry, longer than any line, so that no firing waits
   unsigned pri = longest_line(config) + 2;
@@ -235,6 +248,12 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
                 forecast.first_out_of_window == UINT32_MAX ? -1 : int(forecast.first_out_of_window),
                 static_cast<unsigned long long>(forecast.disputed), static_cast<unsigned long long>(forecast.entered),
                 forecast.worst_excess_rounds);
+    if (forecast.unfit || forecast.on_round || forecast.past_round)
+      std::printf("%s: line %u: lag range %s, %llu weighted pairs with a held tap on their own round, %llu with a tap "
+                  "on the round after\n",
+                  scenario.name.c_str(), f, forecast.unfit ? "reported" : "fits",
+                  static_cast<unsigned long long>(forecast.on_round),
+                  static_cast<unsigned long long>(forecast.past_round));
     before_start += forecast.before_start;
     entered += forecast.entered;
     predicted_oow += forecast.out_of_window;
@@ -246,7 +265,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   jbf_checker::delay_summary() = jbf_checker::DelaySummary{};
   bench.apply(config);
   env.write(JBF_OOW_COUNT, 0);
-  env.write(JBF_ERR, 0x3FF);
+  env.write(JBF_ERR, kErrAll);
   env.frontends.tone_amplitude = scenario.tone;
   env.frontends.tone_cycles_per_frame = config.nco_step / 65536.0;
 
@@ -266,6 +285,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
     env.expect(!packet.trailer.truncated && packet.header.dropped == 0, "packet %zu truncated or after a drop", k);
     outcome.any_trailer_oow |= packet.trailer.out_of_window;
     outcome.trailer_oow.push_back(packet.trailer.out_of_window);
+    outcome.trailer_lag_range.push_back(packet.trailer.lag_range);
   }
   outcome.oow_count = env.read(JBF_OOW_COUNT);
   uint32_t err = env.read(JBF_ERR);
@@ -273,14 +293,34 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   env.expect(env.read(JBF_DROP_COUNT) == 0, "DROP_COUNT not zero");
   env.expect(env.read(JBF_TRUNC_COUNT) == 0, "TRUNC_COUNT not zero");
   uint32_t allowed = scenario.expect_out_of_window ? JBF_ERR_OUT_OF_WINDOW_MASK : 0u;
+  if (scenario.expect_lag_range) allowed = JBF_ERR_OUT_OF_WINDOW_MASK | kErrLagRange;
   env.expect((err & ~allowed) == 0, "ERR 0x%03X after the frame", err);
+
+  // Lag-range reports against the model, line by line
+  bool any_unfit = false;
+  for (const LineForecast& forecast : outcome.forecasts) any_unfit |= forecast.unfit;
+  env.expect(any_unfit == scenario.expect_lag_range, "the model reports %s line whose spread does not fit the ring",
+             any_unfit ? "a" : "no");
+  env.expect(bool(err & kErrLagRange) == any_unfit, "ERR.LAG_RANGE %d, model %d", bool(err & kErrLagRange), any_unfit);
+  for (size_t k = 0; k < outcome.trailer_lag_range.size() && k < outcome.forecasts.size(); k++)
+    env.expect(outcome.trailer_lag_range[k] == outcome.forecasts[k].unfit, "packet %zu lag-range flag %d, model %d",
+               k, bool(outcome.trailer_lag_range[k]), bool(outcome.forecasts[k].unfit));
 
   // Out-of-window events against the forecast
   std::printf("%s: OOW_COUNT %u, forecast %llu weighted pairs out of window\n", scenario.name.c_str(),
               outcome.oow_count, static_cast<unsigned long long>(predicted_oow));
-  env.expect(disputed == 0, "%llu weighted pairs read a tap that the bench model classifies differently from Echo ring",
-             static_cast<unsigned long long>(disputed));
-  if (scenario.expect_out_of_window) {
+  if (scenario.newest_taps)
+    std::printf("%s: %llu weighted pairs read a tap past the held range that Echo ring, Limits guarantees\n",
+                scenario.name.c_str(), static_cast<unsigned long long>(disputed));
+  else
+    env.expect(disputed == 0, "%llu weighted pairs read a tap that the bench model classifies differently from Echo ring",
+               static_cast<unsigned long long>(disputed));
+  if (scenario.expect_lag_range) {
+    env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,
+               static_cast<unsigned long long>(predicted_oow));
+    env.expect(bool(err & JBF_ERR_OUT_OF_WINDOW_MASK) == (predicted_oow > 0), "ERR.OUT_OF_WINDOW %d, forecast %llu pairs",
+               bool(err & JBF_ERR_OUT_OF_WINDOW_MASK), static_cast<unsigned long long>(predicted_oow));
+  } else if (scenario.expect_out_of_window) {
     env.expect(predicted_oow > 0, "the geometry was meant to leave the ring, but the model forecasts no loss");
     env.expect(outcome.oow_count > 0, "OOW_COUNT is zero");
     env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,

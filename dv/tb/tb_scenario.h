@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cmath>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -38,7 +39,8 @@ struct LineForecast {
   uint64_t out_of_window = 0;    // weighted pairs with a tap the ring does not hold
   uint64_t disputed = 0;         // weighted pairs with a tap where the ring rule of the bench model differs
   uint64_t entered = 0;          // pairs whose element enters the aperture after sample 0
-  uint64_t newest = 0;           // weighted pairs with a tap on the newest index their read sees
+  uint64_t on_round = 0;         // weighted pairs with a held tap on the index of their own round
+  uint64_t past_round = 0;       // weighted pairs with a tap on the index after their round
   unsigned first_out_of_window = UINT32_MAX;
   unsigned read_lag = 0;
   bool unfit = false;
@@ -57,11 +59,14 @@ struct Scenario {
   bool keep_sys_offset_zero = false;  // program SYS_OFFSET 0 after calibrating
   double tone = 0.0;                  // continuous wave into every channel after calibration
   bool expect_out_of_window = false;
+  bool expect_lag_range = false;      // some line's spread does not fit the ring; flags follow the model
+  bool newest_taps = false;           // taps are placed past the range that Echo ring, Limits guarantees
   bool snr_check = true;
   uint64_t min_before_start = 0;
   uint64_t min_entered = 0;
   double gain_peak = 8000.0;
   double echo_scale = 1.0;  // echo level relative to the focused calibration scene
+  std::function<void(jbf::Config&)> adjust;  // last change to the imaging list, after SYS_OFFSET and gain
 };
 
 struct Outcome {
@@ -70,6 +75,7 @@ struct Outcome {
   uint32_t err = 0;
   bool any_trailer_oow = false;
   std::vector<bool> trailer_oow;  // per packet of the frame, in firing order
+  std::vector<bool> trailer_lag_range;
 };
 
 // Image on a probe, calibrated by a focused shot at 15 mm on the same probe
