@@ -18,6 +18,7 @@ const int64_t kCordicAngle[25] = {188743680, 111421900, 58872272, 29884485, 1500
                                   115,       57,        29,       14};
 const int64_t kCordicStart = 326016437;
 const int64_t kDemodDelayFine = 4480;
+const int64_t kReceiveMargin = 16;  // rounding of the receive bounds, fine units
 
 int16_t wrap16(int64_t angle) { return int16_t(uint16_t(angle & 0xFFFF)); }
 
@@ -120,8 +121,8 @@ BeamExcess beam_excess(const Config& config, int64_t origin_x, int64_t origin_z,
   if (focused) transmit_low -= across;
 
   BeamExcess out;
-  out.high = outside + height + end_term + 16;
-  out.low = projection + std::min<int64_t>(0, origin_z - z_high) - 16 + transmit_low;
+  out.high = outside + height + end_term + kReceiveMargin;
+  out.low = projection + std::min<int64_t>(0, origin_z - z_high) - kReceiveMargin + transmit_low;
   return out;
 }
 

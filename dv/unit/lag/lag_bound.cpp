@@ -14,6 +14,7 @@ namespace lag {
 namespace {
 
 constexpr int64_t kDemodDelayFine = 4480;
+constexpr int64_t kMargin = 16;
 
 int64_t wrap16(int64_t angle) { return int64_t(int16_t(uint16_t(angle & 0xFFFF))); }
 int64_t rnd(int64_t q14) { return (q14 + (1 << 13)) >> 14; }
@@ -106,8 +107,8 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
       h = std::max(h, (g * std::abs(eta) + 2047) >> 11);
       across_low = std::min(across_low, ((bx - x_end) * beam.sin) >> 22);
     }
-    int64_t receive_high = w + zeta + h + 16;
-    int64_t receive_low = across_low + std::min<int64_t>(0, bz - z_hi) - 16;
+    int64_t receive_high = w + zeta + h + kMargin;
+    int64_t receive_low = across_low + std::min<int64_t>(0, bz - z_hi) - kMargin;
     upper = std::max(upper, receive_high);
     lower = std::min(lower, receive_low + transmit_low);
   }
