@@ -119,11 +119,6 @@ void add_polar_points(std::vector<Scatterer>& scatterers, double origin_mm, cons
 
 namespace {
 
-#ifdef JBF_ERR_LAG_RANGE_MASK
-constexpr uint32_t kErrLagRange = JBF_ERR_LAG_RANGE_MASK;
-#else
-constexpr uint32_t kErrLagRange = 1u << 10;
-#endif
 constexpr uint32_t kErrAll = JBF_ERR_ALL_MASK | kErrLagRange;
 
 // The newest index of a channel that a pair of slot s sees in its own round R, after the write

@@ -7,10 +7,17 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/jbf_regs.h"
 #include "../model/jbf_stages.h"
 #include "tb_bench.h"
 
 namespace tb {
+
+#ifdef JBF_ERR_LAG_RANGE_MASK
+constexpr uint32_t kErrLagRange = JBF_ERR_LAG_RANGE_MASK;
+#else
+constexpr uint32_t kErrLagRange = 1u << 10;
+#endif
 
 constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
 constexpr double kFocusStep = 64.0 * 128.0;  // fine units per focus step

@@ -3,18 +3,12 @@
 #include <algorithm>
 #include <cstdio>
 
-#include "../../sw/jbf_regs.h"
 #include "tb_scenario.h"
 
 namespace tb {
 
 namespace {
 
-#ifdef JBF_ERR_LAG_RANGE_MASK
-constexpr uint32_t kLagRangeMask = JBF_ERR_LAG_RANGE_MASK;
-#else
-constexpr uint32_t kLagRangeMask = 1u << 10;
-#endif
 constexpr int kDemodDelayFine = 4480;
 constexpr unsigned kLagLimit = 4095;
 
@@ -56,7 +50,7 @@ void test_lag_range(Env& env, const Args& args) {
   add_polar_points(scenario.scatterers, 0.0, {0.0}, {10.0, 20.0}, depth);
 
   // Enable the interrupt of the report alone
-  env.write(JBF_IRQ_EN, kLagRangeMask);
+  env.write(JBF_IRQ_EN, kErrLagRange);
   env.expect(!env.top->irq, "irq high before the frame");
   Outcome outcome = run_scenario(env, args, scenario);
   std::printf("lag_range: ERR 0x%03X, irq %d, trailer lag-range flags %d %d %d, out-of-window flags %d %d %d\n",
@@ -65,7 +59,7 @@ void test_lag_range(Env& env, const Args& args) {
               outcome.trailer_lag_range.size() > 2 && outcome.trailer_lag_range[2],
               outcome.trailer_oow.size() > 0 && outcome.trailer_oow[0], outcome.trailer_oow.size() > 1 && outcome.trailer_oow[1],
               outcome.trailer_oow.size() > 2 && outcome.trailer_oow[2]);
-  env.expect((outcome.err & kLagRangeMask) != 0, "ERR.LAG_RANGE not raised");
+  env.expect((outcome.err & kErrLagRange) != 0, "ERR.LAG_RANGE not raised");
   env.expect(outcome.trailer_lag_range.size() == 3, "%zu packets", outcome.trailer_lag_range.size());
   if (outcome.trailer_lag_range.size() == 3)
     env.expect(!outcome.trailer_lag_range[0] && outcome.trailer_lag_range[1] && !outcome.trailer_lag_range[2],
@@ -74,9 +68,9 @@ void test_lag_range(Env& env, const Args& args) {
   env.expect(env.top->irq, "irq low with ERR.LAG_RANGE set and enabled");
 
   // Clear the flag, then the interrupt falls
-  env.write(JBF_ERR, kLagRangeMask);
+  env.write(JBF_ERR, kErrLagRange);
   env.cycle(4);
-  env.expect((env.read(JBF_ERR) & kLagRangeMask) == 0, "ERR.LAG_RANGE still set after a write of one");
+  env.expect((env.read(JBF_ERR) & kErrLagRange) == 0, "ERR.LAG_RANGE still set after a write of one");
   env.expect(!env.top->irq, "irq high after ERR.LAG_RANGE was cleared");
 }
 
