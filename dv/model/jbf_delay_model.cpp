@@ -18,7 +18,7 @@ const int64_t kCordicAngle[25] = {188743680, 111421900, 58872272, 29884485, 1500
                                   115,       57,        29,       14};
 const int64_t kCordicStart = 326016437;
 const int64_t kDemodDelayFine = 4480;
-const int64_t kReceiveMargin = 16;  // rounding of the receive bounds, fine units
+const int64_t kReceiveMargin = 64;  // rounding of the receive bounds, fine units
 
 int16_t wrap16(int64_t angle) { return int16_t(uint16_t(angle & 0xFFFF)); }
 

@@ -14,7 +14,7 @@ namespace lag {
 namespace {
 
 constexpr int64_t kDemodDelayFine = 4480;
-constexpr int64_t kMargin = 16;
+constexpr int64_t kMargin = 64;
 
 int64_t wrap16(int64_t angle) { return int64_t(int16_t(uint16_t(angle & 0xFFFF))); }
 int64_t rnd(int64_t q14) { return (q14 + (1 << 13)) >> 14; }
