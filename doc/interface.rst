@@ -511,7 +511,10 @@ Trailer beat:
      - Saturated: the output gain saturated a sample
    * - 21
      - Acquired: alignment was acquired while the line was open
-   * - 31:22
+   * - 22
+     - Lag range: the line's delay spread does not fit the echo ring (see
+       Geometry, Read lag and line timing)
+   * - 31:23
      - Zero
    * - 47:32
      - Frame index
@@ -523,8 +526,14 @@ Trailer beat:
 A line is open at ``jbf_out`` from its fire event until its end or abort
 marker has been processed. Flags raised while a line is open belong to that
 line. Two lines can be open at once, because a line can be fired while the
-previous one drains. A lane, out-of-window or acquisition event then marks
-both, while a saturation marks only the line of its sample. A line with no
+previous one drains. A lane or acquisition event then marks both, and a
+saturation marks only the line of its sample. An out-of-window event marks
+only the line whose pair missed. While two lines are open it marks the older
+one if the younger was fired less than 512 cycles before, and the younger one
+otherwise, because the previous line's last pairs reach the ring within two
+rounds of the next fire and a line's first pairs no earlier than 15 rounds
+after its own fire. A lag-range report of the line-start setup marks the line
+that was fired last. A line with no
 output samples (``depth >> decim_log2`` = 0) closes right after its header, so
 its packet is a header and a trailer with a count of 0. An abort marker that
 arrives with no line fired is ignored.
@@ -598,6 +607,9 @@ Errors
    * - Output gain saturation
      - sample clipped
      - ``ERR.SATURATED``, trailer flag
+   * - Delay spread of a line past the echo ring
+     - line runs, pairs outside the ring flagged
+     - ``ERR.LAG_RANGE``, trailer flag
 
 Sticky flags are write-one-to-clear. ``irq`` is high while any flag in ``ERR``
 is set whose bit in ``IRQ_EN`` is set.

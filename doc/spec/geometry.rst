@@ -388,48 +388,173 @@ at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only tau32
 Read lag and line timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read lag L_f of a line is set so that the latest tap of every pair of
-every sample has been written when the pair is read. For sample n of beam b
-at distance s = 256 n along the beam, the delay exceeds the sample time 512 n
-by t0 + ``sys_offset`` + (T - s) + (R - s). The receive term R - s is at most
-the distance from Oi_b to the element. The transmit term T - s is at most the
-distance from Oi_b to Oi, except for focused beams beyond the focal plane,
-whose transmit time is largest just past that plane (by up to F tan(theta_b -
-beta) for MLA beams of a phased array).
+Every pair of a line is read a fixed number of rounds after its own output
+sample, the read lag L_f. L_f must be late enough that the latest tap of
+every weighted pair has been written, and early enough that the earliest tap
+of every weighted pair has not yet been overwritten. For sample n of beam b
+the delay exceeds the sample time 512 n by
 
-With bound(dx, dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|, \|dz\|) >> 1), which
-is never below the true distance:
+  t0 + ``sys_offset`` + (T - s) + (R - s)
 
-  A = max(bound(Oi - e_0), bound(Oi - e_last))
+with s = 256 n the distance of P along the beam. This excess changes along the
+line and from element to element. At line start the unit bounds it from above
+by U and from below by V over every pair that can carry weight on the line.
+U sets L_f, and U - V must fit the echo ring.
 
-  M = max over b < B of bound(Oi_b - Oi)
+The bound uses the quantities below, all integers in fine units. Oi_b =
+(ox_b, oz_b) and Oi are the rounded origins, (S_b, C_b) = (S(theta_b),
+C(theta_b)), (x_0, z_0) and (x_1, z_1) are the positions of element 0 and of
+element ``element_last``, fn is ``fnumber``, and s_max = 256 (N - 1).
 
-where e_0 and e_last are the positions of element 0 and element
-``element_last``. For focused firings the reach X of the line past the focal
-plane is the largest X_b over b < B, and X = 0 for plane and diverging
-firings. With Oi_b - Oi = (dx_b, dz_b):
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Symbol
+     - Definition
+   * - x_lo, x_hi
+     - min(x_0, x_1), max(x_0, x_1)
+   * - z_hi
+     - max(z_0, z_1, 0)
+   * - rho_b
+     - ox_b for curved arrays, ox_b clipped to x_lo .. x_hi otherwise
+   * - w_b
+     - \|ox_b - rho_b\|
+   * - zeta_b
+     - max(\|oz_b - z_0\|, \|oz_b - z_1\|, \|oz_b\|)
+   * - g_out,b
+     - isqrt(2^16 fn^2 + 2^22 + ((fn \|S_b\| + 3) >> 2)) + 1 - 256 fn
+   * - u_b
+     - (fn \|S_b\|) >> 7
+   * - g_in,b
+     - max(0, isqrt(2^16 fn^2 + 2^22 - (u_b^2 >> 14)) + 1 - 256 fn)
+   * - eta_b,j
+     - rho_b - x_j, for j = 0, 1
+   * - h_b,j
+     - (g \|eta_b,j\| + 2047) >> 11, with g = g_out,b if eta_b,j x S_b >= 0,
+       else g = g_in,b
+   * - k_b
+     - 2^22 - C(theta_b - beta), plus \|S(theta_b - beta)\| for focused
+       firings
+   * - a_b, c_b, X
+     - as below, from the transmit geometry
+
+The projection a_b, the cross distance c_b and the reach X of the line past
+the focal plane are those of the transmit bound. With Oi_b - Oi = (dx_b,
+dz_b):
 
   a_b = D_0 >> 14 (the projection of Oi_b - Oi on the firing direction)
 
   c_b = \|(dx_b x C(beta) - dz_b x S(beta)) >> 22\|
 
-  g_b = max(F - a_b, 0)
-
-  v_b = g_b x \|S(theta_b - beta)\|
+  g_b = max(F - a_b, 0), v_b = g_b x \|S(theta_b - beta)\|
 
   X_b = a_b + c_b + (v_b >> 22) + (v_b >> 28)
 
-Then
+X is the largest X_b over b < B for focused firings and 0 for plane and
+diverging firings. With bound(dx, dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|,
+\|dz\|) >> 1), which is never below the true distance, M is the largest
+bound(Oi_b - Oi) over b < B. Then, with the maximum and minimum taken over b
+< B and j = 0, 1:
 
-  L_f = clip(``read_lag`` + ((t0 + ``sys_offset`` + A + M + max(M, X) +
-  DemodDelayFine + 511) >> 9) + 4, 16, 4095)
+  R+_b = w_b + zeta_b + max_j h_b,j + 16
 
-X_b bounds T - s past the focal plane, because there T - s falls with s and
-is at most a_b + c_b + g_b tan\|theta_b - beta\| at the plane. The angle
-theta_b - beta is at most 6 degrees for focused firings (three spacings of at
-most 255/128 degree), where tan is below 1 + 2^-6 times the sine. The minimum
-of 16 rounds gives the line-start loads time to finish. ``read_lag`` adds
-margin on top of the bound, and is zero in normal use.
+  R-_b = min_j (((ox_b - x_j) x S_b) >> 22) + min(0, oz_b - z_hi) - 16
+
+  T-_b = a_b - ((s_max x k_b) >> 22) - 1, less c_b for focused firings
+
+  U = t0 + ``sys_offset`` + max_b R+_b + max(M, X)
+
+  V = t0 + ``sys_offset`` + min_b (R-_b + T-_b)
+
+  L_f = clip(``read_lag`` + ((U + DemodDelayFine + 511) >> 9) + 4, 16, 4095)
+
+U and V are signed. The minimum of 16 rounds gives the line-start loads time to
+finish, and ``read_lag`` adds margin on top of the bound (zero in normal use).
+The line fits the ring when
+
+  L_f - ((V + DemodDelayFine - 384) >> 9) <= 254
+
+A line that does not fit runs with this L_f. The unit raises
+``delay_all_lag_error_q`` for one cycle when the bound is complete, at most 200
+cycles after the fire, which sets ``ERR.LAG_RANGE`` and the trailer's
+lag-range flag of that line. Its weighted pairs that fall outside the ring
+are then flagged out of window as usual.
+
+Why the bound holds
+^^^^^^^^^^^^^^^^^^^
+
+The bound assumes that every element lies between element 0 and element
+``element_last`` in x, and between min(z_0, z_1, 0) and z_hi in z, which holds
+for linear and phased arrays on z = 0 and for curved arrays on the arc through
+the origin. It also assumes \|theta_b\| <= 90 degrees. Write d = (sin
+theta_b, cos theta_b) and P = O_b + s d.
+
+Receive term, upper bound. Let P' = (rho_b, oz_b) + s d, so that \|P - P'\| <=
+w_b + 0.71 for the rounding of Oi_b. For an element e, \|P' - e\| <= \|s d +
+(eta, 0)\| + \|oz_b - z_e\| with eta = rho_b - x_e, and the last term is at
+most zeta_b. The function f(s) = \|s d + (eta, 0)\| - s never increases with
+s. The lateral test passes only when \|x_e - C_x\| <= 8 s / fn (s in fine
+units, up to the rounding of Pi), and with C_x = Pi_x clipped to the array (or
+ox_b on a curved array) this gives eta / s <= 8 / fn + max(-sin theta_b, 0) for
+eta > 0 and -eta / s <= 8 / fn + max(sin theta_b, 0) for eta < 0, also when
+ox_b lies outside the array. The first depth at which an element can be
+weighted is therefore at least \|eta\| divided by that ratio, and f there
+equals \|eta\| (sqrt(fn^2 + 16 fn \|sin theta_b\| + 64) - fn) / 8 when eta
+and sin theta_b have the same sign, and \|eta\| (sqrt(fn^2 cos^2 theta_b +
+64) - fn) / (8 + fn \|sin theta_b\|) otherwise. g_out and g_in are 2048
+times these factors rounded up, the second with its divisor taken as 8 and
+never below zero. Both factors increase with \|eta\|, which is largest at
+element 0 or element ``element_last``. With fn = 0 every element is admitted
+at n = 0, and g_out = g_in = 2049 covers f(0) = \|eta\|. The directivity
+limit can only remove pairs, so the bound holds without it.
+
+Receive term, lower bound. \|P - e\| >= (P - e) . d, so R - s >= (O_b - e) .
+d for every element and depth. The x part is linear in x_e and smallest at an
+end of the array. The z part (oz_b - z_e) cos theta_b is at least min(0, oz_b
+- z_hi) for cos theta_b between 0 and 1.
+
+Transmit term. Before the focal plane and for diverging firings T - s is at
+most \|Oi_b - Oi\| <= M, and past the focal plane it is at most X (the
+angle theta_b - beta is at most 6 degrees for focused firings, where tan is
+below 1 + 2^-6 times the sine). From below, with D = D_0 + s cos(theta_b -
+beta) the projection of P - O on the firing direction, T - s >= D - s for
+plane and diverging firings and past the focal plane, and before the focal
+plane \|V - P\| <= (F - D) + c_b + s \|sin(theta_b - beta)\| gives T - s
+>= D - s - c_b - s \|sin(theta_b - beta)\|. Both are smallest at s = s_max,
+which T-_b takes.
+
+Rounding. The points, the floor root and its three extra bits, the transmit
+root and the sine and cosine error move the excess by less than 4 fine units,
+which the 16 units of each receive bound cover.
+
+The ring then holds every weighted pair. The latest tap of sample n lies in
+window position k_f + 3 <= n + ((U + DemodDelayFine + 511) >> 9) + 3, so it
+has been written by round L_f + n (Echo ring, Limits). The earliest tap lies
+in k_f - 1 >= n + ((V + DemodDelayFine - 384) >> 9) - 1, and the fit test keeps
+it within the 255 rounds that the ring holds.
+
+Lines that do not fit
+^^^^^^^^^^^^^^^^^^^^^
+
+U - V grows with the array's extent from the line's origin, its projection on
+a steered beam, and the transmit spread of MLA beams. The following settings
+within the limits of this specification can fail the test, so you should check
+``ERR.LAG_RANGE`` when you use them:
+
+* ``fnumber`` below 0x10 (F-number below 1.0), where the receive bound
+  approaches the whole extent of the array from the line's origin (for
+  example F-number 0 on a line at the end of a 38 mm linear array steered to
+  45 degrees).
+* Curved arrays wider than about 40 mm in x at an F-number below 1.5 on
+  lines near the ends of the arc, where the depth of the arc adds to both
+  bounds.
+* Focused MLA beams with a spacing above about 128 (1 degree) and a focus
+  deeper than about 10 cm, where X and the before-focus transmit term grow
+  with F.
+
+Line events
+^^^^^^^^^^^
 
 All times below count from the cycle in which ``afe_all_sched_q.round`` =
 ``fire_round`` + r and ``afe_all_sched_q.cycle`` = 0, called the start of line
@@ -462,7 +587,7 @@ Square-root unit
 ``jbf_sqrt`` returns the exact floor root of a 52-bit operand and the
 remainder, one result per cycle, 27 cycles after the request, by a restoring
 recurrence of one root bit per stage. The width serves the transmit distance
-in 1/32 fine unit. Loads and transmit requests use the low 44 bits. Three
+in 1/32 fine unit. Loads and transmit requests use the low 44 bits. Four
 requesters share it, in this order of priority:
 
 1. One request per beam and round for the transmit distance r, in cycle 16b +
@@ -470,10 +595,12 @@ requesters share it, in this order of priority:
 2. The line-start loads, one request per pair of the B beams on every lane and
    channel. They take the B x ``Lanes`` x 16 consecutive cycles that start 140
    cycles after the fire, and an abort ends them from the next cycle on.
-3. Transmit requests from ``jbf_tx``.
+3. The read-lag bound, two requests per beam slot (g_out and g_in of all four
+   slots), issued within the first 128 cycles after the fire.
+4. Transmit requests from ``jbf_tx``.
 
-``delay_tx_sqrt_ready`` is high in every cycle in which neither of the first
-two issues a request. A transmit request with ``valid`` set is taken in a
+``delay_tx_sqrt_ready`` is high in every cycle in which none of the first
+three issues a request. A transmit request with ``valid`` set is taken in a
 cycle in which ``delay_tx_sqrt_ready`` is high, and its result appears on
 ``delay_tx_sqrt_rsp_q`` with the same tag exactly 28 cycles later. The
 ``generation`` field of a transmit request is ignored, because the unit stamps
@@ -543,11 +670,9 @@ The geometry must satisfy the following.
 * Points, origins and elements lie within +-2^20 fine units (33.6 cm).
 * Every receive distance \|P - e\| and every transmit distance \|P - V\| is
   below 2^21 fine units (67 cm). Larger transmit distances saturate.
-* The read lag covers every sample of every beam by itself. Its bound can
-  exceed the delays at the start of the line, most for focused MLA beams
-  with wide spacing and a deep focus (X up to about F x 0.106 at a spacing of
-  255). The spread from the earliest in-aperture delay of a sample to the
-  read lag must fit the echo ring, as stated under Echo ring.
+* The read lag covers every weighted pair of every sample of every beam by
+  itself. Lines whose bounds do not fit the ring are reported, as stated
+  under Read lag and line timing.
 * An MLA beam is formed on its own angle theta_b, also where theta_b lies
   beyond +-45 degrees at the edge of a phased or curved sector. No angle is
   clipped. Angles wrap only at +-256 degrees, which no field combination

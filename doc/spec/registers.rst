@@ -66,12 +66,13 @@ These registers act directly and are not shadowed.
        ``OUT_OF_WINDOW``, [3] ``TRUNCATED``, [4] ``DROPPED``, [5]
        ``PRI_STRETCH``, [6] ``TRIGGER_EARLY``, [7] ``CONFIG_INVALID``, [8]
        ``SATURATED``, [9] ``LANE``: set by every event that sets a
-       ``LANE_ERR`` bit (it is its own sticky bit)
+       ``LANE_ERR`` bit (it is its own sticky bit), [10] ``LAG_RANGE``: a
+       line's delay spread does not fit the echo ring
    * - 0x0014
      - ``IRQ_EN``
      - RW
      - 0
-     - [9:0] interrupt enable per ``ERR`` bit
+     - [10:0] interrupt enable per ``ERR`` bit
    * - 0x0018
      - ``LANE_ERR``
      - W1C
