@@ -29,7 +29,8 @@ module jbf_delay
     output sqrt_rsp_t               delay_tx_sqrt_rsp_q,
     output pair_t      [ Lanes-1:0] delay_apod_pair_q,
     output beam_geom_t              delay_apod_beam_q,
-    output logic                    delay_seq_line_done_q
+    output logic                    delay_seq_line_done_q,
+    output logic                    delay_all_lag_error_q
 );
 
   localparam int unsigned PairLatency = 21;
@@ -103,7 +104,21 @@ module jbf_delay
 
   // Setup results
   logic setup_done;
+  logic setup_done_q;
+  logic bound_done;
+  logic bound_lag_error;
+  logic bound_done_q;
   logic [LagW-1:0] lag;
+  logic signed [FixIntW-1:0] cross_offset[NumBeams];
+  logic [TrigFracW:0] slant_sin[NumBeams];
+  logic [PointW:0] transmit_reach;
+  logic [7:0] fnumber_q;
+  logic bound_root_request;
+  logic [BoundOperandW-1:0] bound_root_operand;
+  logic [BoundTagW-1:0] bound_root_tag;
+  logic bound_root_taken;
+  logic bound_root_valid_q;
+  logic [BoundTagW-1:0] bound_tag_q;
   logic signed [TrigW-1:0] step_x[NumBeams];
   logic signed [TrigW-1:0] step_z[NumBeams];
   logic signed [TrigW-1:0] gain[NumBeams];
@@ -260,6 +275,7 @@ module jbf_delay
       t0_q <= tx_delay_t0_q;
       sys_offset_q <= regs_all_cfg_q.sys_offset;
       read_lag_q <= regs_all_cfg_q.read_lag;
+      fnumber_q <= regs_all_cfg_q.fnumber;
       first_x_q <= regs_all_cfg_q.element_x[0];
       first_z_q <= regs_all_cfg_q.element_z[0];
       last_x_q <= regs_all_cfg_q.element_x[regs_all_cfg_q.element_last];
@@ -303,7 +319,7 @@ module jbf_delay
   assign line_end = active_q && counting_q && round_end
       && sample_q == signed'(SampleIndexW'(last_sample_q));
 
-  assign setup_ready = setup_done && since_fire_q > SinceW'(4);
+  assign setup_ready = bound_done && since_fire_q > SinceW'(4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,56 +409,105 @@ module jbf_delay
     end
   end
 
-  jbf_delay_setup #(
-      .DemodDelayFine(DemodDelayFine)
-  ) u_setup (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (start_setup_q),
-      .array_type   (array_type_q),
-      .mode         (mode_q),
-      .origin       (origin_q),
-      .angle        (angle_q),
-      .focus        (focus_q),
-      .tx_angle     (tx_angle_q),
-      .beam_count   (beam_count_q),
-      .spacing      (spacing_q),
-      .curve_radius (curve_radius_q),
-      .t0           (t0_q),
-      .sys_offset   (sys_offset_q),
-      .read_lag     (read_lag_q),
-      .first_x      (first_x_q),
-      .first_z      (first_z_q),
-      .last_x       (last_x_q),
-      .last_z       (last_z_q),
-      .mult_valid   (setup_mult_valid),
-      .mult_x_a     (setup_mult_x_a),
-      .mult_x_b     (setup_mult_x_b),
-      .mult_z_a     (setup_mult_z_a),
-      .mult_z_b     (setup_mult_z_b),
-      .product_valid(product_valid),
-      .product_x    (product_x),
-      .product_z    (product_z),
-      .step_x       (step_x),
-      .step_z       (step_z),
-      .gain         (gain),
-      .point_int_x  (point_int_x),
-      .point_int_z  (point_int_z),
-      .point_frac_x (point_frac_x),
-      .point_frac_z (point_frac_z),
-      .origin_x     (origin_x),
-      .origin_z     (origin_z),
-      .source_int_x (source_int_x),
-      .source_int_z (source_int_z),
-      .source_frac_x(source_frac_x),
-      .source_frac_z(source_frac_z),
-      .project_int  (project_int),
-      .project_frac (project_frac),
-      .focus_fine   (focus_fine),
-      .time_offset  (time_offset),
-      .lag          (lag),
-      .done         (setup_done)
+  jbf_delay_setup u_setup (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start_setup_q),
+      .array_type    (array_type_q),
+      .mode          (mode_q),
+      .origin        (origin_q),
+      .angle         (angle_q),
+      .focus         (focus_q),
+      .tx_angle      (tx_angle_q),
+      .beam_count    (beam_count_q),
+      .spacing       (spacing_q),
+      .curve_radius  (curve_radius_q),
+      .t0            (t0_q),
+      .sys_offset    (sys_offset_q),
+      .mult_valid    (setup_mult_valid),
+      .mult_x_a      (setup_mult_x_a),
+      .mult_x_b      (setup_mult_x_b),
+      .mult_z_a      (setup_mult_z_a),
+      .mult_z_b      (setup_mult_z_b),
+      .product_valid (product_valid),
+      .product_x     (product_x),
+      .product_z     (product_z),
+      .step_x        (step_x),
+      .step_z        (step_z),
+      .gain          (gain),
+      .point_int_x   (point_int_x),
+      .point_int_z   (point_int_z),
+      .point_frac_x  (point_frac_x),
+      .point_frac_z  (point_frac_z),
+      .origin_x      (origin_x),
+      .origin_z      (origin_z),
+      .source_int_x  (source_int_x),
+      .source_int_z  (source_int_z),
+      .source_frac_x (source_frac_x),
+      .source_frac_z (source_frac_z),
+      .project_int   (project_int),
+      .project_frac  (project_frac),
+      .cross_offset  (cross_offset),
+      .slant_sin     (slant_sin),
+      .focus_fine    (focus_fine),
+      .time_offset   (time_offset),
+      .transmit_reach(transmit_reach),
+      .done          (setup_done)
   );
+
+  // Bound the read lag once the beam geometry is known
+  jbf_delay_bound #(
+      .DemodDelayFine(DemodDelayFine)
+  ) u_bound (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (setup_done && !setup_done_q && active_q),
+      .clear         (seq_all_fire_q),
+      .abort         (abort),
+      .array_type    (array_type_q),
+      .mode          (mode_q),
+      .fnumber       (fnumber_q),
+      .beam_count    (beam_count_q),
+      .last_sample   (last_sample_q),
+      .t0            (t0_q),
+      .sys_offset    (sys_offset_q),
+      .read_lag      (read_lag_q),
+      .first_x       (first_x_q),
+      .first_z       (first_z_q),
+      .last_x        (last_x_q),
+      .last_z        (last_z_q),
+      .origin_x      (origin_x),
+      .origin_z      (origin_z),
+      .sine          (step_x),
+      .slant_cos     (gain),
+      .slant_sin     (slant_sin),
+      .project       (project_int),
+      .cross_offset  (cross_offset),
+      .transmit_reach(transmit_reach),
+      .root_request  (bound_root_request),
+      .root_operand  (bound_root_operand),
+      .root_tag      (bound_root_tag),
+      .root_taken    (bound_root_taken),
+      .root_valid    (bound_root_valid_q),
+      .root_valid_tag(bound_tag_q),
+      .root_result   (root_q),
+      .lag           (lag),
+      .lag_error     (bound_lag_error),
+      .done          (bound_done)
+  );
+
+  // Report a line whose delay spread does not fit the ring, once per line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_done_q <= 1'b0;
+      bound_done_q <= 1'b0;
+      delay_all_lag_error_q <= 1'b0;
+    end else begin
+      setup_done_q <= setup_done;
+      bound_done_q <= bound_done;
+      delay_all_lag_error_q <= bound_done && !bound_done_q && bound_lag_error && active_q;
+    end
+  end
 
   jbf_delay_load #(
       .Lanes   (Lanes),
@@ -481,69 +546,69 @@ module jbf_delay
   jbf_delay_beam #(
       .DemodDelayFine(DemodDelayFine)
   ) u_beam (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .go           (beam_go_q),
-      .go_beam      (beam_go_beam_q),
-      .go_first     (beam_go_first_q),
-      .go_sample    (beam_go_sample_q),
-      .array_type   (array_type_q),
-      .mode         (mode_q),
-      .step_x       (step_x),
-      .step_z       (step_z),
-      .gain         (gain),
-      .point_int_x  (point_int_x),
-      .point_int_z  (point_int_z),
-      .point_frac_x (point_frac_x),
-      .point_frac_z (point_frac_z),
-      .origin_x     (origin_x),
-      .origin_z     (origin_z),
-      .source_int_x (source_int_x),
-      .source_int_z (source_int_z),
-      .source_frac_x(source_frac_x),
-      .source_frac_z(source_frac_z),
-      .project_int  (project_int),
-      .project_frac (project_frac),
-      .focus_fine   (focus_fine),
-      .time_offset  (time_offset),
-      .first_x      (first_x_q),
-      .last_x       (last_x_q),
-      .mult_valid   (beam_mult_valid),
-      .mult_x_a     (beam_mult_x_a),
-      .mult_x_b     (beam_mult_x_b),
-      .mult_z_a     (beam_mult_z_a),
-      .mult_z_b     (beam_mult_z_b),
-      .product_valid(product_valid),
-      .product_x    (product_x),
-      .product_z    (product_z),
-      .sqrt_valid   (beam_sqrt_valid),
-      .sqrt_beam    (beam_sqrt_beam),
-      .sqrt_operand (beam_sqrt_operand),
-      .root_valid   (root_valid_q),
-      .root_beam    (root_beam_q),
-      .root         (root_q),
-      .root_up      (root_up_q),
-      .nco_phase    (nco_phase_q),
-      .nco_step     (nco_step_q),
-      .slot_enter   (slot_enter),
-      .slot_enter_beam(afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]),
-      .slot_rotate  (rotate_q),
-      .slot_window_valid(kind_q[WindowStage] != PairIdle),
-      .slot_window_beam(meta_q[WindowStage].beam),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .go                 (beam_go_q),
+      .go_beam            (beam_go_beam_q),
+      .go_first           (beam_go_first_q),
+      .go_sample          (beam_go_sample_q),
+      .array_type         (array_type_q),
+      .mode               (mode_q),
+      .step_x             (step_x),
+      .step_z             (step_z),
+      .gain               (gain),
+      .point_int_x        (point_int_x),
+      .point_int_z        (point_int_z),
+      .point_frac_x       (point_frac_x),
+      .point_frac_z       (point_frac_z),
+      .origin_x           (origin_x),
+      .origin_z           (origin_z),
+      .source_int_x       (source_int_x),
+      .source_int_z       (source_int_z),
+      .source_frac_x      (source_frac_x),
+      .source_frac_z      (source_frac_z),
+      .project_int        (project_int),
+      .project_frac       (project_frac),
+      .focus_fine         (focus_fine),
+      .time_offset        (time_offset),
+      .first_x            (first_x_q),
+      .last_x             (last_x_q),
+      .mult_valid         (beam_mult_valid),
+      .mult_x_a           (beam_mult_x_a),
+      .mult_x_b           (beam_mult_x_b),
+      .mult_z_a           (beam_mult_z_a),
+      .mult_z_b           (beam_mult_z_b),
+      .product_valid      (product_valid),
+      .product_x          (product_x),
+      .product_z          (product_z),
+      .sqrt_valid         (beam_sqrt_valid),
+      .sqrt_beam          (beam_sqrt_beam),
+      .sqrt_operand       (beam_sqrt_operand),
+      .root_valid         (root_valid_q),
+      .root_beam          (root_beam_q),
+      .root               (root_q),
+      .root_up            (root_up_q),
+      .nco_phase          (nco_phase_q),
+      .nco_step           (nco_step_q),
+      .slot_enter         (slot_enter),
+      .slot_enter_beam    (afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]),
+      .slot_rotate        (rotate_q),
+      .slot_window_valid  (kind_q[WindowStage] != PairIdle),
+      .slot_window_beam   (meta_q[WindowStage].beam),
       .slot_window_residue(meta_q[WindowStage].channel[1:0]),
-      .slot_phase_valid(kind_q[PhaseStage] != PairIdle),
-      .slot_phase_beam(meta_q[PhaseStage].beam),
-      .lane_valid   (lane_beam_valid),
-      .lane_beam    (lane_beam_index),
-      .phase_valid  (phase_beam_valid),
-      .phase_beam   (phase_beam_index),
-      .slot_sum_x   (slot_sum_x),
-      .slot_sum_z   (slot_sum_z),
-      .slot_delta_x (slot_delta_x),
-      .slot_delta_z (slot_delta_z),
-      .slot_window  (slot_window),
-      .slot_phase   (slot_phase),
-      .geom         (delay_apod_beam_q)
+      .slot_phase_valid   (kind_q[PhaseStage] != PairIdle),
+      .slot_phase_beam    (meta_q[PhaseStage].beam),
+      .lane_valid         (lane_beam_valid),
+      .lane_beam          (lane_beam_index),
+      .phase_valid        (phase_beam_valid),
+      .phase_beam         (phase_beam_index),
+      .slot_sum_x         (slot_sum_x),
+      .slot_sum_z         (slot_sum_z),
+      .slot_delta_x       (slot_delta_x),
+      .slot_delta_z       (slot_delta_z),
+      .slot_window        (slot_window),
+      .slot_phase         (slot_phase),
+      .geom               (delay_apod_beam_q)
   );
 
   // Share the multipliers; the setup, the loads and the beams never overlap
@@ -591,8 +656,9 @@ module jbf_delay
       .out_product(product_z)
   );
 
-  // Beam requests first, then line-start loads, then transmit requests
-  assign delay_tx_sqrt_ready = !beam_sqrt_valid && !load_sqrt_valid;
+  // Beam requests first, then line-start loads, the read-lag bound and transmit requests
+  assign delay_tx_sqrt_ready = !beam_sqrt_valid && !load_sqrt_valid && !bound_root_request;
+  assign bound_root_taken = !beam_sqrt_valid && !load_sqrt_valid;
 
   // The unit is as wide as the transmit distance of the beams needs
   always_comb begin
@@ -606,6 +672,11 @@ module jbf_delay
       sqrt_tag = load_sqrt_tag;
       sqrt_operand = TxOperandW'(load_sqrt_operand);
       sqrt_source = SourceLoad;
+    end else if (bound_root_request) begin
+      sqrt_valid = 1'b1;
+      sqrt_tag = SqrtTagW'(bound_root_tag);
+      sqrt_operand = TxOperandW'(bound_root_operand);
+      sqrt_source = SourceBound;
     end else begin
       sqrt_valid = tx_delay_sqrt_req_q.valid;
       sqrt_tag = tx_delay_sqrt_req_q.tag;
@@ -646,9 +717,18 @@ module jbf_delay
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_root_valid_q <= 1'b0;
+    end else begin
+      bound_root_valid_q <= sqrt_rsp_valid && sqrt_rsp_source == SourceBound && active_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (sqrt_rsp_valid) begin
       root_beam_q <= sqrt_rsp_tag[BeamW-1:0];
+      bound_tag_q <= sqrt_rsp_tag[BoundTagW-1:0];
       root_q <= sqrt_root;
       root_up_q <= sqrt_remainder > {1'b0, sqrt_root};
       range_tag_q <= sqrt_rsp_tag[PairTagW-1:0];

@@ -25,6 +25,8 @@ module jbf_delay_checker
     input logic                         active_q,
     input logic                         counting_q,
     input logic                         setup_done,
+    input logic                         bound_done,
+    input logic                         bound_root_request,
     input logic       [            7:0] since_fire_q,
     input logic                         rotate_q,
     input logic       [RoundCycleW-1:0] cycle_q,
@@ -142,7 +144,12 @@ module jbf_delay_checker
       active_q && since_fire_q == 8'd120 |-> setup_done);
 
   a_counting_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) counting_q |-> setup_done);
+  assert property (@(posedge clk) disable iff (!rst_n) counting_q |-> setup_done && bound_done);
+
+  // The read-lag bound asks for its roots before the loads start
+  a_bound_before_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_root_request |-> !load_sqrt_valid && !beam_sqrt_valid);
 
   // The shared multipliers and the square-root port never see two users
   a_mult_exclusive :
@@ -158,7 +165,7 @@ module jbf_delay_checker
 
   a_tx_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      delay_tx_sqrt_ready == !(beam_sqrt_valid || load_sqrt_valid));
+      delay_tx_sqrt_ready == !(beam_sqrt_valid || load_sqrt_valid || bound_root_request));
 
   // Every transmit result answers a request taken at a fixed latency earlier
   a_tx_result_requested :
@@ -205,6 +212,8 @@ bind jbf_delay jbf_delay_checker #(
     .active_q             (active_q),
     .counting_q           (counting_q),
     .setup_done           (setup_done),
+    .bound_done           (bound_done),
+    .bound_root_request   (bound_root_request),
     .since_fire_q         (since_fire_q),
     .rotate_q             (rotate_q),
     .cycle_q              (cycle_q),

@@ -45,9 +45,14 @@ package jbf_delay_pkg;
   localparam int unsigned LoadStartCycle = 128;
   localparam int unsigned PhaseCaptureCycle = 128;
 
+  // Read-lag bound requests to the square-root unit
+  localparam int unsigned BoundOperandW = 34;
+  localparam int unsigned BoundTagW = 3;
+
   // Square-root request sources
   localparam logic [1:0] SourceBeam = 2'd0;
   localparam logic [1:0] SourceLoad = 2'd1;
   localparam logic [1:0] SourceTx = 2'd2;
+  localparam logic [1:0] SourceBound = 2'd3;
 
 endpackage

@@ -3,9 +3,7 @@
 module jbf_delay_setup
   import jbf_pkg::*;
   import jbf_delay_pkg::*;
-#(
-    parameter int DemodDelayFine = 0
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic start,
@@ -22,11 +20,6 @@ module jbf_delay_setup
     input logic        [CurveW-1:0] curve_radius,
     input logic        [DelayW-1:0] t0,
     input logic        [DelayW-1:0] sys_offset,
-    input logic        [  LagW-1:0] read_lag,
-    input logic signed [CoordW-1:0] first_x,
-    input logic signed [CoordW-1:0] first_z,
-    input logic signed [CoordW-1:0] last_x,
-    input logic signed [CoordW-1:0] last_z,
 
     // Shared multipliers
     output logic                       mult_valid,
@@ -54,20 +47,21 @@ module jbf_delay_setup
     output logic [FixFracW-1:0] source_frac_z[NumBeams],
     output logic signed [FixIntW-1:0] project_int[NumBeams],
     output logic [FixFracW-1:0] project_frac[NumBeams],
+    output logic signed [FixIntW-1:0] cross_offset[NumBeams],
+    output logic [TrigFracW:0] slant_sin[NumBeams],
 
     // Line results
-    output logic [          19:0] focus_fine,
-    output logic [     TimeW-1:0] time_offset,
-    output logic [      LagW-1:0] lag,
-    output logic                  done
+    output logic [     19:0] focus_fine,
+    output logic [TimeW-1:0] time_offset,
+    output logic [ PointW:0] transmit_reach,
+    output logic             done
 );
 
   localparam int unsigned StepW = 7;
   localparam int unsigned TrigRequests = 3 * NumBeams + 2;
   localparam int unsigned SetupProducts = NumBeams + 2;
-  localparam int unsigned SpanItems = NumBeams + 2;
+  localparam int unsigned SpanItems = NumBeams;
   localparam int unsigned SpanW = PointW + 1;
-  localparam int unsigned LagSumW = 27;
   localparam int unsigned CountW = 4;
 
   localparam logic [StepW-1:0] StepBase = 7'd0;
@@ -95,14 +89,8 @@ module jbf_delay_setup
   localparam logic [StepW-1:0] StepReachSlant = 7'd95;
   localparam logic [StepW-1:0] StepReachMargin = 7'd96;
   localparam logic [StepW-1:0] StepReachMax = 7'd97;
-  localparam logic [StepW-1:0] StepLagOffset = 7'd101;
-  localparam logic [StepW-1:0] StepLagArray = 7'd102;
-  localparam logic [StepW-1:0] StepLagBeams = 7'd103;
-  localparam logic [StepW-1:0] StepLagFar = 7'd104;
-  localparam logic [StepW-1:0] StepLagConstant = 7'd105;
-  localparam logic [StepW-1:0] StepLagRounds = 7'd106;
-  localparam logic [StepW-1:0] StepLagClip = 7'd107;
-  localparam logic [StepW-1:0] StepDone = 7'd108;
+  localparam logic [StepW-1:0] StepTransmit = 7'd101;
+  localparam logic [StepW-1:0] StepDone = 7'd102;
 
   localparam logic [StepW-1:0] StepTrigEnd = StepTrig + StepW'(TrigRequests);
   localparam logic [StepW-1:0] StepProductEnd = StepProduct + StepW'(SetupProducts);
@@ -115,8 +103,6 @@ module jbf_delay_setup
   localparam int unsigned SlantProducts = CrossProducts + NumBeams;
   localparam int unsigned ReachW = FixIntW + 2;
   localparam int unsigned SlantMarginShift = 6;
-
-  localparam int LagConstant = DemodDelayFine + 511 + LagTapMargin * 512;
 
   logic [StepW-1:0] step_q;
   logic running_q;
@@ -148,7 +134,7 @@ module jbf_delay_setup
   logic [CountW-1:0] trig_count_q;
 
   logic signed [TrigW-1:0] phi_sin_q[NumBeams];
-  logic [TrigFracW:0] slant_sin_q[NumBeams];
+
   logic signed [TrigW-1:0] phi_cos_q[NumBeams];
   logic signed [TrigW-1:0] beta_sin_q;
   logic signed [TrigW-1:0] beta_cos_q;
@@ -181,17 +167,10 @@ module jbf_delay_setup
   logic signed [PointW-1:0] offset_x_q[NumBeams];
   logic signed [PointW-1:0] offset_z_q[NumBeams];
   logic [TrigFracW:0] project_low_q[NumBeams];
-  logic signed [PointW-1:0] first_dx_q;
-  logic signed [PointW-1:0] first_dz_q;
-  logic signed [PointW-1:0] last_dx_q;
-  logic signed [PointW-1:0] last_dz_q;
 
   logic [CountW-1:0] span_index;
   logic span_issue;
   logic [2:0] span_valid_q;
-  logic [CountW-1:0] span_item_q1;
-  logic [CountW-1:0] span_item_q2;
-  logic [CountW-1:0] span_item_q3;
   logic signed [PointW-1:0] span_dx;
   logic signed [PointW-1:0] span_dz;
   logic [SpanW-1:0] span_abs_x_q1;
@@ -199,19 +178,13 @@ module jbf_delay_setup
   logic [SpanW-1:0] span_major_q2;
   logic [SpanW-1:0] span_minor_q2;
   logic [SpanW-1:0] span_bound_q3;
-  logic [SpanW-1:0] array_span_q;
   logic [SpanW-1:0] beam_span_q;
 
   logic [1:0] cross_index;
-  logic signed [FixIntW-1:0] cross_q[NumBeams];
   logic signed [FixIntW:0] gap[NumBeams];
   logic signed [ReachW-1:0] reach_q[NumBeams];
   logic signed [ReachW-1:0] reach_max_q;
   logic [CountW-1:0] reach_index;
-  logic [SpanW-1:0] far_span_q;
-
-  logic [LagSumW-1:0] lag_sum_q;
-  logic [LagSumW-1:0] lag_rounds_q;
 
   assign is_linear = array_type == ArrayLinear;
   assign is_curved = array_type == ArrayCurved;
@@ -362,7 +335,7 @@ module jbf_delay_setup
         origin_cos_q <= trig_cos;
       end else begin
         gain[trig_count_q[1:0]-2'd2] <= trig_cos;
-        slant_sin_q[trig_count_q[1:0]-2'd2] <= trig_sin[TrigW-1] ? (TrigFracW + 1)'(-trig_sin)
+        slant_sin[trig_count_q[1:0]-2'd2] <= trig_sin[TrigW-1] ? (TrigFracW + 1)'(-trig_sin)
             : (TrigFracW + 1)'(trig_sin);
       end
     end
@@ -404,8 +377,8 @@ module jbf_delay_setup
       mult_valid = 1'b1;
       mult_x_a   = MultW'(gap[{1'b0, step_q[0]}]);
       mult_z_a   = MultW'(gap[{1'b1, step_q[0]}]);
-      mult_x_b   = MultW'(signed'({1'b0, slant_sin_q[{1'b0, step_q[0]}]}));
-      mult_z_b   = MultW'(signed'({1'b0, slant_sin_q[{1'b1, step_q[0]}]}));
+      mult_x_b   = MultW'(signed'({1'b0, slant_sin[{1'b0, step_q[0]}]}));
+      mult_z_b   = MultW'(signed'({1'b0, slant_sin[{1'b1, step_q[0]}]}));
     end
   end
 
@@ -506,10 +479,6 @@ module jbf_delay_setup
         offset_x_q[b] <= origin_x[b] - firing_x_q;
         offset_z_q[b] <= origin_z[b] - firing_z_q;
       end
-      first_dx_q <= firing_x_q - PointW'(first_x);
-      first_dz_q <= firing_z_q - PointW'(first_z);
-      last_dx_q  <= firing_x_q - PointW'(last_x);
-      last_dz_q  <= firing_z_q - PointW'(last_z);
     end
   end
 
@@ -563,18 +532,18 @@ module jbf_delay_setup
   always_ff @(posedge clk) begin
     if (running_q && step_q == StepCrossHigh) begin
       for (int b = 0; b < NumBeams; b++) begin
-        cross_q[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
+        cross_offset[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
             - FixIntW'(project_z_q[b] >>> TrigFracW) - FixIntW'(project_low_q[b][TrigFracW]);
       end
     end
     if (running_q && step_q == StepCrossAbs) begin
       for (int b = 0; b < NumBeams; b++) begin
-        if (cross_q[b][FixIntW-1]) cross_q[b] <= -cross_q[b];
+        if (cross_offset[b][FixIntW-1]) cross_offset[b] <= -cross_offset[b];
       end
     end
     if (running_q && step_q == StepReach) begin
       for (int b = 0; b < NumBeams; b++) begin
-        reach_q[b] <= ReachW'(project_int[b]) + ReachW'(cross_q[b]);
+        reach_q[b] <= ReachW'(project_int[b]) + ReachW'(cross_offset[b]);
       end
     end
     if (running_q && step_q == StepReachSlant) begin
@@ -603,22 +572,16 @@ module jbf_delay_setup
     end
   end
 
-  // Bound the distances that set the read lag
+  // Bound the distance from the firing origin to each beam origin
   assign span_index = CountW'(step_q - StepSpan);
   assign span_issue = running_q && step_q >= StepSpan && step_q < StepSpanEnd;
 
   always_comb begin
     span_dx = '0;
     span_dz = '0;
-    if (span_index == 4'd0) begin
-      span_dx = first_dx_q;
-      span_dz = first_dz_q;
-    end else if (span_index == 4'd1) begin
-      span_dx = last_dx_q;
-      span_dz = last_dz_q;
-    end else if ({1'b0, span_index} < {1'b0, beam_count} + 5'd2) begin
-      span_dx = offset_x_q[span_index[1:0]-2'd2];
-      span_dz = offset_z_q[span_index[1:0]-2'd2];
+    if ({1'b0, span_index} < {2'b0, beam_count}) begin
+      span_dx = offset_x_q[span_index[1:0]];
+      span_dz = offset_z_q[span_index[1:0]];
     end
   end
 
@@ -634,60 +597,30 @@ module jbf_delay_setup
     if (span_issue) begin
       span_abs_x_q1 <= span_dx[PointW-1] ? -SpanW'(span_dx) : SpanW'(span_dx);
       span_abs_z_q1 <= span_dz[PointW-1] ? -SpanW'(span_dz) : SpanW'(span_dz);
-      span_item_q1  <= span_index;
     end
     if (span_valid_q[0]) begin
       span_major_q2 <= (span_abs_x_q1 > span_abs_z_q1) ? span_abs_x_q1 : span_abs_z_q1;
       span_minor_q2 <= (span_abs_x_q1 > span_abs_z_q1) ? span_abs_z_q1 : span_abs_x_q1;
-      span_item_q2  <= span_item_q1;
     end
     if (span_valid_q[1]) begin
       span_bound_q3 <= span_major_q2 + (span_minor_q2 >> 1);
-      span_item_q3  <= span_item_q2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (running_q && step_q == StepBase) begin
-      array_span_q <= '0;
-      beam_span_q  <= '0;
+      beam_span_q <= '0;
     end else if (span_valid_q[2]) begin
-      if (span_item_q3 < 4'd2) begin
-        if (span_bound_q3 > array_span_q) array_span_q <= span_bound_q3;
-      end else begin
-        if (span_bound_q3 > beam_span_q) beam_span_q <= span_bound_q3;
-      end
+      if (span_bound_q3 > beam_span_q) beam_span_q <= span_bound_q3;
     end
   end
 
-  // Add up the read lag
+  // Take the larger transmit term and the line's time offset
   always_ff @(posedge clk) begin
-    if (running_q) begin
-      unique case (step_q)
-        StepLagOffset: lag_sum_q <= LagSumW'(t0) + LagSumW'(sys_offset);
-        StepLagArray: begin
-          lag_sum_q <= lag_sum_q + LagSumW'(array_span_q);
-          time_offset <= TimeW'(lag_sum_q) << TimeFracW;
-        end
-        StepLagBeams: begin
-          lag_sum_q <= lag_sum_q + LagSumW'(beam_span_q);
-          far_span_q <= (reach_max_q > signed'(ReachW'(beam_span_q))) ? SpanW'(reach_max_q)
-              : beam_span_q;
-        end
-        StepLagFar: lag_sum_q <= lag_sum_q + LagSumW'(far_span_q);
-        StepLagConstant: lag_sum_q <= lag_sum_q + LagSumW'(LagConstant);
-        StepLagRounds: lag_rounds_q <= (lag_sum_q >> 9) + LagSumW'(read_lag);
-        StepLagClip: begin
-          if (lag_rounds_q > LagSumW'(LagMax)) begin
-            lag <= LagW'(LagMax);
-          end else if (lag_rounds_q < LagSumW'(LagMin)) begin
-            lag <= LagW'(LagMin);
-          end else begin
-            lag <= LagW'(lag_rounds_q);
-          end
-        end
-        default: ;
-      endcase
+    if (running_q && step_q == StepTransmit) begin
+      transmit_reach <= (reach_max_q > signed'(ReachW'(beam_span_q))) ? SpanW'(reach_max_q)
+          : beam_span_q;
+      time_offset <= (TimeW'(t0) + TimeW'(sys_offset)) << TimeFracW;
     end
   end
 

@@ -17,6 +17,7 @@ module jbf_out
     input  afe_event_t                  afe_out_event_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [ NumLanes-1:0] echo_out_oow_q,
+    input  logic                        delay_out_lag_error_q,
     input  logic                        post_out_saturated_q,
     output logic                        out_seq_line_done_q,
     output out_event_t                  out_regs_event_q,
@@ -46,6 +47,7 @@ module jbf_out
     logic out_of_window;
     logic saturated;
     logic acquired;
+    logic lag_range;
   } out_line_t;
 
   typedef struct packed {
@@ -62,7 +64,8 @@ module jbf_out
     logic [5:0] zero_high;
     logic [FiringIndexW-1:0] firing_index;
     logic [FrameCountW-1:0] frame_index;
-    logic [9:0] zero_low;
+    logic [8:0] zero_low;
+    logic lag_range;
     logic acquired;
     logic saturated;
     logic out_of_window;
@@ -97,6 +100,9 @@ module jbf_out
   logic event_lane_q;
   logic event_oow_q;
   logic event_acquired_q;
+  logic event_lag_q;
+  logic [LineSlots-1:0] oow_mark;
+  logic [LineSlots-1:0] lag_mark;
 
   // Token queue
   out_sample_t [TokenSlots-1:0] token_q;
@@ -169,7 +175,9 @@ module jbf_out
       event_lane_q <= 1'b0;
       event_oow_q <= 1'b0;
       event_acquired_q <= 1'b0;
+      event_lag_q <= 1'b0;
     end else begin
+      event_lag_q <= delay_out_lag_error_q;
       event_lane_q <= |{afe_out_event_q.slip, afe_out_event_q.missing, afe_out_event_q.lost,
                         afe_out_event_q.overflow};
       event_oow_q <= |echo_out_oow_q;
@@ -177,7 +185,21 @@ module jbf_out
     end
   end
 
-  // Keep the line queue, marking every open line with new events
+  // Give a lag report to the newest line
+  always_comb begin
+    oow_mark = '0;
+    lag_mark = '0;
+    if (line_count_q == 2'd2) begin
+      oow_mark[0] = event_oow_q;
+      oow_mark[1] = event_oow_q;
+      lag_mark[1] = event_lag_q;
+    end else begin
+      oow_mark[0] = event_oow_q;
+      lag_mark[0] = event_lag_q;
+    end
+  end
+
+  // Keep the line queue, marking open lines with new events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_q <= '0;
@@ -186,7 +208,8 @@ module jbf_out
       for (int k = 0; k < LineSlots; k++) begin
         if (line_count_q > 2'(k)) begin
           line_q[k].lane_event <= line_q[k].lane_event | event_lane_q;
-          line_q[k].out_of_window <= line_q[k].out_of_window | event_oow_q;
+          line_q[k].out_of_window <= line_q[k].out_of_window | oow_mark[k];
+          line_q[k].lag_range <= line_q[k].lag_range | lag_mark[k];
           line_q[k].acquired <= line_q[k].acquired | event_acquired_q;
         end
       end
@@ -196,7 +219,8 @@ module jbf_out
       if (line_pop) begin
         line_q[0] <= line_q[1];
         line_q[0].lane_event <= line_q[1].lane_event | event_lane_q;
-        line_q[0].out_of_window <= line_q[1].out_of_window | event_oow_q;
+        line_q[0].out_of_window <= line_q[1].out_of_window | oow_mark[1];
+        line_q[0].lag_range <= line_q[1].lag_range | lag_mark[1];
         line_q[0].acquired <= line_q[1].acquired | event_acquired_q;
       end
       if (line_push) begin
@@ -410,6 +434,7 @@ module jbf_out
     trailer_beat.out_of_window = line_head.out_of_window;
     trailer_beat.saturated = line_head.saturated;
     trailer_beat.acquired = line_head.acquired;
+    trailer_beat.lag_range = line_head.lag_range;
     trailer_beat.frame_index = line_head.frame_index;
     trailer_beat.firing_index = line_head.firing_index;
 
@@ -486,6 +511,7 @@ module jbf_out
       out_seq_line_done_q <= line_pop;
       out_regs_event_q.truncated <= truncate_now;
       out_regs_event_q.dropped <= drop_now;
+      out_regs_event_q.lag_range <= event_lag_q;
     end
   end
 

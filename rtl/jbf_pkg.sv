@@ -78,8 +78,8 @@ package jbf_pkg;
   } tx_mode_e;
 
   typedef enum logic [1:0] {
-    WindowRect = 2'd0,
-    WindowHann = 2'd1,
+    WindowRect  = 2'd0,
+    WindowHann  = 2'd1,
     WindowTukey = 2'd2
   } window_e;
 
@@ -191,8 +191,8 @@ package jbf_pkg;
   } echo_write_t;
 
   typedef enum logic [1:0] {
-    PairIdle = 2'd0,
-    PairData = 2'd1,
+    PairIdle  = 2'd0,
+    PairData  = 2'd1,
     PairAbort = 2'd2
   } pair_kind_e;
 
@@ -242,8 +242,8 @@ package jbf_pkg;
   } beam_geom_t;
 
   typedef enum logic [1:0] {
-    BeamIdle = 2'd0,
-    BeamData = 2'd1,
+    BeamIdle  = 2'd0,
+    BeamData  = 2'd1,
     BeamAbort = 2'd2
   } beam_kind_e;
 
@@ -306,6 +306,7 @@ package jbf_pkg;
   } seq_event_t;
 
   typedef struct packed {
+    logic lag_range;
     logic truncated;
     logic dropped;
   } out_event_t;
@@ -321,7 +322,8 @@ package jbf_pkg;
   localparam int unsigned ErrConfigInvalid = 7;
   localparam int unsigned ErrSaturated = 8;
   localparam int unsigned ErrLane = 9;
-  localparam int unsigned ErrBits = 10;
+  localparam int unsigned ErrLagRange = 10;
+  localparam int unsigned ErrBits = 11;
 
   // Trailer flag bits
   localparam int unsigned TrailerTruncated = 16;

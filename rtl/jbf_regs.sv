@@ -335,6 +335,7 @@ module jbf_regs
     err_set[ErrConfigInvalid] = seq_regs_event_q.config_invalid;
     err_set[ErrSaturated] = post_regs_saturated_q;
     err_set[ErrLane] = |lane_err_set;
+    err_set[ErrLagRange] = out_regs_event_q.lag_range;
   end
 
   // A flag raised in the cycle of its clear stays set

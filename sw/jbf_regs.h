@@ -128,10 +128,12 @@
 #define JBF_ERR_SATURATED_MASK         0x00000100u
 #define JBF_ERR_LANE_SHIFT             9
 #define JBF_ERR_LANE_MASK              0x00000200u
-#define JBF_ERR_ALL_MASK               0x000003FFu
+#define JBF_ERR_LAG_RANGE_SHIFT        10
+#define JBF_ERR_LAG_RANGE_MASK         0x00000400u
+#define JBF_ERR_ALL_MASK               0x000007FFu
 
 #define JBF_IRQ_EN_SHIFT               0
-#define JBF_IRQ_EN_MASK                0x000003FFu
+#define JBF_IRQ_EN_MASK                0x000007FFu
 
 /* LANE_ERR */
 #define JBF_LANE_ERR_SLIP_SHIFT        0

@@ -74,6 +74,10 @@ Ports
      - out
      - 1
      - The line has issued its last pairs or was aborted
+   * - ``delay_all_lag_error_q``
+     - out
+     - 1
+     - The line's delay spread does not fit the echo ring (one cycle)
 
 Line parameters
 ~~~~~~~~~~~~~~~
@@ -457,9 +461,9 @@ diverging firings. With bound(dx, dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|,
 bound(Oi_b - Oi) over b < B. Then, with the maximum and minimum taken over b
 < B and j = 0, 1:
 
-  R+_b = w_b + zeta_b + max_j h_b,j + 16
+  R+_b = w_b + zeta_b + max_j h_b,j + 64
 
-  R-_b = min_j (((ox_b - x_j) x S_b) >> 22) + min(0, oz_b - z_hi) - 16
+  R-_b = min_j (((ox_b - x_j) x S_b) >> 22) + min(0, oz_b - z_hi) - 64
 
   T-_b = a_b - ((s_max x k_b) >> 22) - 1, less c_b for focused firings
 
@@ -476,7 +480,7 @@ The line fits the ring when
   L_f - ((V + DemodDelayFine - 384) >> 9) <= 254
 
 A line that does not fit runs with this L_f. The unit raises
-``delay_all_lag_error_q`` for one cycle when the bound is complete, at most 200
+``delay_all_lag_error_q`` for one cycle when the bound is complete, about 200
 cycles after the fire, which sets ``ERR.LAG_RANGE`` and the trailer's
 lag-range flag of that line. Its weighted pairs that fall outside the ring
 are then flagged out of window as usual.
@@ -485,9 +489,9 @@ Why the bound holds
 ^^^^^^^^^^^^^^^^^^^
 
 The bound assumes that every element lies between element 0 and element
-``element_last`` in x, and between min(z_0, z_1, 0) and z_hi in z, which holds
-for linear and phased arrays on z = 0 and for curved arrays on the arc through
-the origin. It also assumes \|theta_b\| <= 90 degrees. Write d = (sin
+``element_last`` in x, and in z within 48 fine units (15 um) of the range from
+min(z_0, z_1, 0) to z_hi. This holds for linear and phased arrays on z = 0 and
+for curved arrays on the arc through the origin. It also assumes \|theta_b\| <= 90 degrees. Write d = (sin
 theta_b, cos theta_b) and P = O_b + s d.
 
 Receive term, upper bound. Let P' = (rho_b, oz_b) + s d, so that \|P - P'\| <=
@@ -525,8 +529,9 @@ plane \|V - P\| <= (F - D) + c_b + s \|sin(theta_b - beta)\| gives T - s
 which T-_b takes.
 
 Rounding. The points, the floor root and its three extra bits, the transmit
-root and the sine and cosine error move the excess by less than 4 fine units,
-which the 16 units of each receive bound cover.
+root and the sine and cosine error move the excess by less than 4 fine units.
+The 64 units of each receive bound cover them and the 48 units of element
+height.
 
 The ring then holds every weighted pair. The latest tap of sample n lies in
 window position k_f + 3 <= n + ((U + DemodDelayFine + 511) >> 9) + 3, so it
@@ -596,7 +601,8 @@ requesters share it, in this order of priority:
    channel. They take the B x ``Lanes`` x 16 consecutive cycles that start 140
    cycles after the fire, and an abort ends them from the next cycle on.
 3. The read-lag bound, two requests per beam slot (g_out and g_in of all four
-   slots), issued within the first 128 cycles after the fire.
+   slots), in the 8 consecutive cycles that start 127 cycles after the fire.
+   An abort ends them from the same cycle on.
 4. Transmit requests from ``jbf_tx``.
 
 ``delay_tx_sqrt_ready`` is high in every cycle in which none of the first

@@ -27,6 +27,8 @@ constexpr int kSqrtPipeline = 27;
 constexpr uint64_t kLoadStart = 140;
 constexpr uint64_t kLoadStopDelay = 1;
 constexpr uint64_t kBeamRequestCycle = 12;
+constexpr uint64_t kBoundRequestStart = 127;
+constexpr uint64_t kBoundRequests = 8;
 constexpr double kRfMeters = 1540.0 / 37.5e6;
 constexpr uint64_t kWatchdogCycles = 30000000;
 constexpr double kBiasLimit = 0.1;
@@ -127,6 +129,7 @@ struct ArrayConfig {
   int nco_step = 0;
   int read_lag = 0;
   int64_t sys_offset = 0;
+  int fnumber = 0x20;
   std::string name;
 };
 
@@ -171,6 +174,30 @@ class BitModel {
   }
 
   int lag() const { return lag_; }
+  bool fits() const { return fits_; }
+  int64_t upper() const { return upper_; }
+  int64_t lower() const { return lower_; }
+
+  // Delay of the pair's window less the time of its output sample, fine units
+  double Excess(int n, int b, int lane, int channel) const {
+    int element = array_.channel_map[lane * 16 + channel];
+    int64_t px = RoundFix(point_x_[b] + n * step_x_[b]);
+    int64_t pz = RoundFix(point_z_[b] + n * step_z_[b]);
+    int64_t dx = px - array_.element_x[element];
+    int64_t dz = pz - array_.element_z[element];
+    int64_t squared = dx * dx + dz * dz;
+    int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
+    int64_t delay = 32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b);
+    return (delay + 8 * quarter + 4) / 32.0 - 512.0 * n;
+  }
+
+  // The apodization's lateral test, which every weighted pair passes
+  bool Lateral(int n, int b, int lane, int channel) const {
+    int element = array_.channel_map[lane * 16 + channel];
+    GeomFields g = Geom(n, b);
+    int64_t reach = std::llabs(array_.element_x[element] - g.center_x) * array_.fnumber;
+    return reach <= 2048ll * n;
+  }
 
   GeomFields Geom(int n, int b) const {
     int64_t px = RoundFix(point_x_[b] + n * step_x_[b]);
@@ -331,20 +358,71 @@ class BitModel {
       int64_t beam_reach = along + cross + FloorShift(slant, 22) + FloorShift(slant, 28);
       if (b < beams && line_.mode == kFocused) reach = std::max(reach, beam_reach);
     }
-    int64_t array_span = std::max(
-        Bound(firing_point_x - array_.element_x[0], firing_point_z - array_.element_z[0]),
-        Bound(firing_point_x - array_.element_x[array_.element_last],
-              firing_point_z - array_.element_z[array_.element_last]));
-    int64_t total = line_.t0 + array_.sys_offset + array_span + beam_span +
-                    std::max(beam_span, reach) + g_demod_delay_fine + 511;
-    int64_t rounds = (total >> 9) + array_.read_lag + 4;
+    // Receive and transmit bounds of every beam (Geometry, Read lag and line timing)
+    const int64_t x0 = array_.element_x[0];
+    const int64_t z0 = array_.element_z[0];
+    const int64_t x1 = array_.element_x[array_.element_last];
+    const int64_t z1 = array_.element_z[array_.element_last];
+    const int64_t x_low = std::min(x0, x1);
+    const int64_t x_high = std::max(x0, x1);
+    const int64_t z_high = std::max({z0, z1, int64_t{0}});
+    const int64_t fn = array_.fnumber;
+    const int64_t depth_end = 256ll * (RunLength(line_) - 1);
+    const bool focused = line_.mode == kFocused;
+    int64_t upper_beam = INT64_MIN;
+    int64_t lower_beam = INT64_MAX;
+    for (int b = 0; b < beams; ++b) {
+      int theta = theta_base + (linear ? 0 : offset[b]);
+      const int64_t ox = origin_x_[b];
+      const int64_t oz = origin_z_[b];
+      const int64_t sine = step_x_[b];
+      const int64_t anchor = curved ? ox : std::clamp(ox, x_low, x_high);
+      const int64_t outside = std::llabs(ox - anchor);
+      const int64_t height = std::max({std::llabs(oz - z0), std::llabs(oz - z1), std::llabs(oz)});
+      const int64_t scale = fn * std::llabs(sine);
+      const int64_t base = 65536 * fn * fn + (int64_t{1} << 22);
+      const int64_t away =
+          static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(base + ((scale + 3) >> 2)))) +
+          1 - 256 * fn;
+      const int64_t u = scale >> 7;
+      const int64_t toward = std::max<int64_t>(
+          0, static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(base - ((u * u) >> 14)))) +
+                 1 - 256 * fn);
+      int64_t spread = 0;
+      int64_t lean = INT64_MAX;
+      for (int64_t xj : {x0, x1}) {
+        const int64_t eta = anchor - xj;
+        const int64_t factor = (eta * sine >= 0) ? away : toward;
+        spread = std::max<int64_t>(spread, (factor * std::llabs(eta) + 2047) >> 11);
+        lean = std::min<int64_t>(lean, FloorShift((ox - xj) * sine, 22));
+      }
+      upper_beam = std::max(upper_beam, outside + height + spread + 64);
+
+      Trig slant = Cordic(Wrap(theta - beta, 16));
+      const int64_t offset_x = origin_x_[b] - firing_point_x;
+      const int64_t offset_z = origin_z_[b] - firing_point_z;
+      const int64_t along = FloorShift(project_[b], 14);
+      const int64_t cross =
+          std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 22));
+      const int64_t loss = (int64_t{1} << 22) - slant.cosine + (focused ? std::llabs(slant.sine) : 0);
+      const int64_t transmit_low = along - ((depth_end * loss) >> 22) - 1 - (focused ? cross : 0);
+      lower_beam =
+          std::min(lower_beam, lean + std::min<int64_t>(0, oz - z_high) - 64 + transmit_low);
+    }
+    upper_ = line_.t0 + array_.sys_offset + upper_beam + std::max(beam_span, reach);
+    lower_ = line_.t0 + array_.sys_offset + lower_beam;
+    int64_t rounds = FloorShift(upper_ + g_demod_delay_fine + 511, 9) + array_.read_lag + 4;
     lag_ = static_cast<int>(std::clamp<int64_t>(rounds, 16, 4095));
+    fits_ = lag_ - FloorShift(lower_ + g_demod_delay_fine - 384, 9) <= 254;
   }
 
   ArrayConfig array_;
   LineConfig line_;
   int fire_round_;
   int lag_ = 0;
+  bool fits_ = true;
+  int64_t upper_ = 0;
+  int64_t lower_ = 0;
   int64_t step_x_[4] = {};
   int64_t step_z_[4] = {};
   int64_t gain_[4] = {};
@@ -484,6 +562,7 @@ struct LineRecord {
   int lag = 0;
   uint64_t abort_cycle = ~uint64_t{0};
   bool done_seen = false;
+  int lag_errors = 0;
 };
 
 struct TxRequest {
@@ -513,6 +592,10 @@ struct Stats {
   double worst_phase = 0.0;
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
+  double upper_margin = 1e30;
+  double lower_margin = 1e30;
+  uint64_t weighted = 0;
+  uint64_t lines_past_ring = 0;
 };
 
 class Bench {
@@ -547,6 +630,7 @@ class Bench {
     top_->nco_step = array.nco_step;
     top_->read_lag = array.read_lag;
     top_->sys_offset = static_cast<uint32_t>(array.sys_offset);
+    top_->fnumber = array.fnumber;
   }
 
   // Fire one line and run it to its end, or abort it after abort_after cycles
@@ -613,6 +697,11 @@ class Bench {
     top_->fire = 0;
     top_->abort_line = 0;
     if (!current->done_seen) Fail("line done never pulsed");
+    if (!current->model->fits()) ++stats_.lines_past_ring;
+    if (abort_after < 0 && current->lag_errors != (current->model->fits() ? 0 : 1)) {
+      Fail("lag-range report " + std::to_string(current->lag_errors) + ", expected " +
+           (current->model->fits() ? "none" : "one"));
+    }
   }
 
   // A lone abort with no line in flight still flips the generation
@@ -674,6 +763,11 @@ class Bench {
       bool stopped = record->abort_cycle != ~uint64_t{0} &&
                      cycle >= record->abort_cycle + kLoadStopDelay;
       if (rel >= kLoadStart && rel < kLoadStart + loads && !stopped) {
+        return true;
+      }
+      bool bound_stopped = record->abort_cycle != ~uint64_t{0} && cycle >= record->abort_cycle;
+      if (rel >= kBoundRequestStart && rel < kBoundRequestStart + kBoundRequests &&
+          !bound_stopped) {
         return true;
       }
       if ((cycle - record->round_start) % 16 != kBeamRequestCycle) continue;
@@ -818,6 +912,12 @@ class Bench {
       }
     }
 
+    // Lag-range reports belong to the line fired last
+    if (top_->lag_error) {
+      if (lines_.empty()) Fail("lag-range report with no line");
+      ++lines_.back()->lag_errors;
+    }
+
     // Line done
     bool want_done = false;
     for (auto &record : lines_) {
@@ -876,12 +976,38 @@ class Bench {
       int element = record.array.channel_map[lane * 16 + c];
       int floor_k = static_cast<int>(Wrap(got.window - (record.fire_round - 1), 16));
 
-      // The last tap must be stored two rounds before the pair is read (Echo ring, Limits)
+      // Weighted pairs must lie inside the line's bounds and inside the ring (Echo ring, Limits)
+      bool weighted = record.model->Lateral(n, b, lane, c);
       int late_slack = record.lag + n - (floor_k + 4);
       int early_slack = floor_k - (record.lag + n - 254);
-      stats_.late_slack = std::min(stats_.late_slack, late_slack);
-      stats_.early_slack = std::min(stats_.early_slack, early_slack);
-      if (late_slack < 0) {
+      if (weighted) {
+        ++stats_.weighted;
+        double excess = record.model->Excess(n, b, lane, c);
+        double above = static_cast<double>(record.model->upper()) - excess;
+        double below = excess - static_cast<double>(record.model->lower());
+        stats_.upper_margin = std::min(stats_.upper_margin, above);
+        stats_.lower_margin = std::min(stats_.lower_margin, below);
+        if (above < 0 || below < 0) {
+          char text[240];
+          std::snprintf(text, sizeof(text),
+                        "delay excess %.2f outside the bounds %lld to %lld at sample %d beam %d "
+                        "lane %d channel %d",
+                        excess, static_cast<long long>(record.model->lower()),
+                        static_cast<long long>(record.model->upper()), n, b, lane, c);
+          Fail(text);
+        }
+        stats_.late_slack = std::min(stats_.late_slack, late_slack);
+        if (record.model->fits()) stats_.early_slack = std::min(stats_.early_slack, early_slack);
+        if (record.model->fits() && early_slack < 0) {
+          char text[200];
+          std::snprintf(text, sizeof(text),
+                        "weighted pair past the ring at sample %d beam %d lane %d channel %d by %d "
+                        "rounds",
+                        n, b, lane, c, -early_slack);
+          Fail(text);
+        }
+      }
+      if (weighted && late_slack < 0) {
         char text[200];
         std::snprintf(text, sizeof(text),
                       "read lag %d too short at sample %d beam %d lane %d channel %d by %d rounds",
@@ -1010,6 +1136,8 @@ ArrayConfig MakeArray(int type, std::mt19937_64 &rng) {
   for (int e = 0; e < kElements; ++e) array.channel_map[e] = map[e];
   array.nco_step = static_cast<int>(uniform(3000, 18000));
   array.read_lag = static_cast<int>(uniform(0, 6));
+  const int fnumbers[] = {0x00, 0x0c, 0x10, 0x18, 0x20, 0x20, 0x30, 0x40, 0x60, 0xff};
+  array.fnumber = fnumbers[rng() % 10];
   array.sys_offset = uniform(0, 30000);
   return array;
 }
@@ -1121,6 +1249,25 @@ int main(int argc, char **argv) {
         bench.RunLine(array, line, -1, false);
       }
     }
+  } else if (g_test == "delay_lag_boundary") {
+    // Lines whose upper bound lands exactly on a round boundary, with idle beam slots, so that
+    // one fine unit more in the bound moves the read lag by a round
+    for (int i = 0; i < 12; ++i) {
+      ArrayConfig array = MakeArray(i % 3, rng);
+      array.read_lag = 0;
+      LineConfig line = MakeLine(array, i % 3, 24, rng);
+      line.beams = 1 + i % 3;
+      line.spacing = 0;
+      line.t0 = 0;
+      BitModel probe(array, line, 0);
+      int64_t shift = ((-(probe.upper() + g_demod_delay_fine)) % 512 + 512) % 512;
+      line.t0 = 40960 + shift;
+      BitModel placed(array, line, 0);
+      if ((placed.upper() + g_demod_delay_fine) % 512 != 0 || placed.lag() <= 16) {
+        Fail("the upper bound is not on a round boundary");
+      }
+      bench.RunLine(array, line, -1, i % 2 == 0);
+    }
   } else if (g_test == "delay_abort") {
     // Abort in setup, in the loads, in the lead rounds, mid-line and in the last round
     const int64_t points[] = {1, 40, 130, 400, 900};
@@ -1205,9 +1352,13 @@ int main(int argc, char **argv) {
               std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
               static_cast<unsigned long long>(stats.coherent_samples),
               std::sqrt(stats.plain_square / std::max<uint64_t>(stats.coherent_samples, 1)));
-  std::printf("  read lag slack: last tap stored %d rounds early at least, first tap %d rounds "
-              "inside the ring at least\n",
+  std::printf("  read lag slack of weighted pairs: last tap stored %d rounds early at least, "
+              "first tap %d rounds inside the ring at least\n",
               stats.late_slack, stats.early_slack);
+  std::printf("  %llu weighted pairs: delay excess at least %.2f fine units below the upper bound "
+              "and %.2f above the lower bound; %llu lines past the ring reported\n",
+              static_cast<unsigned long long>(stats.weighted), stats.upper_margin,
+              stats.lower_margin, static_cast<unsigned long long>(stats.lines_past_ring));
   std::printf("  %llu pairs with taps before the first sample\n",
               static_cast<unsigned long long>(stats.before_start));
   std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",

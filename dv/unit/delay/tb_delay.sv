@@ -21,6 +21,7 @@ module tb_delay
     input logic [       LagW-1:0]               read_lag,
     input logic [     DelayW-1:0]               sys_offset,
     input logic [            1:0]               decim_log2,
+    input logic [            7:0]               fnumber,
 
     // Schedule and line
     input logic [RoundCycleW-1:0] sched_cycle,
@@ -69,6 +70,7 @@ module tb_delay
     output logic [CoordW-1:0] geom_center_x,
     output logic [CoordW-1:0] geom_center_z,
     output logic              line_done,
+    output logic              lag_error,
     output logic [      31:0] demod_delay_fine
 );
 
@@ -90,6 +92,8 @@ module tb_delay
   beam_geom_t small_geom;
   logic full_line_done;
   logic small_line_done;
+  logic full_lag_error;
+  logic small_lag_error;
 
   always_comb begin
     // The configuration is wider than the replication limit
@@ -106,6 +110,7 @@ module tb_delay
     cfg.read_lag = read_lag;
     cfg.sys_offset = sys_offset;
     cfg.decim_log2 = decim_log2;
+    cfg.fnumber = fnumber;
   end
 
   always_comb begin
@@ -155,7 +160,8 @@ module tb_delay
       .delay_tx_sqrt_rsp_q    (full_tx_rsp),
       .delay_apod_pair_q      (full_pairs),
       .delay_apod_beam_q      (full_geom),
-      .delay_seq_line_done_q  (full_line_done)
+      .delay_seq_line_done_q  (full_line_done),
+      .delay_all_lag_error_q  (full_lag_error)
   );
 
   jbf_delay #(
@@ -178,7 +184,8 @@ module tb_delay
       .delay_tx_sqrt_rsp_q    (small_tx_rsp),
       .delay_apod_pair_q      (small_pairs),
       .delay_apod_beam_q      (small_geom),
-      .delay_seq_line_done_q  (small_line_done)
+      .delay_seq_line_done_q  (small_line_done),
+      .delay_all_lag_error_q  (small_lag_error)
   );
 
   // Show the selected build
@@ -190,6 +197,7 @@ module tb_delay
       tx_rsp = small_tx_rsp;
       geom = small_geom;
       line_done = small_line_done;
+      lag_error = small_lag_error;
       demod_delay_fine = '0;
     end else begin
       pairs = full_pairs;
@@ -197,6 +205,7 @@ module tb_delay
       tx_rsp = full_tx_rsp;
       geom = full_geom;
       line_done = full_line_done;
+      lag_error = full_lag_error;
       demod_delay_fine = 32'(jbf_filter_pkg::DemodDelayFine);
     end
   end
