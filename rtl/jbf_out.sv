@@ -36,6 +36,8 @@ module jbf_out
   localparam int unsigned SentCountW = 16;
   localparam int unsigned HalfW = 2 * IqW;
   localparam int unsigned BeamCountW = 3;
+  localparam int unsigned YoungCycles = 512;
+  localparam int unsigned YoungW = $clog2(YoungCycles + 1);
 
   typedef struct packed {
     logic [FrameCountW-1:0] frame_index;
@@ -101,6 +103,8 @@ module jbf_out
   logic event_oow_q;
   logic event_acquired_q;
   logic event_lag_q;
+  logic [YoungW-1:0] since_fire_q;
+  logic young_recent;
   logic [LineSlots-1:0] oow_mark;
   logic [LineSlots-1:0] lag_mark;
 
@@ -185,13 +189,27 @@ module jbf_out
     end
   end
 
-  // Give a lag report to the newest line
+  // Count cycles since the last fire, up to the earliest first pair of that line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_fire_q <= YoungW'(YoungCycles);
+    end else if (seq_all_fire_q) begin
+      since_fire_q <= '0;
+    end else if (since_fire_q != YoungW'(YoungCycles)) begin
+      since_fire_q <= since_fire_q + 1'b1;
+    end
+  end
+
+  // Give an out-of-window event to the line whose pairs are in the ring, and a lag report to
+  // the newest line. With two lines open, the younger one reads no pair in its first 512 cycles.
+  assign young_recent = since_fire_q != YoungW'(YoungCycles);
+
   always_comb begin
     oow_mark = '0;
     lag_mark = '0;
     if (line_count_q == 2'd2) begin
-      oow_mark[0] = event_oow_q;
-      oow_mark[1] = event_oow_q;
+      oow_mark[0] = event_oow_q && young_recent;
+      oow_mark[1] = event_oow_q && !young_recent;
       lag_mark[1] = event_lag_q;
     end else begin
       oow_mark[0] = event_oow_q;
