@@ -194,7 +194,7 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
   return forecast;
 }
 
-Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
+Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const ScenarioFinish& finish) {
   auto wall_start = std::chrono::steady_clock::now();
   Outcome outcome;
   jbf::Config& config = scenario.imaging;
@@ -304,7 +304,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   // Out-of-window events against the forecast
   std::printf("%s: OOW_COUNT %u, forecast %llu weighted pairs out of window\n", scenario.name.c_str(),
               outcome.oow_count, static_cast<unsigned long long>(predicted_oow));
-  if (scenario.newest_taps)
+  if (scenario.ring_edge_taps)
     std::printf("%s: %llu weighted pairs read a tap past the held range that Echo ring, Limits guarantees\n",
                 scenario.name.c_str(), static_cast<unsigned long long>(disputed));
   else
@@ -358,6 +358,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario) {
   env.expect(delays.worst <= 8.0, "worst delay error %.3f fine units above 1/16 RF sample", delays.worst);
   env.expect(delays.outside == 0, "%llu pairs outside the limits of the Geometry section",
              static_cast<unsigned long long>(delays.outside));
+  if (finish) finish(outcome);
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
   std::printf("%s: %.1f s of wall-clock time, %llu cycles\n", scenario.name.c_str(), seconds,
               static_cast<unsigned long long>(env.cycle_count));

@@ -67,7 +67,7 @@ struct Scenario {
   double tone = 0.0;                  // continuous wave into every channel after calibration
   bool expect_out_of_window = false;
   bool expect_lag_range = false;      // some line's spread does not fit the ring; flags follow the model
-  bool newest_taps = false;           // taps are placed past the range that Echo ring, Limits guarantees
+  bool ring_edge_taps = false;        // weighted taps reach past the range that Echo ring, Limits guarantees
   bool snr_check = true;
   uint64_t min_before_start = 0;
   uint64_t min_entered = 0;
@@ -75,6 +75,11 @@ struct Scenario {
   double echo_scale = 1.0;  // echo level relative to the focused calibration scene
   std::function<void(jbf::Config&)> adjust;  // last change to the imaging list, after SYS_OFFSET and gain
 };
+
+struct Outcome;
+
+// Checks that need the bench still running, after the frame
+using ScenarioFinish = std::function<void(const Outcome&)>;
 
 struct Outcome {
   std::vector<LineForecast> forecasts;
@@ -87,6 +92,6 @@ struct Outcome {
 
 // Image on a probe, calibrated by a focused shot at 15 mm on the same probe
 Scenario scenario_on(const char* name, const jbf::Config& probe, const Args& args);
-Outcome run_scenario(Env& env, const Args& args, Scenario& scenario);
+Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const ScenarioFinish& finish = nullptr);
 
 }  // namespace tb

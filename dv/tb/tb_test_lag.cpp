@@ -12,6 +12,8 @@ namespace {
 constexpr int kDemodDelayFine = 4480;
 constexpr unsigned kLagLimit = 4095;
 
+bool flag(const std::vector<bool>& flags, size_t index) { return index < flags.size() && flags[index]; }
+
 jbf::Line line_of(const jbf::Config& config, unsigned firing) {
   jbf::Line line;
   line.firing = config.firing[firing];
@@ -20,9 +22,10 @@ jbf::Line line_of(const jbf::Config& config, unsigned firing) {
 }
 
 // A line from the end of a 38 mm linear array steered across it at F-number 0 does not fit the
-// ring. Lines at the centre before and after it fit, so the report must mark that line alone.
+// ring and loses pairs. Lines at the centre before and after it fit, so the report and the
+// out-of-window flag must mark that line alone.
 void test_lag_range(Env& env, const Args& args) {
-  unsigned depth = unsigned(args.number("depth", 128));
+  unsigned depth = unsigned(args.number("depth", 256));
   jbf::Config probe = linear_probe(38.0 / 128.0 * kFinePerMm, 5.0);
   Scenario scenario = scenario_on("lag_range", probe, args);
   jbf::Config& config = scenario.imaging;
@@ -44,34 +47,35 @@ void test_lag_range(Env& env, const Args& args) {
     env.expect(geometry.unfit() == (f == 1), "line %u: the model's lag-range report is %d", f, geometry.unfit());
   }
   scenario.expect_lag_range = true;
+  scenario.ring_edge_taps = true;
   scenario.tone = 300.0;
   scenario.gain_peak = 3000.0;
   scenario.snr_check = false;
   add_polar_points(scenario.scatterers, 0.0, {0.0}, {10.0, 20.0}, depth);
 
-  // Enable the interrupt of the report alone
-  env.write(JBF_IRQ_EN, kErrLagRange);
-  env.expect(!env.top->irq, "irq high before the frame");
-  Outcome outcome = run_scenario(env, args, scenario);
-  std::printf("lag_range: ERR 0x%03X, irq %d, trailer lag-range flags %d %d %d, out-of-window flags %d %d %d\n",
-              outcome.err, env.top->irq, outcome.trailer_lag_range.size() > 0 && outcome.trailer_lag_range[0],
-              outcome.trailer_lag_range.size() > 1 && outcome.trailer_lag_range[1],
-              outcome.trailer_lag_range.size() > 2 && outcome.trailer_lag_range[2],
-              outcome.trailer_oow.size() > 0 && outcome.trailer_oow[0], outcome.trailer_oow.size() > 1 && outcome.trailer_oow[1],
-              outcome.trailer_oow.size() > 2 && outcome.trailer_oow[2]);
-  env.expect((outcome.err & kErrLagRange) != 0, "ERR.LAG_RANGE not raised");
-  env.expect(outcome.trailer_lag_range.size() == 3, "%zu packets", outcome.trailer_lag_range.size());
-  if (outcome.trailer_lag_range.size() == 3)
-    env.expect(!outcome.trailer_lag_range[0] && outcome.trailer_lag_range[1] && !outcome.trailer_lag_range[2],
-               "lag-range flags %d %d %d, only the middle line does not fit", bool(outcome.trailer_lag_range[0]),
-               bool(outcome.trailer_lag_range[1]), bool(outcome.trailer_lag_range[2]));
-  env.expect(env.top->irq, "irq low with ERR.LAG_RANGE set and enabled");
+  // Enable the interrupt of the report alone, once the block runs
+  scenario.adjust = [&](jbf::Config&) { env.write(JBF_IRQ_EN, kErrLagRange); };
+  auto finish = [&](const Outcome& outcome) {
+    std::printf("lag_range: ERR 0x%03X, irq %d, trailer lag-range flags %d %d %d, out-of-window flags %d %d %d\n",
+                outcome.err, env.top->irq, flag(outcome.trailer_lag_range, 0), flag(outcome.trailer_lag_range, 1),
+                flag(outcome.trailer_lag_range, 2), flag(outcome.trailer_oow, 0), flag(outcome.trailer_oow, 1),
+                flag(outcome.trailer_oow, 2));
+    env.expect((outcome.err & kErrLagRange) != 0, "ERR.LAG_RANGE not raised");
+    env.expect(outcome.trailer_lag_range.size() == 3, "%zu packets", outcome.trailer_lag_range.size());
+    env.expect(!flag(outcome.trailer_lag_range, 0) && flag(outcome.trailer_lag_range, 1) &&
+                   !flag(outcome.trailer_lag_range, 2),
+               "only the middle line must carry the lag-range flag");
+    env.expect(!flag(outcome.trailer_oow, 0) && flag(outcome.trailer_oow, 1) && !flag(outcome.trailer_oow, 2),
+               "only the middle line must carry the out-of-window flag");
+    env.expect(env.top->irq, "irq low with ERR.LAG_RANGE set and enabled");
 
-  // Clear the flag, then the interrupt falls
-  env.write(JBF_ERR, kErrLagRange);
-  env.cycle(4);
-  env.expect((env.read(JBF_ERR) & kErrLagRange) == 0, "ERR.LAG_RANGE still set after a write of one");
-  env.expect(!env.top->irq, "irq high after ERR.LAG_RANGE was cleared");
+    // Clear the flag, then the interrupt falls
+    env.write(JBF_ERR, kErrLagRange);
+    env.cycle(4);
+    env.expect((env.read(JBF_ERR) & kErrLagRange) == 0, "ERR.LAG_RANGE still set after a write of one");
+    env.expect(!env.top->irq, "irq high after ERR.LAG_RANGE was cleared");
+  };
+  run_scenario(env, args, scenario, finish);
 }
 
 // SYS_OFFSET so large that the read lag clips at 4095 rounds, and the delays reach past it by two
@@ -91,7 +95,7 @@ void test_newest(Env& env, const Args& args) {
   scenario.gain_peak = 3000.0;
   scenario.snr_check = false;
   scenario.expect_out_of_window = true;
-  scenario.newest_taps = true;
+  scenario.ring_edge_taps = true;
 
   // Step SYS_OFFSET until a held tap sits on its own round and another on the round after
   scenario.adjust = [&](jbf::Config& list) {
