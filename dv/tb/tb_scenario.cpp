@@ -310,18 +310,18 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
   else
     env.expect(disputed == 0, "%llu weighted pairs read a tap that the bench model classifies differently from Echo ring",
                static_cast<unsigned long long>(disputed));
-  if (scenario.expect_lag_range) {
-    env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,
-               static_cast<unsigned long long>(predicted_oow));
-    env.expect(bool(err & JBF_ERR_OUT_OF_WINDOW_MASK) == (predicted_oow > 0), "ERR.OUT_OF_WINDOW %d, forecast %llu pairs",
-               bool(err & JBF_ERR_OUT_OF_WINDOW_MASK), static_cast<unsigned long long>(predicted_oow));
-  } else if (scenario.expect_out_of_window) {
+  if (scenario.expect_out_of_window) {
     env.expect(predicted_oow > 0, "the geometry was meant to leave the ring, but the model forecasts no loss");
     env.expect(outcome.oow_count > 0, "OOW_COUNT is zero");
     env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,
                static_cast<unsigned long long>(predicted_oow));
     env.expect((err & JBF_ERR_OUT_OF_WINDOW_MASK) != 0, "ERR.OUT_OF_WINDOW not raised");
     env.expect(outcome.any_trailer_oow, "no trailer marked out of window");
+  } else if (scenario.expect_lag_range) {
+    env.expect(outcome.oow_count == predicted_oow, "OOW_COUNT %u, forecast %llu pairs", outcome.oow_count,
+               static_cast<unsigned long long>(predicted_oow));
+    env.expect(bool(err & JBF_ERR_OUT_OF_WINDOW_MASK) == (predicted_oow > 0), "ERR.OUT_OF_WINDOW %d, forecast %llu pairs",
+               bool(err & JBF_ERR_OUT_OF_WINDOW_MASK), static_cast<unsigned long long>(predicted_oow));
   } else {
     env.expect(predicted_oow == 0, "the model forecasts %llu weighted pairs out of window for a legal geometry",
                static_cast<unsigned long long>(predicted_oow));

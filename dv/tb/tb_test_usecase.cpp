@@ -151,7 +151,7 @@ void test_before_start(Env& env, const Args& args) {
 }
 
 // Elements spread over 83 mm, more than the ring holds: the near elements' samples are overwritten
-// before the far elements' arrive, so those pairs are lost and flagged
+// before the far elements' arrive, so those pairs are lost and flagged, and the line is reported
 void test_past_ring(Env& env, const Args& args) {
   unsigned depth = unsigned(args.number("depth", 128));
   jbf::Config probe = linear_probe(2048.0, 5.0);
@@ -172,6 +172,7 @@ void test_past_ring(Env& env, const Args& args) {
   scenario.gain_peak = 3000.0;
   scenario.snr_check = false;
   scenario.expect_out_of_window = true;
+  scenario.expect_lag_range = true;
   add_polar_points(scenario.scatterers, origin * 256.0 / kFinePerMm, {0.0}, {6.0, 8.0}, depth);
   run_scenario(env, args, scenario);
 }
