@@ -37,6 +37,9 @@ enum Stage : unsigned {
   // Diagnostics: the integer delay error split into its mean over the aperture and the rest
   kStageSharedDelay = 1u << 11,
   kStageElementDelay = 1u << 12,
+  // Diagnostics: the window position or the phase alone as the Geometry section forms it
+  kStagePosition = 1u << 13,
+  kStagePhase = 1u << 14,
 };
 
 struct LineResult {

@@ -89,6 +89,12 @@ std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slo
     base = pair.window_index + 1;
     phase = double(pair.phase);
     h = kernel_at_fraction(pair.fraction);
+  } else if (mask & (kStagePosition | kStagePhase)) {
+    double position = (mask & kStagePosition) ? double(pair.window_index + 1) + pair.fraction / steps : pair.ideal_position;
+    double cycles = (mask & kStagePhase) ? double(pair.phase) / turn : pair.ideal_phase;
+    base = int64_t(std::floor(position));
+    phase = (cycles - std::floor(cycles)) * turn;
+    h = (mask & kStagePosition) ? kernel_at_fraction(pair.fraction) : interp_kernel_fast(position - double(base));
   } else {
     double position = (mask & kStageGeometry) ? pair.reference_position : pair.ideal_position;
     double cycles = (mask & kStageGeometry) ? pair.reference_phase : pair.ideal_phase;

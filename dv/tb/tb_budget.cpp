@@ -72,6 +72,28 @@ Probe probe_scene(const jbf::Config& config, const EchoScene& model, const std::
 
 }  // namespace
 
+jbf::BeamGeometry beam_axis(const jbf::Config& config, const jbf::Line& line, unsigned beam) {
+  int offset = 2 * int(beam) - (int(line.scan.beams) - 1);
+  double spacing = double(offset) * double(line.scan.mla_spacing);
+  double steer = line.firing.angle / 4.0;
+  jbf::BeamGeometry geometry{};
+  double theta = steer;
+  if (config.array_type == jbf::kLinear) {
+    geometry.origin = {line.firing.origin * 256.0 + spacing * 8.0, 0.0};
+  } else if (config.array_type == jbf::kPhased) {
+    geometry.origin = {line.firing.origin * 256.0, 0.0};
+    theta += spacing / 128.0;
+  } else {
+    double phi = (line.firing.origin / 8.0 + spacing / 128.0) * M_PI / 180.0;
+    double radius = config.curve_radius;
+    geometry.origin = {radius * std::sin(phi), radius * std::cos(phi) - radius};
+    theta += phi * 180.0 / M_PI;
+  }
+  double radians = theta * M_PI / 180.0;
+  geometry.direction = {std::sin(radians), std::cos(radians)};
+  return geometry;
+}
+
 void build_scene(EchoScene& scene, const jbf::Config& config, const SceneSpec& spec, std::mt19937_64& rng) {
   scene.scatterers.clear();
   double unit = scene.amplitude_scale;
@@ -123,7 +145,90 @@ void build_scene(EchoScene& scene, const jbf::Config& config, const SceneSpec& s
   }
 }
 
-ModelFrame::ModelFrame(const jbf::Config& config, const EchoScene& scene, uint64_t noise_seed) : config_(config) {
+void build_beam_scene(EchoScene& scene, const jbf::Config& config, const std::string& kind, std::mt19937_64& rng) {
+  scene.scatterers.clear();
+  double unit = scene.amplitude_scale;
+
+  // Place six point targets on the beams of every line from 5 mm down, taking the beams in turn, so that
+  // every beam has targets and no two lines put theirs at one depth
+  double left = 1e30, right = -1e30, bottom = -1e30;
+  std::vector<Scatterer> targets;
+  double nearest = 5.0 * kFinePerMm / 256.0;
+  for (unsigned f = 0; f < config.firing_count; f++) {
+    jbf::Line line = line_of(config, f);
+    unsigned beams = std::min(line.scan.beams, 4u);
+    double span = std::max(double(line.scan.depth) - 4.0 - nearest, 1.0);
+    for (unsigned k = 0; k < 6; k++) {
+      jbf::BeamGeometry beam = beam_axis(config, line, k % beams);
+      double sample = nearest + span * (double(k) + 0.5 + 0.4 * double(f % 5) / 5.0 - 0.2) / 6.0;
+      jbf::Point point = jbf::beam_point(beam, sample);
+      targets.push_back({point.x, point.z, 1.0});
+    }
+    for (unsigned b = 0; b < beams; b++) {
+      jbf::BeamGeometry beam = beam_axis(config, line, b);
+      jbf::Point deepest = jbf::beam_point(beam, line.scan.depth);
+      left = std::min({left, beam.origin.x, deepest.x});
+      right = std::max({right, beam.origin.x, deepest.x});
+      bottom = std::max({bottom, beam.origin.z, deepest.z});
+    }
+  }
+  double deepest_mm = bottom / kFinePerMm;
+  if (kind.find("point") != std::string::npos) {
+    Probe probe = probe_scene(config, scene, targets, 2.0, deepest_mm + 4.0);
+    double amplitude = kFullScale * std::pow(10.0, kPointPeakDbfs / 20.0) / std::max(probe.peak, 1e-9) / unit;
+    for (Scatterer& target : targets) target.amplitude = amplitude;
+    scene.scatterers.insert(scene.scatterers.end(), targets.begin(), targets.end());
+    std::printf("scene: %zu point targets on every beam, peak %.0f LSB at the front end (%.1f dBFS)\n",
+                targets.size(), probe.peak * amplitude * unit, kPointPeakDbfs);
+  }
+
+  // Fill a band of 3 mm either side of every beam with speckle at 8 scatterers per square millimetre. The
+  // draw stops at 8,000, which thins long bands evenly because the candidates come in random order.
+  if (kind.find("speckle") != std::string::npos) {
+    std::vector<jbf::BeamGeometry> axes;
+    std::vector<double> lengths;
+    for (unsigned f = 0; f < config.firing_count; f++) {
+      jbf::Line line = line_of(config, f);
+      for (unsigned b = 0; b < std::min(line.scan.beams, 4u); b++) {
+        axes.push_back(beam_axis(config, line, b));
+        lengths.push_back(256.0 * line.scan.depth);
+      }
+    }
+    auto near_a_beam = [&](double x, double z) {
+      for (size_t k = 0; k < axes.size(); k++) {
+        double dx = x - axes[k].origin.x, dz = z - axes[k].origin.z;
+        double along = std::clamp(dx * axes[k].direction.x + dz * axes[k].direction.z, 0.0, lengths[k]);
+        if (std::hypot(dx - along * axes[k].direction.x, dz - along * axes[k].direction.z) < 3.0 * kFinePerMm)
+          return true;
+      }
+      return false;
+    };
+    double x0 = left / kFinePerMm - 3.0, x1 = right / kFinePerMm + 3.0;
+    double z0 = 3.0, z1 = deepest_mm + 2.0;
+    std::uniform_real_distribution<double> lateral(x0, x1);
+    std::uniform_real_distribution<double> axial(z0, z1);
+    std::normal_distribution<double> amplitude(0.0, 1.0);
+    unsigned candidates = unsigned(8.0 * (x1 - x0) * (z1 - z0));
+    std::vector<Scatterer> cloud;
+    for (unsigned k = 0; k < candidates && cloud.size() < 8000; k++) {
+      double x = lateral(rng) * kFinePerMm, z = axial(rng) * kFinePerMm;
+      double weight = amplitude(rng);
+      if (near_a_beam(x, z)) cloud.push_back({x, z, weight});
+    }
+    unsigned count = unsigned(cloud.size());
+    Probe probe = probe_scene(config, scene, cloud, 5.0, deepest_mm);
+    double scale = kFullScale * std::pow(10.0, kSpeckleRmsDbfs / 20.0) / std::max(probe.rms, 1e-9) / unit;
+    for (Scatterer& scatterer : cloud) scatterer.amplitude *= scale;
+    scene.scatterers.insert(scene.scatterers.end(), cloud.begin(), cloud.end());
+    std::printf("scene: %u speckle scatterers over %.1f to %.1f mm and %.1f to %.1f mm, RMS %.0f LSB at the front "
+                "end (%.1f dBFS)\n",
+                count, x0, x1, z0, z1, probe.rms * scale * unit, kSpeckleRmsDbfs);
+  }
+}
+
+ModelFrame::ModelFrame(const jbf::Config& config, const EchoScene& scene, uint64_t noise_seed, double tone,
+                       int64_t fire_delay)
+    : config_(config) {
   config_.sys_offset = 0;
 
   // Copy the scene without the echoes it already holds
@@ -135,6 +240,8 @@ ModelFrame::ModelFrame(const jbf::Config& config, const EchoScene& scene, uint64
   own.sigma_fine = scene.sigma_fine;
   own.amplitude_scale = scene.amplitude_scale;
   frontends_.noise_seed = noise_seed;
+  frontends_.tone_amplitude = tone;
+  frontends_.tone_cycles_per_frame = config.nco_step / 65536.0;
 
   // Fire the lines back to back and place their echoes
   unsigned pri = longest_line(config_) + 2;
@@ -146,14 +253,15 @@ ModelFrame::ModelFrame(const jbf::Config& config, const EchoScene& scene, uint64
     int64_t round = 8 + int64_t(f) * pri;
     std::vector<int64_t> edges;
     std::vector<int> sign;
-    line_edges(config_, line, 64 * round, &edges, &sign);
+    line_edges(config_, line, 64 * round + fire_delay, &edges, &sign);
     frontends_.scene.add_firing(edges, sign, config_.pattern[line.scan.pattern].centroid);
     lines.push_back(line);
     frame0_.push_back(4 * round);
   }
 }
 
-std::vector<jbf::LineResult> ModelFrame::run(const std::vector<unsigned>& masks) {
+std::vector<jbf::LineResult> ModelFrame::run(const std::vector<unsigned>& masks, uint32_t sys_offset) {
+  config_.sys_offset = sys_offset;
   FrameAdapter frames(frontends_);
   jbf::ReceiveModel model(frames);
   model.acquired(0);
@@ -192,6 +300,58 @@ std::vector<LineSnr> beam_line_snr(const jbf::LineResult& result, unsigned beams
     beam.signal += result.ideal_i[k] * result.ideal_i[k] + result.ideal_q[k] * result.ideal_q[k];
     beam.noise += error_i * error_i + error_q * error_q;
   }
+  return out;
+}
+
+BudgetResult measure_budget(const jbf::Config& config, const EchoScene& scene, const std::vector<BudgetRow>& rows,
+                            uint64_t noise_seed, double tone) {
+  std::vector<unsigned> masks;
+  for (const BudgetRow& row : rows) masks.push_back(row.mask);
+  ModelFrame frame(config, scene, noise_seed, tone);
+  std::vector<jbf::LineResult> results = frame.run(masks);
+  BudgetResult out;
+  out.worst.assign(rows.size(), 999.0);
+  out.frame.assign(rows.size(), 999.0);
+
+  // Worst line and beam of each row, and the whole frame
+  for (size_t row = 0; row < rows.size(); row++) {
+    LineSnr whole;
+    for (size_t k = 0; k < results.size(); k++)
+      for (const LineSnr& beam :
+           beam_line_snr(results[k], frame.lines[k].scan.beams, results[k].mixed_i[row], results[k].mixed_q[row])) {
+        out.worst[row] = std::min(out.worst[row], beam.db());
+        whole.signal += beam.signal;
+        whole.noise += beam.noise;
+      }
+    out.frame[row] = whole.db();
+  }
+
+  // The bit-exact model, and the last row against it where that row holds every stage
+  LineSnr total;
+  for (size_t k = 0; k < results.size(); k++) {
+    const jbf::LineResult& result = results[k];
+    out.saturated |= result.saturated;
+    out.out_of_window |= result.out_of_window;
+    for (size_t n = 0; n < result.i.size(); n++) {
+      out.exact_peak = std::max(out.exact_peak, std::hypot(double(result.i[n]), double(result.q[n])));
+      out.ideal_peak = std::max(out.ideal_peak, std::hypot(result.ideal_i[n], result.ideal_q[n]));
+    }
+    std::vector<double> i(result.i.begin(), result.i.end());
+    std::vector<double> q(result.q.begin(), result.q.end());
+    std::vector<LineSnr> beams = beam_line_snr(result, frame.lines[k].scan.beams, i, q);
+    for (size_t b = 0; b < beams.size(); b++) {
+      total.signal += beams[b].signal;
+      total.noise += beams[b].noise;
+      if (beams[b].db() < out.exact_worst) {
+        out.exact_worst = beams[b].db();
+        out.exact_where = "line " + std::to_string(k) + " beam " + std::to_string(b);
+      }
+    }
+    if (rows.back().mask != jbf::kStageAll) continue;
+    for (size_t n = 0; n < result.i.size(); n++)
+      out.differ += result.mixed_i.back()[n] != result.i[n] || result.mixed_q.back()[n] != result.q[n];
+  }
+  out.exact_frame = total.db();
   return out;
 }
 
