@@ -446,16 +446,22 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
   bool saved_check = check_samples;
   check_samples = false;
 
+  // Take the power centroid of the 13 samples around the largest. A parabola through the peak and its
+  // neighbours follows a SYS_OFFSET error with a gain well below one on a 2.5 MHz phased array, so a
+  // single correction stops about 100 fine units short there.
   auto peak_of = [&](const jbf::Packet& packet) {
     size_t best = 0;
-    std::vector<double> magnitude(packet.i.size());
+    std::vector<double> power(packet.i.size());
     for (size_t k = 0; k < packet.i.size(); k++) {
-      magnitude[k] = std::hypot(double(packet.i[k]), double(packet.q[k]));
-      if (magnitude[k] > magnitude[best]) best = k;
+      power[k] = double(packet.i[k]) * packet.i[k] + double(packet.q[k]) * packet.q[k];
+      if (power[k] > power[best]) best = k;
     }
-    if (best == 0 || best + 1 >= magnitude.size()) return double(best);
-    double left = magnitude[best - 1], centre = magnitude[best], right = magnitude[best + 1];
-    return best + 0.5 * (left - right) / (left - 2 * centre + right);
+    double sum = 0.0, moment = 0.0;
+    for (size_t k = best >= 6 ? best - 6 : 0; k <= best + 6 && k < power.size(); k++) {
+      sum += power[k];
+      moment += double(k) * power[k];
+    }
+    return sum > 0.0 ? moment / sum : double(best);
   };
 
   double truth = reflector / 256.0;
