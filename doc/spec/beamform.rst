@@ -391,3 +391,463 @@ small. The largest remaining terms are the delay and phase geometry and the
 rounding of the 16-bit output, and the demodulator term falls as the echo
 level falls, so the figure holds for echoes at the levels above.
 
+
+Accuracy of the other scans
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same budget is measured for the scans of the use-case tests, through the
+model alone. Each scan uses the probe, firings, MLA spacing and depth of its
+test (``usecase_sector``, ``usecase_curved``, ``usecase_plane``,
+``usecase_diverging``, ``lag_wide_mla`` and ``aperture_entry``). Two scenes
+follow the levels of use case 1. In the point scene six targets per line lie
+on the beams in turn from 5 mm to the deepest sample, so that every beam has
+its own targets, and peak at -6 dBFS at the front end. In the speckle scene
+scatterers fill a band of 3 mm either side of every beam at -20 dBFS RMS,
+with 8 per square millimetre and at most 8,000 in all. The output gain puts
+the strongest output of the frame at -1 dBFS, except where it reaches its
+largest value (``0xFFFF``, the shallow plane-wave frame). The third column
+repeats the test's own scene, with its reflectors, echo level, tone and the
+output gain it derives from the calibration shot, and gives the SNR over the
+whole frame as the test does.
+
+Two rows differ from the table of use case 1. "Window position" takes the
+window index and ``fraction`` exactly as the Geometry section forms them and
+keeps the phase exact, and "Rotation phase" does the reverse. The two
+indented rows split the error of the integer geometry into its
+weight-averaged mean over the aperture of each beam sample, which is common
+to the channels and does not average out, and the rest. Each figure is the
+worst line and beam, in dB, with one stage in its bit-exact arithmetic and
+every other stage in double precision. The runs take 1 to 15 minutes each on
+a loaded machine, so they are long runs (``make test-long UNIT=tb
+TEST='budget_*'``), and each fails while a point or speckle scene is below
+70 dB.
+
+Phased sector, use case 2 (``budget_sector``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Points
+     - Speckle
+     - Test scene, frame
+   * - Demodulator arithmetic
+     - 77.9 dB
+     - 80.6 dB
+     - 76.9 dB
+   * - Ring sample rounding
+     - 82.9 dB
+     - 86.9 dB
+     - 82.2 dB
+   * - Window position
+     - 71.3 dB
+     - 70.1 dB
+     - 73.3 dB
+   * - Interpolation coefficients and width
+     - 98.0 dB
+     - 96.4 dB
+     - 101.1 dB
+   * - Rotation phase
+     - 68.8 dB
+     - 69.5 dB
+     - 74.7 dB
+   * - Rotation table
+     - 90.3 dB
+     - 90.2 dB
+     - 90.4 dB
+   * - Weights and renormalization gain
+     - 89.9 dB
+     - 89.0 dB
+     - 95.1 dB
+   * - Pair term and renormalization rounding
+     - 103.8 dB
+     - 102.0 dB
+     - 107.2 dB
+   * - Post filter rounding
+     - 120.1 dB
+     - 124.1 dB
+     - 120.3 dB
+   * - Output rounding
+     - 72.9 dB
+     - 79.9 dB
+     - 65.5 dB
+   * -   Delay error shared by the aperture
+     - 69.8 dB
+     - 71.1 dB
+     - 75.8 dB
+   * -   Delay error per element
+     - 83.3 dB
+     - 78.8 dB
+     - 86.1 dB
+   * - All stages but the output rounding
+     - 67.7 dB
+     - 67.9 dB
+     - 70.3 dB
+   * - All stages (bit-exact model)
+     - 66.8 dB
+     - 67.6 dB
+     - 64.2 dB
+
+Plane waves on the linear array, use case 3 (``budget_plane``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Points
+     - Speckle
+     - Test scene, frame
+   * - Demodulator arithmetic
+     - 68.6 dB
+     - 70.5 dB
+     - 73.4 dB
+   * - Ring sample rounding
+     - 73.2 dB
+     - 75.1 dB
+     - 77.7 dB
+   * - Window position
+     - 66.5 dB
+     - 64.5 dB
+     - 68.6 dB
+   * - Interpolation coefficients and width
+     - 86.6 dB
+     - 84.5 dB
+     - 90.1 dB
+   * - Rotation phase
+     - 64.8 dB
+     - 63.6 dB
+     - 69.6 dB
+   * - Rotation table
+     - 88.6 dB
+     - 86.9 dB
+     - 89.5 dB
+   * - Weights and renormalization gain
+     - 77.1 dB
+     - 77.6 dB
+     - 81.0 dB
+   * - Pair term and renormalization rounding
+     - 92.3 dB
+     - 88.6 dB
+     - 96.5 dB
+   * - Post filter rounding
+     - 101.4 dB
+     - 104.0 dB
+     - 106.7 dB
+   * - Output rounding
+     - 77.5 dB
+     - 79.4 dB
+     - 64.0 dB
+   * -   Delay error shared by the aperture
+     - 65.3 dB
+     - 65.0 dB
+     - 72.5 dB
+   * -   Delay error per element
+     - 69.3 dB
+     - 66.4 dB
+     - 72.3 dB
+   * - All stages but the output rounding
+     - 61.3 dB
+     - 61.0 dB
+     - 64.5 dB
+   * - All stages (bit-exact model)
+     - 61.3 dB
+     - 60.9 dB
+     - 61.3 dB
+
+Diverging waves on the phased array, use case 3 (``budget_diverging``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Points
+     - Speckle
+     - Test scene, frame
+   * - Demodulator arithmetic
+     - 74.9 dB
+     - 71.2 dB
+     - 76.6 dB
+   * - Ring sample rounding
+     - 80.0 dB
+     - 77.6 dB
+     - 82.4 dB
+   * - Window position
+     - 64.6 dB
+     - 64.4 dB
+     - 66.7 dB
+   * - Interpolation coefficients and width
+     - 93.3 dB
+     - 90.9 dB
+     - 92.3 dB
+   * - Rotation phase
+     - 63.1 dB
+     - 62.4 dB
+     - 67.4 dB
+   * - Rotation table
+     - 89.8 dB
+     - 89.5 dB
+     - 90.0 dB
+   * - Weights and renormalization gain
+     - 90.7 dB
+     - 88.9 dB
+     - 90.4 dB
+   * - Pair term and renormalization rounding
+     - 97.9 dB
+     - 96.4 dB
+     - 98.8 dB
+   * - Post filter rounding
+     - 116.3 dB
+     - 113.0 dB
+     - 118.2 dB
+   * - Output rounding
+     - 79.9 dB
+     - 80.4 dB
+     - 69.9 dB
+   * -   Delay error shared by the aperture
+     - 64.3 dB
+     - 63.6 dB
+     - 68.3 dB
+   * -   Delay error per element
+     - 76.4 dB
+     - 75.0 dB
+     - 76.8 dB
+   * - All stages but the output rounding
+     - 62.4 dB
+     - 61.1 dB
+     - 64.2 dB
+   * - All stages (bit-exact model)
+     - 62.3 dB
+     - 61.1 dB
+     - 63.3 dB
+
+Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
+(``budget_wide_mla``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Points
+     - Speckle
+     - Test scene, frame
+   * - Demodulator arithmetic
+     - 66.5 dB
+     - 75.0 dB
+     - 70.9 dB
+   * - Ring sample rounding
+     - 71.2 dB
+     - 81.8 dB
+     - 75.6 dB
+   * - Window position
+     - 68.9 dB
+     - 68.9 dB
+     - 70.2 dB
+   * - Interpolation coefficients and width
+     - 91.1 dB
+     - 93.3 dB
+     - 95.6 dB
+   * - Rotation phase
+     - 76.9 dB
+     - 76.9 dB
+     - 77.3 dB
+   * - Rotation table
+     - 90.4 dB
+     - 90.1 dB
+     - 90.8 dB
+   * - Weights and renormalization gain
+     - 92.9 dB
+     - 93.0 dB
+     - 92.6 dB
+   * - Pair term and renormalization rounding
+     - 101.7 dB
+     - 101.4 dB
+     - 104.2 dB
+   * - Post filter rounding
+     - 113.4 dB
+     - 124.0 dB
+     - 118.2 dB
+   * - Output rounding
+     - 62.3 dB
+     - 77.6 dB
+     - 63.3 dB
+   * -   Delay error shared by the aperture
+     - 81.1 dB
+     - 81.4 dB
+     - 79.2 dB
+   * -   Delay error per element
+     - 79.6 dB
+     - 77.8 dB
+     - 80.2 dB
+   * - All stages but the output rounding
+     - 63.5 dB
+     - 67.4 dB
+     - 66.6 dB
+   * - All stages (bit-exact model)
+     - 59.9 dB
+     - 67.0 dB
+     - 61.7 dB
+
+Elements entering a Hann aperture at F/1.5 with a dead element, two beams
+(``budget_aperture_entry``, the test scene with its 600 LSB tone):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Points
+     - Speckle
+     - Test scene, frame
+   * - Demodulator arithmetic
+     - 78.8 dB
+     - 80.9 dB
+     - 75.5 dB
+   * - Ring sample rounding
+     - 83.0 dB
+     - 85.5 dB
+     - 81.4 dB
+   * - Window position
+     - 77.5 dB
+     - 75.4 dB
+     - 80.2 dB
+   * - Interpolation coefficients and width
+     - 99.8 dB
+     - 97.4 dB
+     - 98.3 dB
+   * - Rotation phase
+     - 72.2 dB
+     - 69.1 dB
+     - 76.2 dB
+   * - Rotation table
+     - 90.3 dB
+     - 90.5 dB
+     - 90.6 dB
+   * - Weights and renormalization gain
+     - 85.2 dB
+     - 84.2 dB
+     - 86.7 dB
+   * - Pair term and renormalization rounding
+     - 103.6 dB
+     - 102.4 dB
+     - 103.9 dB
+   * - Post filter rounding
+     - 116.6 dB
+     - 118.8 dB
+     - 114.6 dB
+   * - Output rounding
+     - 79.9 dB
+     - 81.7 dB
+     - 64.7 dB
+   * -   Delay error shared by the aperture
+     - 73.9 dB
+     - 71.0 dB
+     - 76.9 dB
+   * -   Delay error per element
+     - 80.3 dB
+     - 75.5 dB
+     - 85.1 dB
+   * - All stages but the output rounding
+     - 71.4 dB
+     - 67.9 dB
+     - 71.1 dB
+   * - All stages (bit-exact model)
+     - 70.9 dB
+     - 67.7 dB
+     - 63.7 dB
+
+On the curved array (``budget_curved``) the point scene reaches 0.0 dB on
+its worst line. The off-centre lines lose weighted pairs to the read lag (the
+model flags them out of window), and where most of an aperture is lost the
+renormalization divides by a live weight sum of a few edge weights. The
+bit-exact weights and the exact window then give very different ratios
+``all / live``, and any rounding of the few live pair terms is multiplied by
+that ratio, so the rows "Weights and renormalization gain" and "Pair term
+and renormalization rounding" fall to 0 dB. The other stages lie between 61
+and 109 dB in that scene. The budget of this scan is not meaningful until the
+read lag covers the whole aperture.
+
+Shared delay error
+~~~~~~~~~~~~~~~~~~
+
+The steered scans lose most of their budget to the delay error that is
+common to the channels of a beam. ``budget_*`` also prints its rms over every
+beam sample, taken as the weight-averaged difference between the unquantized
+delay of the Geometry section and the exact delay, and the part of it that
+comes from rounding the point to whole fine units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scan
+     - Shared delay error, rms
+     - Point rounding left by nu
+     - With nu towards the aperture centre
+   * - Sector (phased, +-45 degrees)
+     - 0.128 fine units
+     - 0.124 fine units
+     - 0.031 fine units
+   * - Diverging (phased, +-45 degrees)
+     - 0.144 fine units
+     - 0.141 fine units
+     - 0.022 fine units
+   * - Plane (linear, +-15 degrees)
+     - 0.067 fine units
+     - 0.053 fine units
+     - 0.010 fine units
+   * - Curved
+     - 0.041 fine units
+     - 0.008 fine units
+     - 0.008 fine units
+   * - Wide MLA
+     - 0.029 fine units
+     - 0.013 fine units
+     - 0.016 fine units
+   * - Aperture entry
+     - 0.046 fine units
+     - 0.037 fine units
+     - 0.005 fine units
+
+A shared error of delta fine units costs -20 log10(2 pi f0 delta / (128 x
+37.5 MHz)), so 70 dB needs about 0.05 fine unit rms at 5 MHz and 0.1 at
+2.5 MHz, far inside the 1/16 RF sample of the delay requirement. The
+correction nu projects the rounding error of the point on the beam
+direction. The range of each element moves by its projection on the
+direction from the element to the point, and on a linear or phased array
+the aperture is centred under the point, so the mean of those directions is
+nearly vertical whatever the steering. A 45 degree beam therefore keeps about
+0.7 of the lateral rounding error in every channel. Projecting it on the
+direction from the aperture centre to the point instead leaves the residual
+in the last column.
+
+Dominant terms
+~~~~~~~~~~~~~~
+
+* Sector, diverging and plane scans: the shared delay error, seen in the
+  rows "Rotation phase" and "Window position". The plane scan also carries
+  a per-element delay term of 66 to 69 dB and a demodulator term of 69 to
+  71 dB, because its shallow apertures have few elements and its echoes
+  are unfocused.
+* Wide MLA: the 16-bit output rounding and the demodulator on the deep
+  outer beams of the point scene, whose signal is weak next to the strongest
+  output of the frame, and the window position in the speckle scene.
+* Aperture entry: the shared delay error in the speckle scene. The point
+  scene passes at 70.9 dB.
+* The test scenes of every scan: the output rounding, at 63 to 70 dB. The
+  use-case tests set the output gain from the calibration shot, which leaves
+  the strongest output of the frame at 4,700 to 11,700 LSB.
+
+Aperture and window decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The double-precision model takes the aperture, directivity, dead-element and
+out-of-window decisions from the integer geometry, exactly as ``jbf_apod``
+and ``jbf_echo`` take them, and weights each admitted pair with the exact
+window at the exact position. An element that enters the aperture therefore
+adds no decision term to the budget, and with a Hann window its weight starts
+from zero. Each of these decisions is defined as an exact comparison: the
+lateral test ``A <= 2048 n`` and the directivity test use the rounded point
+``Pi``, the centre ``center_x`` and the floor range ``R``, all integers that
+the Geometry section defines exactly. The one decision the double-precision
+model takes from its own geometry is the tap before the fire (a tap before
+round ``fire_round`` reads zero), which it takes from the floor of the exact
+window position. It can differ from ``tap_before_start`` only in the first
+samples of a line and changes none of the figures above.
