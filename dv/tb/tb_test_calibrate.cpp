@@ -15,7 +15,7 @@ namespace {
 
 constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
 
-// Two half-cycles at the centre frequency, centroid in the middle
+// The linear probe of use case 1 at 5 MHz, or a 64-element phased array at 2.5 MHz with each element on two slots
 jbf::Config calibration_probe(const std::string& array) {
   UseCase use_case;
   use_case.beams = 1;
