@@ -417,10 +417,10 @@ indented rows split the error of the integer geometry into its
 weight-averaged mean over the aperture of each beam sample, which is common
 to the channels and does not average out, and the rest. Each figure is the
 worst line and beam, in dB, with one stage in its bit-exact arithmetic and
-every other stage in double precision. The runs take 1 to 15 minutes each on
-a loaded machine, so they are long runs (``make test-long UNIT=tb
-TEST='budget_*'``), and each fails while a point or speckle scene is below
-70 dB.
+every other stage in double precision. A run takes 15 s to 3 minutes on an
+idle machine and up to 15 minutes on a loaded one, so the budgets are long
+runs (``make test-long UNIT=tb TEST='budget_*'``). Each fails while its point
+or speckle scene is below 70 dB.
 
 Phased sector, use case 2 (``budget_sector``):
 
