@@ -230,11 +230,15 @@ the points that decide which beats are written.
 Samples sent counts the complex samples in the sample beats of the packet, so
 it is even unless the packet ends on a half-filled beat.
 
-A lane, out-of-window or acquisition event belongs to every line that is open
-when it reaches ``jbf_out``, so two lines can carry the same event while one
-drains and the next has been fired. An event counts for a line if it arrives
-no earlier than the cycle of the fire event and at least two cycles before the
-trailer is written. A saturation belongs to the line of the saturated sample.
+A lane or acquisition event belongs to every line that is open when it
+reaches ``jbf_out``, so two lines can carry the same event while one drains
+and the next has been fired. An out-of-window event belongs to one line only.
+With two lines open it marks the older line if the younger one was fired less
+than 512 cycles before it arrives, and the younger line otherwise. A
+lag-range report (``delay_out_lag_error_q``) marks the line fired last. An
+event counts for a line if it arrives no earlier than the cycle of the fire
+event and at least two cycles before the trailer is written. A saturation
+belongs to the line of the saturated sample.
 
 .. list-table::
    :header-rows: 1
@@ -248,6 +252,8 @@ trailer is written. A saturation belongs to the line of the saturated sample.
      - When a line loses its first sample beat
    * - ``out_regs_event_q.dropped``
      - When a line is dropped whole
+   * - ``out_regs_event_q.lag_range``
+     - One cycle after each lag-range report
 
 The output FIFO counts the AXI4-Stream output register as one of its 32
 entries. A beat written in cycle ``t`` is presented on the stream no earlier
