@@ -106,8 +106,6 @@ module jbf_delay
   logic setup_done;
   logic setup_done_q;
   logic bound_done;
-  logic bound_lag_error;
-  logic bound_done_q;
   logic [LagW-1:0] lag;
   logic signed [FixIntW-1:0] cross_offset[NumBeams];
   logic [TrigFracW:0] slant_sin[NumBeams];
@@ -151,11 +149,6 @@ module jbf_delay
   logic signed [MultW-1:0] beam_mult_x_b;
   logic signed [MultW-1:0] beam_mult_z_a;
   logic signed [MultW-1:0] beam_mult_z_b;
-  logic mult_valid;
-  logic signed [MultW-1:0] mult_x_a;
-  logic signed [MultW-1:0] mult_x_b;
-  logic signed [MultW-1:0] mult_z_a;
-  logic signed [MultW-1:0] mult_z_b;
   logic product_valid;
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,15 +193,6 @@ module jbf_delay
   logic signed [CoordW-1:0] element_pos_z;
 
   // Square-root unit
-  logic sqrt_valid;
-  logic [SqrtTagW-1:0] sqrt_tag;
-  logic [TxOperandW-1:0] sqrt_operand;
-  logic [1:0] sqrt_source;
-  logic sqrt_rsp_valid;
-  logic [SqrtTagW-1:0] sqrt_rsp_tag;
-  logic [TxRootW-1:0] sqrt_root;
-  logic [TxRootW:0] sqrt_remainder;
-  logic [1:0] sqrt_rsp_source;
   logic root_valid_q;
   logic [BeamW-1:0] root_beam_q;
   logic [TxRootW-1:0] root_q;
@@ -217,9 +201,6 @@ module jbf_delay
   logic [PairTagW-1:0] range_tag_q;
   logic [RangeW-1:0] range_root_q;
   logic [RemainderW-1:0] range_remainder_q;
-  logic tx_rsp_valid_q;
-  logic [SqrtTagW-1:0] tx_rsp_tag_q;
-  logic [SqrtOutW-1:0] tx_rsp_root_q;
 
   // Lane results
   logic [Lanes-1:0][RingIndexW-1:0] lane_window_index;
@@ -492,20 +473,15 @@ module jbf_delay
       .root_valid_tag(bound_tag_q),
       .root_result   (root_q),
       .lag           (lag),
-      .lag_error     (bound_lag_error),
+      .lag_error     (delay_all_lag_error_q),
       .done          (bound_done)
   );
 
-  // Report a line whose delay spread does not fit the ring, once per line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_done_q <= 1'b0;
-      bound_done_q <= 1'b0;
-      delay_all_lag_error_q <= 1'b0;
     end else begin
       setup_done_q <= setup_done;
-      bound_done_q <= bound_done;
-      delay_all_lag_error_q <= bound_done && !bound_done_q && bound_lag_error && active_q;
     end
   end
 
@@ -611,137 +587,55 @@ module jbf_delay
       .geom               (delay_apod_beam_q)
   );
 
-  // Share the multipliers; the setup, the loads and the beams never overlap
-  always_comb begin
-    mult_valid = setup_mult_valid || load_mult_valid || beam_mult_valid;
-    if (setup_mult_valid) begin
-      mult_x_a = setup_mult_x_a;
-      mult_x_b = setup_mult_x_b;
-      mult_z_a = setup_mult_z_a;
-      mult_z_b = setup_mult_z_b;
-    end else if (load_mult_valid) begin
-      mult_x_a = load_mult_x_a;
-      mult_x_b = load_mult_x_a;
-      mult_z_a = load_mult_z_a;
-      mult_z_b = load_mult_z_a;
-    end else begin
-      mult_x_a = beam_mult_x_a;
-      mult_x_b = beam_mult_x_b;
-      mult_z_a = beam_mult_z_a;
-      mult_z_b = beam_mult_z_b;
-    end
-  end
-
-  jbf_delay_mult #(
-      .InW(MultW)
-  ) u_mult_x (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (mult_valid),
-      .in_a       (mult_x_a),
-      .in_b       (mult_x_b),
-      .out_valid  (product_valid),
-      .out_product(product_x)
+  // Shared multipliers and square-root unit
+  jbf_delay_share #(
+      .PairTagW(PairTagW)
+  ) u_share (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active_q           (active_q),
+      .generation         (generation_q),
+      .setup_mult_valid   (setup_mult_valid),
+      .setup_mult_x_a     (setup_mult_x_a),
+      .setup_mult_x_b     (setup_mult_x_b),
+      .setup_mult_z_a     (setup_mult_z_a),
+      .setup_mult_z_b     (setup_mult_z_b),
+      .load_mult_valid    (load_mult_valid),
+      .load_mult_x_a      (load_mult_x_a),
+      .load_mult_z_a      (load_mult_z_a),
+      .beam_mult_valid    (beam_mult_valid),
+      .beam_mult_x_a      (beam_mult_x_a),
+      .beam_mult_x_b      (beam_mult_x_b),
+      .beam_mult_z_a      (beam_mult_z_a),
+      .beam_mult_z_b      (beam_mult_z_b),
+      .product_valid      (product_valid),
+      .product_valid_z    (product_valid_z),
+      .product_x          (product_x),
+      .product_z          (product_z),
+      .beam_sqrt_valid    (beam_sqrt_valid),
+      .beam_sqrt_beam     (beam_sqrt_beam),
+      .beam_sqrt_operand  (beam_sqrt_operand),
+      .load_sqrt_valid    (load_sqrt_valid),
+      .load_sqrt_tag      (load_sqrt_tag),
+      .load_sqrt_operand  (load_sqrt_operand),
+      .bound_root_request (bound_root_request),
+      .bound_root_tag     (bound_root_tag),
+      .bound_root_operand (bound_root_operand),
+      .bound_root_taken   (bound_root_taken),
+      .tx_delay_sqrt_req_q(tx_delay_sqrt_req_q),
+      .delay_tx_sqrt_ready(delay_tx_sqrt_ready),
+      .delay_tx_sqrt_rsp_q(delay_tx_sqrt_rsp_q),
+      .root_valid_q       (root_valid_q),
+      .root_beam_q        (root_beam_q),
+      .root_q             (root_q),
+      .root_up_q          (root_up_q),
+      .range_valid_q      (range_valid_q),
+      .range_tag_q        (range_tag_q),
+      .range_root_q       (range_root_q),
+      .range_remainder_q  (range_remainder_q),
+      .bound_root_valid_q (bound_root_valid_q),
+      .bound_tag_q        (bound_tag_q)
   );
-
-  jbf_delay_mult #(
-      .InW(MultW)
-  ) u_mult_z (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (mult_valid),
-      .in_a       (mult_z_a),
-      .in_b       (mult_z_b),
-      .out_valid  (product_valid_z),
-      .out_product(product_z)
-  );
-
-  // Beam requests first, then line-start loads, the read-lag bound and transmit requests
-  assign delay_tx_sqrt_ready = !beam_sqrt_valid && !load_sqrt_valid && !bound_root_request;
-  assign bound_root_taken = !beam_sqrt_valid && !load_sqrt_valid;
-
-  // The unit is as wide as the transmit distance of the beams needs
-  always_comb begin
-    if (beam_sqrt_valid) begin
-      sqrt_valid = 1'b1;
-      sqrt_tag = SqrtTagW'(beam_sqrt_beam);
-      sqrt_operand = beam_sqrt_operand;
-      sqrt_source = SourceBeam;
-    end else if (load_sqrt_valid) begin
-      sqrt_valid = 1'b1;
-      sqrt_tag = load_sqrt_tag;
-      sqrt_operand = TxOperandW'(load_sqrt_operand);
-      sqrt_source = SourceLoad;
-    end else if (bound_root_request) begin
-      sqrt_valid = 1'b1;
-      sqrt_tag = SqrtTagW'(bound_root_tag);
-      sqrt_operand = TxOperandW'(bound_root_operand);
-      sqrt_source = SourceBound;
-    end else begin
-      sqrt_valid = tx_delay_sqrt_req_q.valid;
-      sqrt_tag = tx_delay_sqrt_req_q.tag;
-      sqrt_operand = TxOperandW'(tx_delay_sqrt_req_q.operand);
-      sqrt_source = SourceTx;
-    end
-  end
-
-  jbf_sqrt #(
-      .SourceW (2),
-      .OperandW(TxOperandW)
-  ) u_sqrt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .generation   (generation_q),
-      .in_valid     (sqrt_valid),
-      .in_generation(generation_q),
-      .in_tag       (sqrt_tag),
-      .in_operand   (sqrt_operand),
-      .in_source    (sqrt_source),
-      .out_valid    (sqrt_rsp_valid),
-      .out_tag      (sqrt_rsp_tag),
-      .out_root     (sqrt_root),
-      .out_remainder(sqrt_remainder),
-      .out_source   (sqrt_rsp_source)
-  );
-
-  // Route each result to its requester
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      root_valid_q   <= 1'b0;
-      range_valid_q  <= 1'b0;
-      tx_rsp_valid_q <= 1'b0;
-    end else begin
-      root_valid_q   <= sqrt_rsp_valid && sqrt_rsp_source == SourceBeam && active_q;
-      range_valid_q  <= sqrt_rsp_valid && sqrt_rsp_source == SourceLoad && active_q;
-      tx_rsp_valid_q <= sqrt_rsp_valid && sqrt_rsp_source == SourceTx;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_root_valid_q <= 1'b0;
-    end else begin
-      bound_root_valid_q <= sqrt_rsp_valid && sqrt_rsp_source == SourceBound && active_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sqrt_rsp_valid) begin
-      root_beam_q <= sqrt_rsp_tag[BeamW-1:0];
-      bound_tag_q <= sqrt_rsp_tag[BoundTagW-1:0];
-      root_q <= sqrt_root;
-      root_up_q <= sqrt_remainder > {1'b0, sqrt_root};
-      range_tag_q <= sqrt_rsp_tag[PairTagW-1:0];
-      range_root_q <= sqrt_root[RangeW-1:0];
-      range_remainder_q <= sqrt_remainder[RemainderW-1:0];
-      tx_rsp_tag_q <= sqrt_rsp_tag;
-      tx_rsp_root_q <= SqrtOutW'(sqrt_root);
-    end
-  end
-
-  assign delay_tx_sqrt_rsp_q.valid = tx_rsp_valid_q;
-  assign delay_tx_sqrt_rsp_q.tag   = tx_rsp_tag_q;
-  assign delay_tx_sqrt_rsp_q.root  = tx_rsp_root_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     jbf_delay_lane #(

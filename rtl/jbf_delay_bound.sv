@@ -129,6 +129,7 @@ module jbf_delay_bound
   logic signed [   LineSumW-1:0] early_sum_q;
   logic signed [   LineSumW-1:0] late_rounds_q;
   logic signed [   LineSumW-1:0] early_rounds_q;
+  logic                          ring_past_q;
 
   assign is_curved  = array_type == ArrayCurved;
   assign is_focused = mode == TxFocused;
@@ -163,19 +164,24 @@ module jbf_delay_bound
       phase_q <= PhaseIdle;
       count_q <= '0;
       done <= 1'b0;
+      lag_error <= 1'b0;
     end else if (clear) begin
       phase_q <= PhaseIdle;
       count_q <= '0;
       done <= 1'b0;
+      lag_error <= 1'b0;
     end else if (abort) begin
-      phase_q <= PhaseIdle;
-      count_q <= '0;
+      phase_q   <= PhaseIdle;
+      count_q   <= '0;
+      lag_error <= 1'b0;
     end else if (start) begin
       phase_q <= PhaseScale;
       count_q <= '0;
       done <= 1'b0;
+      lag_error <= 1'b0;
     end else begin
-      count_q <= count_q + 1'b1;
+      count_q   <= count_q + 1'b1;
+      lag_error <= phase_q == PhaseDone && ring_past_q;
       if (phase_end) begin
         count_q <= '0;
         unique case (phase_q)
@@ -448,7 +454,7 @@ module jbf_delay_bound
           lag <= LagW'(late_rounds_q);
         end
       end else if (count_q == CountW'(NumBeams + 3)) begin
-        lag_error <= signed'(LineSumW'(lag)) - early_rounds_q > signed'(LineSumW'(RingRounds));
+        ring_past_q <= signed'(LineSumW'(lag)) - early_rounds_q > signed'(LineSumW'(RingRounds));
       end
     end
   end
