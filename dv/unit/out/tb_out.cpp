@@ -70,6 +70,7 @@ struct Line {
   Flag lane = Flag::kClear;
   Flag oow = Flag::kClear;
   Flag acquired = Flag::kClear;
+  Flag lag = Flag::kClear;
 };
 
 struct Event {
@@ -78,6 +79,7 @@ struct Event {
   bool oow = false;
   int oow_lane = 0;
   bool acquired = false;
+  bool lag = false;
 };
 
 int plusarg_int(const char* name, int fallback) {
@@ -286,15 +288,17 @@ class Bench {
     for (uint64_t c = 1; c < end_ && p_.event_per_mille > 0; c++) {
       if (uniform(0, 999) >= p_.event_per_mille) continue;
       Event ev;
-      const int what = uniform(0, 2);
+      const int what = uniform(0, 3);
       if (what == 0) {
         ev.lane_kind = uniform(1, 5);
         ev.lane_index = uniform(0, 7);
       } else if (what == 1) {
         ev.oow = true;
         ev.oow_lane = uniform(0, 7);
-      } else {
+      } else if (what == 2) {
         ev.acquired = true;
+      } else {
+        ev.lag = true;
       }
       events_[c] = ev;
     }
@@ -304,9 +308,56 @@ class Bench {
         if (ev.lane_kind >= 1 && ev.lane_kind <= 4) flag = &line.lane;
         if (ev.oow) flag = &line.oow;
         if (ev.acquired) flag = &line.acquired;
+        if (ev.lag) flag = &line.lag;
         if (flag == nullptr) continue;
         const bool inside = c >= line.fire + 1 && c + 1 <= line.close;
         const bool outside = c + 1 < line.fire || c > line.close + 5;
+        if (ev.lag && inside) {
+          // A lag-range report marks only the line fired last
+          bool newer = false;
+          bool unsure = false;
+          for (const Line& any : lines_) {
+            if (&any == &line || any.fire <= line.fire) continue;
+            if (c >= any.fire + 1) newer = true;
+            if (c + 2 >= any.fire && c <= any.fire + 1) unsure = true;
+          }
+          if (unsure) {
+            *flag = Flag::kEither;
+            continue;
+          }
+          if (newer) continue;
+        }
+        if (ev.oow && inside) {
+          // An out-of-window event marks the older of two open lines while the younger is
+          // less than 512 cycles old, and the younger one after that
+          const Line* other = nullptr;
+          bool unsure = false;
+          for (const Line& any : lines_) {
+            if (&any == &line) continue;
+            const bool any_inside = c >= any.fire + 1 && c + 1 <= any.close;
+            const bool any_outside = c + 1 < any.fire || c > any.close + 5;
+            if (any_inside) other = &any;
+            if (!any_inside && !any_outside) unsure = true;
+          }
+          if (unsure) {
+            *flag = Flag::kEither;
+            continue;
+          }
+          if (other != nullptr) {
+            const bool younger = line.fire > other->fire;
+            const uint64_t young_fire = younger ? line.fire : other->fire;
+            const uint64_t age = c - young_fire;
+            if (age >= 510 && age <= 514) {
+              *flag = Flag::kEither;
+              continue;
+            }
+            const bool recent = age < 512;
+            if (younger) ++(recent ? split_older_ : split_younger_);
+            if (younger == recent) {
+              continue;
+            }
+          }
+        }
         if (inside && *flag != Flag::kEither) *flag = Flag::kSet;
         if (!inside && !outside) *flag = Flag::kEither;
       }
@@ -362,6 +413,7 @@ class Bench {
       top->tok_saturated = 0;
       top->lane_event = 0;
       top->oow_event = 0;
+      top->lag_event = 0;
       top->acquired_event = 0;
       if (reset_at_ != 0 && cycle == reset_at_) on_reset(cycle);
 
@@ -395,6 +447,7 @@ class Bench {
         top->lane_event = event->second.lane_kind;
         top->lane_index = event->second.lane_index;
         top->oow_event = event->second.oow;
+        top->lag_event = event->second.lag;
         top->oow_lane = event->second.oow_lane;
         top->acquired_event = event->second.acquired;
       }
@@ -512,7 +565,7 @@ class Bench {
     const std::string tag = "line " + std::to_string(current_) + ": ";
     check(static_cast<int>(data >> 32 & 0xFFFF) == line.frame, tag + "trailer frame index");
     check(static_cast<int>(data >> 48 & 0x3FF) == line.firing, tag + "trailer firing index");
-    check((data >> 22 & 0x3FF) == 0 && (data >> 58) == 0, tag + "trailer reserved bits");
+    check((data >> 23 & 0x1FF) == 0 && (data >> 58) == 0, tag + "trailer reserved bits");
     check(beats_ == (count + 1) / 2, tag + "sample beats do not match the count");
     check(count <= static_cast<int>(line.delivered.size()), tag + "more samples than delivered");
     if (count % 2 == 1) {
@@ -531,6 +584,7 @@ class Bench {
     check_flag(line.lane, data >> 18 & 1, tag + "lane event flag");
     check_flag(line.oow, data >> 19 & 1, tag + "out-of-window flag");
     check_flag(line.acquired, data >> 21 & 1, tag + "acquired flag");
+    check_flag(line.lag, data >> 22 & 1, tag + "lag-range flag");
     truncated_packets_ += truncated;
     packets_++;
     in_packet_ = false;
@@ -560,6 +614,9 @@ class Bench {
     }
     if (p_.race) check(packets_ > p_.lines / 2, "headers lost the race for room");
     if (p_.reset_mid) check(reset_seen_, "reset was not applied");
+    std::printf("tb_out: out-of-window events with two lines open: %d for the older line, %d for "
+                "the younger\n",
+                split_older_, split_younger_);
     std::printf("tb_out: %d packets, %d truncated, %d dropped whole, %d orphan aborts\n",
                 packets_, truncated_packets_, dropped_lines_, orphan_count_);
   }
@@ -571,6 +628,8 @@ class Bench {
   std::map<uint64_t, Token> tokens_;
   std::map<uint64_t, Event> events_;
   uint64_t end_ = 0;
+  int split_older_ = 0;
+  int split_younger_ = 0;
   uint64_t reset_at_ = 0;
   uint64_t calm_from_ = 0;
   std::set<uint64_t> race_ready_;

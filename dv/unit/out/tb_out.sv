@@ -22,6 +22,7 @@ module tb_out
     input  logic [       2:0] lane_event,
     input  logic [       2:0] lane_index,
     input  logic              oow_event,
+    input  logic              lag_event,
     input  logic [       2:0] oow_lane,
     input  logic              acquired_event,
     input  logic              axis_tready,
@@ -74,22 +75,23 @@ module tb_out
   end
 
   jbf_out u_out (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_all_cfg_q      (cfg),
-      .seq_all_fire_q      (fire),
-      .seq_all_line_q      (line),
-      .post_out_sample_q   (sample),
-      .afe_out_event_q     (afe_event),
-      .echo_out_oow_q      (oow),
-      .post_out_saturated_q(tok_saturated),
-      .out_seq_line_done_q (line_done),
-      .out_regs_event_q    (out_event),
-      .axis_tdata          (axis_tdata),
-      .axis_tvalid         (axis_tvalid),
-      .axis_tready         (axis_tready),
-      .axis_tlast          (axis_tlast),
-      .axis_tuser          (axis_tuser)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_all_cfg_q       (cfg),
+      .seq_all_fire_q       (fire),
+      .seq_all_line_q       (line),
+      .post_out_sample_q    (sample),
+      .afe_out_event_q      (afe_event),
+      .echo_out_oow_q       (oow),
+      .delay_out_lag_error_q(lag_event),
+      .post_out_saturated_q (tok_saturated),
+      .out_seq_line_done_q  (line_done),
+      .out_regs_event_q     (out_event),
+      .axis_tdata           (axis_tdata),
+      .axis_tvalid          (axis_tvalid),
+      .axis_tready          (axis_tready),
+      .axis_tlast           (axis_tlast),
+      .axis_tuser           (axis_tuser)
   );
 
   assign truncated = out_event.truncated;
