@@ -57,55 +57,67 @@ module jbf_delay_setup
     output logic             done
 );
 
-  localparam int unsigned StepW = 7;
   localparam int unsigned TrigRequests = 3 * NumBeams + 2;
   localparam int unsigned SetupProducts = NumBeams + 2;
-  localparam int unsigned SpanItems = NumBeams;
   localparam int unsigned SpanW = PointW + 1;
   localparam int unsigned CountW = 4;
+  localparam int unsigned PhaseCountW = 6;
 
-  localparam logic [StepW-1:0] StepBase = 7'd0;
-  localparam logic [StepW-1:0] StepNegate = 7'd1;
-  localparam logic [StepW-1:0] StepOffset = 7'd2;
-  localparam logic [StepW-1:0] StepAngle = 7'd3;
-  localparam logic [StepW-1:0] StepDifference = 7'd4;
-  localparam logic [StepW-1:0] StepTrig = 7'd5;
-  localparam logic [StepW-1:0] StepProduct = 7'd50;
-  localparam logic [StepW-1:0] StepOrigin = 7'd62;
-  localparam logic [StepW-1:0] StepRound = 7'd63;
-  localparam logic [StepW-1:0] StepSourceInt = 7'd64;
-  localparam logic [StepW-1:0] StepWaveFrac = 7'd65;
-  localparam logic [StepW-1:0] StepWaveInt = 7'd66;
-  localparam logic [StepW-1:0] StepProject = 7'd67;
-  localparam logic [StepW-1:0] StepSpan = 7'd66;
-  localparam logic [StepW-1:0] StepCross = 7'd75;
-  localparam logic [StepW-1:0] StepProjectLow = 7'd78;
-  localparam logic [StepW-1:0] StepProjectHigh = 7'd79;
-  localparam logic [StepW-1:0] StepCrossLow = 7'd85;
-  localparam logic [StepW-1:0] StepCrossHigh = 7'd86;
-  localparam logic [StepW-1:0] StepCrossAbs = 7'd87;
-  localparam logic [StepW-1:0] StepReach = 7'd88;
-  localparam logic [StepW-1:0] StepSlant = 7'd88;
-  localparam logic [StepW-1:0] StepReachSlant = 7'd95;
-  localparam logic [StepW-1:0] StepReachMargin = 7'd96;
-  localparam logic [StepW-1:0] StepReachMax = 7'd97;
-  localparam logic [StepW-1:0] StepTransmit = 7'd101;
-  localparam logic [StepW-1:0] StepDone = 7'd102;
+  // Phase lengths in cycles; the sine and product phases wait out their pipelines
+  localparam int unsigned AngleLength = 5;
+  localparam int unsigned TrigLength = 45;
+  localparam int unsigned ArcLength = 12;
+  localparam int unsigned OriginLength = 5;
+  localparam int unsigned ProjectLength = 13;
+  localparam int unsigned CrossLength = 8;
+  localparam int unsigned ReachLength = 14;
 
-  localparam logic [StepW-1:0] StepTrigEnd = StepTrig + StepW'(TrigRequests);
-  localparam logic [StepW-1:0] StepProductEnd = StepProduct + StepW'(SetupProducts);
-  localparam logic [StepW-1:0] StepProjectEnd = StepProject + StepW'(NumBeams);
-  localparam logic [StepW-1:0] StepSpanEnd = StepSpan + StepW'(SpanItems);
-  localparam logic [StepW-1:0] StepCrossEnd = StepCross + StepW'(NumBeams);
-  localparam logic [StepW-1:0] StepSlantEnd = StepSlant + StepW'(NumBeams / 2);
-  localparam logic [StepW-1:0] StepReachMaxEnd = StepReachMax + StepW'(NumBeams);
+  // Steps within the phases
+  localparam logic [PhaseCountW-1:0] AngleBase = 6'd0;
+  localparam logic [PhaseCountW-1:0] AngleNegate = 6'd1;
+  localparam logic [PhaseCountW-1:0] AngleOffset = 6'd2;
+  localparam logic [PhaseCountW-1:0] AngleSum = 6'd3;
+  localparam logic [PhaseCountW-1:0] AngleDifference = 6'd4;
+  localparam logic [PhaseCountW-1:0] OriginPlace = 6'd0;
+  localparam logic [PhaseCountW-1:0] OriginRound = 6'd1;
+  localparam logic [PhaseCountW-1:0] OriginOffset = 6'd2;
+  localparam logic [PhaseCountW-1:0] OriginWaveFrac = 6'd3;
+  localparam logic [PhaseCountW-1:0] OriginWaveInt = 6'd4;
+  localparam logic [PhaseCountW-1:0] ProjectCross = 6'd8;
+  localparam logic [PhaseCountW-1:0] ProjectLow = 6'd11;
+  localparam logic [PhaseCountW-1:0] ProjectHigh = 6'd12;
+  localparam logic [PhaseCountW-1:0] CrossLow = 6'd5;
+  localparam logic [PhaseCountW-1:0] CrossHigh = 6'd6;
+  localparam logic [PhaseCountW-1:0] CrossAbs = 6'd7;
+  localparam logic [PhaseCountW-1:0] ReachSum = 6'd0;
+  // The second slant product lands in the cycle before ReachSlant reads it, so ReachSlant must
+  // not move earlier
+  localparam logic [PhaseCountW-1:0] ReachSlant = 6'd7;
+  localparam logic [PhaseCountW-1:0] ReachMargin = 6'd8;
+  localparam logic [PhaseCountW-1:0] ReachMax = 6'd9;
+  localparam logic [PhaseCountW-1:0] ReachTransmit = 6'd13;
+
   localparam int unsigned CrossProducts = SetupProducts + NumBeams;
   localparam int unsigned SlantProducts = CrossProducts + NumBeams;
   localparam int unsigned ReachW = FixIntW + 2;
   localparam int unsigned SlantMarginShift = 6;
 
-  logic [StepW-1:0] step_q;
-  logic running_q;
+  typedef enum logic [3:0] {
+    PhaseIdle,
+    PhaseAngle,
+    PhaseTrig,
+    PhaseArc,
+    PhaseOrigin,
+    PhaseProject,
+    PhaseCross,
+    PhaseReach,
+    PhaseDone
+  } phase_e;
+
+  phase_e phase_q;
+  logic [PhaseCountW-1:0] count_q;
+  logic phase_last;
+  logic running;
 
   logic is_linear;
   logic is_curved;
@@ -189,34 +201,60 @@ module jbf_delay_setup
   assign is_linear = array_type == ArrayLinear;
   assign is_curved = array_type == ArrayCurved;
 
-  // Step through the setup once per line
+  // Step through the phases once per line, with a counter in each
+  assign running   = phase_q != PhaseIdle;
+
+  always_comb begin
+    unique case (phase_q)
+      PhaseAngle: phase_last = count_q == PhaseCountW'(AngleLength - 1);
+      PhaseTrig: phase_last = count_q == PhaseCountW'(TrigLength - 1);
+      PhaseArc: phase_last = count_q == PhaseCountW'(ArcLength - 1);
+      PhaseOrigin: phase_last = count_q == PhaseCountW'(OriginLength - 1);
+      PhaseProject: phase_last = count_q == PhaseCountW'(ProjectLength - 1);
+      PhaseCross: phase_last = count_q == PhaseCountW'(CrossLength - 1);
+      PhaseReach: phase_last = count_q == PhaseCountW'(ReachLength - 1);
+      default: phase_last = 1'b1;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q <= '0;
-      running_q <= 1'b0;
+      phase_q <= PhaseIdle;
+      count_q <= '0;
       done <= 1'b0;
     end else if (start) begin
-      step_q <= '0;
-      running_q <= 1'b1;
+      phase_q <= PhaseAngle;
+      count_q <= '0;
       done <= 1'b0;
-    end else if (running_q) begin
-      step_q <= step_q + 1'b1;
-      if (step_q == StepDone) begin
-        running_q <= 1'b0;
-        done <= 1'b1;
+    end else if (phase_q != PhaseIdle) begin
+      count_q <= phase_last ? '0 : count_q + 1'b1;
+      if (phase_last) begin
+        unique case (phase_q)
+          PhaseAngle: phase_q <= PhaseTrig;
+          PhaseTrig: phase_q <= PhaseArc;
+          PhaseArc: phase_q <= PhaseOrigin;
+          PhaseOrigin: phase_q <= PhaseProject;
+          PhaseProject: phase_q <= PhaseCross;
+          PhaseCross: phase_q <= PhaseReach;
+          PhaseReach: phase_q <= PhaseDone;
+          default: begin
+            phase_q <= PhaseIdle;
+            done <= 1'b1;
+          end
+        endcase
       end
     end
   end
 
   // Form the beam angles
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepBase) begin
+    if (phase_q == PhaseAngle && count_q == AngleBase) begin
       theta_base_q <= (AngleW'(angle) <<< 5) + (is_curved ? (AngleW'(origin) <<< 4) : '0);
       phi_base_q <= AngleW'(origin) <<< 4;
       alpha_q <= AngleW'(tx_angle) <<< 5;
       spacing_triple_q <= AngleW'({spacing, 1'b0}) + AngleW'(spacing);
     end
-    if (running_q && step_q == StepNegate) begin
+    if (phase_q == PhaseAngle && count_q == AngleNegate) begin
       spacing_neg_q <= -AngleW'(spacing);
       spacing_neg_double_q <= -AngleW'({spacing, 1'b0});
       spacing_neg_triple_q <= -spacing_triple_q;
@@ -225,7 +263,7 @@ module jbf_delay_setup
 
   // Pick each beam's MLA offset, m_b = 2b - (B - 1) spacings
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepOffset) begin
+    if (phase_q == PhaseAngle && count_q == AngleOffset) begin
       unique case (beam_count)
         3'd2: begin
           offset_q[0] <= spacing_neg_q;
@@ -251,14 +289,14 @@ module jbf_delay_setup
   end
 
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepAngle) begin
+    if (phase_q == PhaseAngle && count_q == AngleSum) begin
       for (int b = 0; b < NumBeams; b++) begin
         theta_q[b] <= theta_base_q + (is_linear ? '0 : offset_q[b]);
         phi_q[b]   <= phi_base_q + offset_q[b];
       end
       beta_q <= (mode == TxFocused) ? theta_base_q : alpha_q;
     end
-    if (running_q && step_q == StepDifference) begin
+    if (phase_q == PhaseAngle && count_q == AngleDifference) begin
       for (int b = 0; b < NumBeams; b++) begin
         difference_q[b] <= theta_q[b] - beta_q;
       end
@@ -266,8 +304,8 @@ module jbf_delay_setup
   end
 
   // Request the sines and cosines, one angle per cycle
-  assign trig_index = CountW'(step_q - StepTrig);
-  assign trig_in_valid = running_q && step_q >= StepTrig && step_q < StepTrigEnd;
+  assign trig_index = CountW'(count_q);
+  assign trig_in_valid = phase_q == PhaseTrig && count_q < PhaseCountW'(TrigRequests);
 
   always_comb begin
     trig_in_angle = beta_q;
@@ -342,7 +380,7 @@ module jbf_delay_setup
   end
 
   // Issue the arc and source products, then the projections
-  assign product_index = CountW'(step_q - StepProduct);
+  assign product_index = CountW'(count_q);
 
   always_comb begin
     mult_valid = 1'b0;
@@ -350,7 +388,7 @@ module jbf_delay_setup
     mult_z_a   = MultW'(signed'({1'b0, curve_radius}));
     mult_x_b   = MultW'(origin_sin_q);
     mult_z_b   = MultW'(origin_cos_q);
-    if (running_q && step_q >= StepProduct && step_q < StepProductEnd) begin
+    if (phase_q == PhaseArc && count_q < PhaseCountW'(SetupProducts)) begin
       mult_valid = 1'b1;
       if (product_index < CountW'(NumBeams)) begin
         mult_x_b = MultW'(phi_sin_q[product_index[1:0]]);
@@ -361,28 +399,29 @@ module jbf_delay_setup
         mult_x_b = MultW'(beta_sin_q);
         mult_z_b = MultW'(beta_cos_q);
       end
-    end else if (running_q && step_q >= StepProject && step_q < StepProjectEnd) begin
+    end else if (phase_q == PhaseProject && count_q < PhaseCountW'(NumBeams)) begin
       mult_valid = 1'b1;
-      mult_x_a   = MultW'(offset_x_q[step_q[1:0]-2'd3]);
-      mult_z_a   = MultW'(offset_z_q[step_q[1:0]-2'd3]);
+      mult_x_a   = MultW'(offset_x_q[count_q[1:0]]);
+      mult_z_a   = MultW'(offset_z_q[count_q[1:0]]);
       mult_x_b   = MultW'(beta_sin_q);
       mult_z_b   = MultW'(beta_cos_q);
-    end else if (running_q && step_q >= StepCross && step_q < StepCrossEnd) begin
+    end else if (phase_q == PhaseProject && count_q >= ProjectCross
+        && count_q < ProjectCross + PhaseCountW'(NumBeams)) begin
       mult_valid = 1'b1;
       mult_x_a   = MultW'(offset_x_q[cross_index]);
       mult_z_a   = MultW'(offset_z_q[cross_index]);
       mult_x_b   = MultW'(beta_cos_q);
       mult_z_b   = MultW'(beta_sin_q);
-    end else if (running_q && step_q >= StepSlant && step_q < StepSlantEnd) begin
+    end else if (phase_q == PhaseReach && count_q < PhaseCountW'(NumBeams / 2)) begin
       mult_valid = 1'b1;
-      mult_x_a   = MultW'(gap[{1'b0, step_q[0]}]);
-      mult_z_a   = MultW'(gap[{1'b1, step_q[0]}]);
-      mult_x_b   = MultW'(signed'({1'b0, slant_sin[{1'b0, step_q[0]}]}));
-      mult_z_b   = MultW'(signed'({1'b0, slant_sin[{1'b1, step_q[0]}]}));
+      mult_x_a   = MultW'(gap[{1'b0, count_q[0]}]);
+      mult_z_a   = MultW'(gap[{1'b1, count_q[0]}]);
+      mult_x_b   = MultW'(signed'({1'b0, slant_sin[{1'b0, count_q[0]}]}));
+      mult_z_b   = MultW'(signed'({1'b0, slant_sin[{1'b1, count_q[0]}]}));
     end
   end
 
-  assign cross_index = 2'(step_q - StepCross);
+  assign cross_index = 2'(count_q - ProjectCross);
 
   // Distance from each beam origin to the focal plane, never negative
   always_comb begin
@@ -399,13 +438,13 @@ module jbf_delay_setup
       product_count_q <= '0;
     end else if (start) begin
       product_count_q <= '0;
-    end else if (running_q && product_valid) begin
+    end else if (running && product_valid) begin
       product_count_q <= product_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (running_q && product_valid) begin
+    if (running && product_valid) begin
       // The cross products reuse the projection registers, the slant products the arc registers
       if (product_count_q < CountW'(SetupProducts)) begin
         arc_x_q[product_count_q[2:0]] <= product_x;
@@ -422,7 +461,7 @@ module jbf_delay_setup
 
   // Place the beam origins and the firing origin
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepOrigin) begin
+    if (phase_q == PhaseOrigin && count_q == OriginPlace) begin
       for (int b = 0; b < NumBeams; b++) begin
         if (is_curved) begin
           point_int_x[b]  <= FixIntW'(arc_x_q[b] >>> TrigFracW);
@@ -458,7 +497,7 @@ module jbf_delay_setup
 
   // Round the origins and start the virtual source sum
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepRound) begin
+    if (phase_q == PhaseOrigin && count_q == OriginRound) begin
       for (int b = 0; b < NumBeams; b++) begin
         origin_x[b] <= PointW'(point_int_x[b]) + PointW'(point_frac_x[b][FixFracW-1]);
         origin_z[b] <= PointW'(point_int_z[b]) + PointW'(point_frac_z[b][FixFracW-1]);
@@ -472,7 +511,7 @@ module jbf_delay_setup
 
   // Finish the virtual source and the beam offsets from the firing origin
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepSourceInt) begin
+    if (phase_q == PhaseOrigin && count_q == OriginOffset) begin
       virtual_int_x_q <= firing_int_x_q + lean_int_x_q + FixIntW'(virtual_frac_sum_x_q[FixFracW]);
       virtual_int_z_q <= firing_int_z_q + lean_int_z_q + FixIntW'(virtual_frac_sum_z_q[FixFracW]);
       for (int b = 0; b < NumBeams; b++) begin
@@ -484,13 +523,13 @@ module jbf_delay_setup
 
   // Subtract the virtual source from each beam origin
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepWaveFrac) begin
+    if (phase_q == PhaseOrigin && count_q == OriginWaveFrac) begin
       for (int b = 0; b < NumBeams; b++) begin
         wave_frac_x_q[b] <= {1'b0, point_frac_x[b]} - {1'b0, virtual_frac_sum_x_q[FixFracW-1:0]};
         wave_frac_z_q[b] <= {1'b0, point_frac_z[b]} - {1'b0, virtual_frac_sum_z_q[FixFracW-1:0]};
       end
     end
-    if (running_q && step_q == StepWaveInt) begin
+    if (phase_q == PhaseOrigin && count_q == OriginWaveInt) begin
       for (int b = 0; b < NumBeams; b++) begin
         source_int_x[b]  <= point_int_x[b] - virtual_int_x_q - FixIntW'(wave_frac_x_q[b][FixFracW]);
         source_int_z[b]  <= point_int_z[b] - virtual_int_z_q - FixIntW'(wave_frac_z_q[b][FixFracW]);
@@ -502,20 +541,20 @@ module jbf_delay_setup
 
   // Sum the projection products, split at the sine fraction
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepProjectLow) begin
+    if (phase_q == PhaseProject && count_q == ProjectLow) begin
       for (int b = 0; b < NumBeams; b++) begin
         project_low_q[b] <= {1'b0, project_x_q[b][TrigFracW-1:0]}
             + {1'b0, project_z_q[b][TrigFracW-1:0]};
       end
     end
-    if (running_q && step_q == StepProjectHigh) begin
+    if (phase_q == PhaseProject && count_q == ProjectHigh) begin
       for (int b = 0; b < NumBeams; b++) begin
         project_int[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
             + FixIntW'(project_z_q[b] >>> TrigFracW) + FixIntW'(project_low_q[b][TrigFracW]);
         project_frac[b] <= project_low_q[b][TrigFracW-1-:FixFracW];
       end
     end
-    if (running_q && step_q == StepCrossLow) begin
+    if (phase_q == PhaseCross && count_q == CrossLow) begin
       for (int b = 0; b < NumBeams; b++) begin
         project_low_q[b] <= {1'b0, project_x_q[b][TrigFracW-1:0]}
             - {1'b0, project_z_q[b][TrigFracW-1:0]};
@@ -530,28 +569,28 @@ module jbf_delay_setup
 
   // Reach of each focused beam past the focal plane: D_0 + |cross| + slant (1 + 2^-6)
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepCrossHigh) begin
+    if (phase_q == PhaseCross && count_q == CrossHigh) begin
       for (int b = 0; b < NumBeams; b++) begin
         cross_offset[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
             - FixIntW'(project_z_q[b] >>> TrigFracW) - FixIntW'(project_low_q[b][TrigFracW]);
       end
     end
-    if (running_q && step_q == StepCrossAbs) begin
+    if (phase_q == PhaseCross && count_q == CrossAbs) begin
       for (int b = 0; b < NumBeams; b++) begin
         if (cross_offset[b][FixIntW-1]) cross_offset[b] <= -cross_offset[b];
       end
     end
-    if (running_q && step_q == StepReach) begin
+    if (phase_q == PhaseReach && count_q == ReachSum) begin
       for (int b = 0; b < NumBeams; b++) begin
         reach_q[b] <= ReachW'(project_int[b]) + ReachW'(cross_offset[b]);
       end
     end
-    if (running_q && step_q == StepReachSlant) begin
+    if (phase_q == PhaseReach && count_q == ReachSlant) begin
       for (int b = 0; b < NumBeams; b++) begin
         reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> TrigFracW);
       end
     end
-    if (running_q && step_q == StepReachMargin) begin
+    if (phase_q == PhaseReach && count_q == ReachMargin) begin
       for (int b = 0; b < NumBeams; b++) begin
         reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> (TrigFracW + SlantMarginShift));
       end
@@ -559,12 +598,13 @@ module jbf_delay_setup
   end
 
   // Take the largest reach of the line's beams, for focused firings only
-  assign reach_index = CountW'(step_q - StepReachMax);
+  assign reach_index = CountW'(count_q - ReachMax);
 
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepBase) begin
+    if (phase_q == PhaseAngle && count_q == AngleBase) begin
       reach_max_q <= '0;
-    end else if (running_q && step_q >= StepReachMax && step_q < StepReachMaxEnd) begin
+    end else if (phase_q == PhaseReach && count_q >= ReachMax
+        && count_q < ReachMax + PhaseCountW'(NumBeams)) begin
       if (mode == TxFocused && reach_index < CountW'(beam_count)
           && reach_q[reach_index[1:0]] > reach_max_q) begin
         reach_max_q <= reach_q[reach_index[1:0]];
@@ -573,8 +613,8 @@ module jbf_delay_setup
   end
 
   // Bound the distance from the firing origin to each beam origin
-  assign span_index = CountW'(step_q - StepSpan);
-  assign span_issue = running_q && step_q >= StepSpan && step_q < StepSpanEnd;
+  assign span_index = CountW'(count_q);
+  assign span_issue = phase_q == PhaseProject && count_q < PhaseCountW'(NumBeams);
 
   always_comb begin
     span_dx = '0;
@@ -608,7 +648,7 @@ module jbf_delay_setup
   end
 
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepBase) begin
+    if (phase_q == PhaseAngle && count_q == AngleBase) begin
       beam_span_q <= '0;
     end else if (span_valid_q[2]) begin
       if (span_bound_q3 > beam_span_q) beam_span_q <= span_bound_q3;
@@ -617,7 +657,7 @@ module jbf_delay_setup
 
   // Take the larger transmit term and the line's time offset
   always_ff @(posedge clk) begin
-    if (running_q && step_q == StepTransmit) begin
+    if (phase_q == PhaseReach && count_q == ReachTransmit) begin
       transmit_reach <= (reach_max_q > signed'(ReachW'(beam_span_q))) ? SpanW'(reach_max_q)
           : beam_span_q;
       time_offset <= (TimeW'(t0) + TimeW'(sys_offset)) << TimeFracW;
