@@ -16,27 +16,27 @@ module jbf_delay_beam
     input logic [DepthW-1:0] go_sample,
 
     // Line constants from the setup
-    input array_type_e                  array_type,
-    input tx_mode_e                     mode,
-    input logic signed [     TrigW-1:0] step_x       [NumBeams],
-    input logic signed [     TrigW-1:0] step_z       [NumBeams],
-    input logic signed [     TrigW-1:0] gain         [NumBeams],
-    input logic signed [   FixIntW-1:0] point_int_x  [NumBeams],
-    input logic signed [   FixIntW-1:0] point_int_z  [NumBeams],
-    input logic        [  FixFracW-1:0] point_frac_x [NumBeams],
-    input logic        [  FixFracW-1:0] point_frac_z [NumBeams],
-    input logic signed [    PointW-1:0] origin_x     [NumBeams],
-    input logic signed [    PointW-1:0] origin_z     [NumBeams],
-    input logic signed [   FixIntW-1:0] source_int_x [NumBeams],
-    input logic signed [   FixIntW-1:0] source_int_z [NumBeams],
-    input logic        [  FixFracW-1:0] source_frac_x[NumBeams],
-    input logic        [  FixFracW-1:0] source_frac_z[NumBeams],
-    input logic signed [   FixIntW-1:0] project_int  [NumBeams],
-    input logic        [  FixFracW-1:0] project_frac [NumBeams],
-    input logic        [          19:0] focus_fine,
-    input logic        [     TimeW-1:0] time_offset,
-    input logic signed [    CoordW-1:0] first_x,
-    input logic signed [    CoordW-1:0] last_x,
+    input array_type_e                array_type,
+    input tx_mode_e                   mode,
+    input logic signed [   TrigW-1:0] step_x       [NumBeams],
+    input logic signed [   TrigW-1:0] step_z       [NumBeams],
+    input logic signed [   TrigW-1:0] gain         [NumBeams],
+    input logic signed [ FixIntW-1:0] point_int_x  [NumBeams],
+    input logic signed [ FixIntW-1:0] point_int_z  [NumBeams],
+    input logic        [FixFracW-1:0] point_frac_x [NumBeams],
+    input logic        [FixFracW-1:0] point_frac_z [NumBeams],
+    input logic signed [  PointW-1:0] origin_x     [NumBeams],
+    input logic signed [  PointW-1:0] origin_z     [NumBeams],
+    input logic signed [ FixIntW-1:0] source_int_x [NumBeams],
+    input logic signed [ FixIntW-1:0] source_int_z [NumBeams],
+    input logic        [FixFracW-1:0] source_frac_x[NumBeams],
+    input logic        [FixFracW-1:0] source_frac_z[NumBeams],
+    input logic signed [ FixIntW-1:0] project_int  [NumBeams],
+    input logic        [FixFracW-1:0] project_frac [NumBeams],
+    input logic        [        19:0] focus_fine,
+    input logic        [   TimeW-1:0] time_offset,
+    input logic signed [  CoordW-1:0] first_x,
+    input logic signed [  CoordW-1:0] last_x,
 
     // Shared multipliers
     output logic                       mult_valid,
@@ -49,27 +49,27 @@ module jbf_delay_beam
     input  logic signed [ProductW-1:0] product_z,
 
     // Transmit distance through the square-root unit
-    output logic                sqrt_valid,
-    output logic [   BeamW-1:0] sqrt_beam,
+    output logic                  sqrt_valid,
+    output logic [     BeamW-1:0] sqrt_beam,
     output logic [TxOperandW-1:0] sqrt_operand,
-    input  logic                root_valid,
-    input  logic [   BeamW-1:0] root_beam,
+    input  logic                  root_valid,
+    input  logic [     BeamW-1:0] root_beam,
     input  logic [   TxRootW-1:0] root,
-    input  logic                root_up,
+    input  logic                  root_up,
 
     // Line constants of the phase
     input logic [PhaseW-1:0] nco_phase,
     input logic [PhaseW-1:0] nco_step,
 
     // Slots as they enter the lanes, and as they reach the window and phase stages
-    input logic                slot_enter,
-    input logic [   BeamW-1:0] slot_enter_beam,
-    input logic                slot_rotate,
-    input logic                slot_window_valid,
-    input logic [   BeamW-1:0] slot_window_beam,
-    input logic [         1:0] slot_window_residue,
-    input logic                slot_phase_valid,
-    input logic [   BeamW-1:0] slot_phase_beam,
+    input logic             slot_enter,
+    input logic [BeamW-1:0] slot_enter_beam,
+    input logic             slot_rotate,
+    input logic             slot_window_valid,
+    input logic [BeamW-1:0] slot_window_beam,
+    input logic [      1:0] slot_window_residue,
+    input logic             slot_phase_valid,
+    input logic [BeamW-1:0] slot_phase_beam,
 
     // Beam values taken over for the lanes, and the phase of each beam
     output logic             lane_valid,
@@ -78,10 +78,10 @@ module jbf_delay_beam
     output logic [BeamW-1:0] phase_beam,
 
     // Slot values shared by every lane
-    output logic signed [         SumW-1:0] slot_sum_x,
-    output logic signed [         SumW-1:0] slot_sum_z,
-    output logic signed [       DeltaW-1:0] slot_delta_x,
-    output logic signed [       DeltaW-1:0] slot_delta_z,
+    output logic signed [      SumW-1:0] slot_sum_x,
+    output logic signed [      SumW-1:0] slot_sum_z,
+    output logic signed [    DeltaW-1:0] slot_delta_x,
+    output logic signed [    DeltaW-1:0] slot_delta_z,
     output logic signed [     TimeW-1:0] slot_window,
     output logic        [SlotPhaseW-1:0] slot_phase,
 
@@ -98,10 +98,6 @@ module jbf_delay_beam
   localparam int unsigned NudgeShift = FixFracW + TrigFracW - TimeFracW - NudgeDrop;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
-  localparam int unsigned TurnW = PhaseW + PhaseFracW;
-  localparam int unsigned TurnHighW = TurnW - PhaseW;
-  localparam int unsigned TurnDropW = TurnW - SlotPhaseW;
-  localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
   localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
   localparam int unsigned WindowCentre = 1 << (TimeFracW - 3);
   localparam int unsigned PhaseCentre = 1 << (TimeFracW - 4);
@@ -246,21 +242,8 @@ module jbf_delay_beam
   logic signed [SumW-1:0] lane_sum_x_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_z_q[NumBeams];
   logic signed [TimeW-1:0] lane_delay_q[NumBeams];
-  logic [SlotPhaseW-1:0] lane_phase_q[NumBeams];
   logic [BeamW-1:0] slot_beam_q;
 
-  // Phase of each beam
-  logic [TurnW-1:0] turn_arg_q;
-  logic [2:0] turn_valid_q;
-  logic [BeamW-1:0] turn_beam_q[3];
-  logic [TurnW-1:0] turn_low_q;
-  logic [TurnHighW-1:0] turn_high_q;
-  logic [TurnW-1:0] turn_sum_q;
-  // The low product bits above the kept turn are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*PhaseW-1:0] turn_low;
-  logic [TurnW-1:0] turn_total;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 20 - 4096 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
@@ -615,14 +598,10 @@ module jbf_delay_beam
       time_valid_q <= 1'b0;
       delay_valid_q <= 1'b0;
       lane_valid <= 1'b0;
-      turn_valid_q <= '0;
-      phase_valid <= 1'b0;
     end else begin
       time_valid_q <= root_valid;
       delay_valid_q <= time_valid_q;
       lane_valid <= delay_valid_q;
-      turn_valid_q <= {turn_valid_q[1:0], delay_valid_q};
-      phase_valid <= turn_valid_q[2];
     end
   end
 
@@ -637,8 +616,7 @@ module jbf_delay_beam
             time_q <= (TimeW'(focus_fine) << TimeFracW) + TimeW'(root) + TimeW'(root_up);
           end
         end
-        TxDiverging:
-        time_q <= TimeW'(root) + TimeW'(root_up) - (TimeW'(focus_fine) << TimeFracW);
+        TxDiverging: time_q <= TimeW'(root) + TimeW'(root_up) - (TimeW'(focus_fine) << TimeFracW);
         default: time_q <= plane_time_q[root_beam];
       endcase
     end
@@ -656,29 +634,22 @@ module jbf_delay_beam
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 2) / 2^12, less 2 bits
-  always_ff @(posedge clk) begin
-    if (delay_valid_q) begin
-      turn_beam_q[0] <= delay_beam_q;
-      turn_arg_q <= TurnW'(delay_q + sample_term_q[delay_beam_q]);
-    end
-    if (turn_valid_q[0]) begin
-      turn_beam_q[1] <= turn_beam_q[0];
-      turn_low_q <= turn_low[TurnW-1:0];
-      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * turn_arg_q[TurnW-1:PhaseW]);
-    end
-    if (turn_valid_q[1]) begin
-      turn_beam_q[2] <= turn_beam_q[1];
-      turn_sum_q <= turn_low_q + {turn_high_q, PhaseW'(0)};
-    end
-    if (turn_valid_q[2]) begin
-      phase_beam <= turn_beam_q[2];
-      lane_phase_q[turn_beam_q[2]] <= turn_total[TurnW-1:TurnDropW];
-    end
-  end
-
-  assign turn_low = nco_step * turn_arg_q[PhaseW-1:0];
-  assign turn_total = turn_sum_q + {nco_phase, TurnHalf};
+  // Form the phase of each beam
+  jbf_delay_turn u_turn (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .delay_valid_q   (delay_valid_q),
+      .delay_beam_q    (delay_beam_q),
+      .delay_q         (delay_q),
+      .sample_term_q   (sample_term_q),
+      .nco_phase       (nco_phase),
+      .nco_step        (nco_step),
+      .slot_phase_valid(slot_phase_valid),
+      .slot_phase_beam (slot_phase_beam),
+      .phase_valid     (phase_valid),
+      .phase_beam      (phase_beam),
+      .slot_phase      (slot_phase)
+  );
 
   // Hand each slot its beam values, one stage ahead of the lane that takes them
   always_ff @(posedge clk) begin
@@ -693,9 +664,6 @@ module jbf_delay_beam
     end
     if (slot_window_valid) begin
       slot_window <= lane_delay_q[slot_window_beam] + residue_offset(slot_window_residue);
-    end
-    if (slot_phase_valid) begin
-      slot_phase <= lane_phase_q[slot_phase_beam];
     end
   end
 

@@ -115,7 +115,7 @@ module jbf_delay_bound
   logic        [$clog2(Roots):0] roots_issued_q;
   logic        [$clog2(Roots):0] roots_landed_q;
 
-  // Products of the end_index phase
+  // Products of the edge phase
   logic        [      TermW-1:0] reach_term_q     [NumBeams] [2];
   logic signed [      TermW-1:0] lean_term_q      [NumBeams] [2];
   logic        [      TermW-1:0] spread_term_q    [NumBeams];

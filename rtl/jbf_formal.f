@@ -27,6 +27,7 @@ rtl/jbf_delay_load.sv
 rtl/jbf_delay_mult.sv
 rtl/jbf_delay_setup.sv
 rtl/jbf_delay_share.sv
+rtl/jbf_delay_turn.sv
 rtl/jbf_demod.sv
 rtl/jbf_demod_lane.sv
 rtl/jbf_demod_nco.sv
