@@ -549,8 +549,8 @@ within the limits of this specification can fail the test, so you should check
 
 * ``fnumber`` below 0x10 (F-number below 1.0), where the receive bound
   approaches the whole extent of the array from the line's origin (for
-  example F-number 0 on a line at the end of a 38 mm linear array steered to
-  45 degrees).
+  example F-number 0 on a line at the end of a 38 mm linear array steered 45
+  degrees across the array, where the spread is about 65 mm).
 * Curved arrays wider than about 40 mm in x at an F-number below 1.5 on
   lines near the ends of the arc, where the depth of the arc adds to both
   bounds.
