@@ -1268,6 +1268,31 @@ int main(int argc, char **argv) {
       }
       bench.RunLine(array, line, -1, i % 2 == 0);
     }
+  } else if (g_test == "delay_lag_range") {
+    // Full aperture from both ends of a linear array, steered 45 degrees across it and away
+    // from it: the first spreads past the ring and must be reported, the second fits
+    for (int side = -1; side <= 1; side += 2) {
+      for (int across = 0; across < 2; ++across) {
+        ArrayConfig array = MakeArray(kLinear, rng);
+        array.fnumber = 0;
+        array.read_lag = 0;
+        array.element_last = kElements - 1;
+        for (int e = 0; e < kElements; ++e) {
+          array.element_x[e] = std::llround((std::min(e, array.element_last) -
+                                              array.element_last / 2.0) * 937.5);
+          array.element_z[e] = 0;
+        }
+        LineConfig line = MakeLine(array, kFocused, 200, rng);
+        line.origin = static_cast<int>(side * array.element_x[array.element_last] / 256);
+        line.angle = (across != 0) ? -side * 180 : side * 180;
+        line.beams = 1;
+        BitModel probe(array, line, 0);
+        if (probe.fits() == (across != 0)) {
+          Fail("the line from the array's end does not give the expected fit");
+        }
+        bench.RunLine(array, line, -1, false);
+      }
+    }
   } else if (g_test == "delay_abort") {
     // Abort in setup, in the loads, in the lead rounds, mid-line and in the last round
     const int64_t points[] = {1, 40, 130, 400, 900};
