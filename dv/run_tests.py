@@ -2,9 +2,9 @@
 """Juterbog-BF test runner."""
 
 import argparse
-import concurrent.futures
 import fnmatch
 import os
+import shutil
 import signal
 import subprocess
 import sys
@@ -30,7 +30,7 @@ LOG_TAIL = 20
 
 VERILATOR = [
     "verilator", "--cc", "--exe", "--build", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "--output-groups", "0", "--output-split", "2000",
 ]
 
 
@@ -51,8 +51,12 @@ class TestDir:
         return self.build_dir(build_root) / ("V" + self.top)
 
 
-def read_file_list(rtl_dir):
-    """Return the sources of jbf_full.f, with rtl/ mapped to rtl_dir."""
+def read_file_list(rtl_dir, relative=False):
+    """Return the sources of jbf_full.f, with rtl/ mapped to rtl_dir.
+
+    With relative, the RTL is named from the folder above rtl_dir, where the
+    build then runs.
+    """
     sources = []
     for line in FILE_LIST.read_text().splitlines():
         line = line.split("//")[0].strip()
@@ -60,7 +64,7 @@ def read_file_list(rtl_dir):
             continue
         path = Path(line)
         if path.parts[0] == "rtl":
-            path = Path(rtl_dir, *path.parts[1:])
+            path = Path(Path(rtl_dir).name if relative else rtl_dir, *path.parts[1:])
         else:
             path = ROOT / path
         sources.append(str(path))
@@ -107,13 +111,36 @@ def test_seed(name):
     return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
 
 
-def run_limited(command, log_path, timeout, cwd=None):
-    """Run a command into a log file. Return its exit code, or None on time-out."""
+def available_cores():
+    """Count the cores this process may run on, so that taskset is honoured."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return max(1, os.cpu_count() or 1)
+
+
+def build_environment():
+    """Return the environment of a build, with ccache in front of the compiler when installed."""
+    environment = dict(os.environ)
+    if "OBJCACHE" not in environment and shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+    return environment
+
+
+def run_limited(command, log_path, timeout, cwd=None, env=None):
+    """Run a command into a log file. Return its exit code, or None on time-out.
+
+    A command that cannot be started returns 127, so a missing tool is a failure.
+    """
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   cwd=cwd, start_new_session=True)
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       cwd=cwd, env=env, start_new_session=True)
+        except OSError as error:
+            log.write(f"cannot run {command[0]}: {error}\n")
+            return 127
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -138,15 +165,21 @@ def build(test_dir, build_root, rtl_dir, jobs=BUILD_JOBS, coverage=False):
         bind.write_text(f"bind {test_dir.top} jbf_coverage_save u_coverage_save ();\n")
         extra += [COVERAGE / "jbf_coverage_save.sv", COVERAGE / "jbf_coverage_save.cpp", bind]
         flags = COVERAGE_FLAGS
+    # Name the RTL relative to its copy, so that the generated code of a mutant
+    # matches the baseline's wherever the fault is not, and ccache can reuse it
     command = VERILATOR + flags + [
         "-j", str(jobs),
         "--top-module", test_dir.top,
         "--Mdir", str(out),
         "-o", "V" + test_dir.top,
         "-CFLAGS", f"-I{test_dir.path}",
-    ] + read_file_list(rtl_dir) + [str(path) for path in extra]
-    code = run_limited(command, log_path, BUILD_TIMEOUT)
-    return code == 0 and test_dir.binary(build_root).exists(), log_path
+    ] + read_file_list(rtl_dir, relative=True) + [str(path) for path in extra]
+    binary = test_dir.binary(build_root)
+    if binary.exists():
+        binary.unlink()
+    code = run_limited(command, log_path, BUILD_TIMEOUT, cwd=Path(rtl_dir).parent,
+                       env=build_environment())
+    return code == 0 and binary.exists(), log_path
 
 
 def run_test(test_dir, build_root, name, plusargs, timeout=None, coverage=False):
@@ -168,6 +201,81 @@ def run_test(test_dir, build_root, name, plusargs, timeout=None, coverage=False)
     return ("pass" if code == 0 else "fail"), seconds, log_path
 
 
+class WorkQueue:
+    """Run builds and tests on a fixed number of cores, one job per core.
+
+    Builds go first, because each one releases a directory of tests, but at
+    most max_builds of them run at once because each compiles on several cores.
+    """
+
+    def __init__(self, cores, max_builds):
+        self.cores = max(1, cores)
+        self.max_builds = max(1, max_builds)
+        self.condition = threading.Condition()
+        self.builds = []
+        self.tests = []
+        self.running = 0
+        self.running_builds = 0
+        self.errors = []
+
+    def add_build(self, function, *args):
+        with self.condition:
+            self.builds.append((function, args))
+            self.condition.notify()
+
+    def add_test(self, function, *args):
+        with self.condition:
+            self.tests.append((function, args))
+            self.condition.notify()
+
+    def next_job(self):
+        """Wait for a job to start. Return (is build, function, args), or None when all is done."""
+        while True:
+            if self.builds and self.running_builds < self.max_builds:
+                return (True,) + self.builds.pop(0)
+            if self.tests:
+                return (False,) + self.tests.pop(0)
+            if self.running == 0 and not self.builds:
+                return None
+            self.condition.wait()
+
+    def worker(self):
+        while True:
+            with self.condition:
+                job = self.next_job()
+                if job is None:
+                    self.condition.notify_all()
+                    return
+                is_build, function, args = job
+                self.running += 1
+                self.running_builds += is_build
+            try:
+                function(*args)
+            except BaseException as error:
+                with self.condition:
+                    self.errors.append(error)
+            finally:
+                with self.condition:
+                    self.running -= 1
+                    self.running_builds -= is_build
+                    self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.worker) for _ in range(self.cores)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if self.errors:
+            raise self.errors[0]
+
+
+def build_plan(cores):
+    """Return (compile jobs per build, builds at a time) for this many cores."""
+    jobs = max(1, min(BUILD_JOBS, cores))
+    return jobs, max(1, cores // jobs)
+
+
 def log_tail(log_path):
     lines = Path(log_path).read_text(errors="replace").splitlines()
     return "\n".join("    " + line for line in lines[-LOG_TAIL:])
@@ -177,8 +285,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", help="run one directory (a unit name, or tb)")
     parser.add_argument("--test", help="run the tests whose name matches this glob")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="tests run in parallel")
+    parser.add_argument("--jobs", type=int, default=available_cores(),
+                        help="cores to use for builds and tests (the cores this process may run on)")
     parser.add_argument("--long", action="store_true",
                         help="run the long runs listed in long*.txt instead of the CI tests")
     parser.add_argument("--coverage", action="store_true",
@@ -229,44 +337,43 @@ def main():
             sys.stdout.flush()
 
     test_jobs = max(1, args.jobs)
-    build_workers = max(1, min(len(dirs), test_jobs // BUILD_JOBS))
-    print(f"{len(names)} tests in {len(dirs)} directories, "
-          f"{build_workers} builds and {test_jobs} tests at a time")
+    build_jobs, build_workers = build_plan(test_jobs)
+    build_workers = min(len(dirs), build_workers) if dirs else 1
+    cache = "with ccache" if "OBJCACHE" in build_environment() else "without ccache"
+    print(f"{len(names)} tests in {len(dirs)} directories on {test_jobs} cores, "
+          f"{build_workers} builds of {build_jobs} jobs at a time, {cache}")
     sys.stdout.flush()
 
-    with concurrent.futures.ThreadPoolExecutor(test_jobs) as test_pool, \
-            concurrent.futures.ThreadPoolExecutor(build_workers) as build_pool:
-        pending = []
+    queue = WorkQueue(test_jobs, build_workers)
 
-        def run_one(test_dir, name, plusargs):
-            status, seconds, log_path = run_test(test_dir, build_root, name, plusargs,
-                                                 coverage=args.coverage)
-            with lock:
-                counts["executed"] += 1
-            detail = f"({seconds:.1f} s)" if status != "timeout" else "(wall-clock limit)"
-            report(test_dir, name, status, detail, log_path)
+    def run_one(test_dir, name, plusargs):
+        status, seconds, log_path = run_test(test_dir, build_root, name, plusargs,
+                                             coverage=args.coverage)
+        with lock:
+            counts["executed"] += 1
+        detail = f"({seconds:.1f} s)" if status != "timeout" else "(wall-clock limit)"
+        report(test_dir, name, status, detail, log_path)
 
-        def build_one(test_dir):
-            start = time.monotonic()
-            ok, log_path = build(test_dir, build_root, ROOT / "rtl", coverage=args.coverage)
-            seconds = time.monotonic() - start
-            with lock:
-                print(f"{'built' if ok else 'BUILD FAILED'} {test_dir.name} "
-                      f"(top {test_dir.top}, {seconds:.0f} s)")
-                if not ok:
-                    print(log_tail(log_path))
-                sys.stdout.flush()
-            for name, plusargs in test_dir.tests:
-                if ok:
-                    with lock:
-                        pending.append(test_pool.submit(run_one, test_dir, name, plusargs))
-                else:
-                    report(test_dir, name, "fail", "(build failed)")
+    def build_one(test_dir):
+        start = time.monotonic()
+        ok, log_path = build(test_dir, build_root, ROOT / "rtl", jobs=build_jobs,
+                             coverage=args.coverage)
+        seconds = time.monotonic() - start
+        with lock:
+            print(f"{'built' if ok else 'BUILD FAILED'} {test_dir.name} "
+                  f"(top {test_dir.top}, {seconds:.0f} s)")
+            if not ok:
+                print(log_tail(log_path))
+            sys.stdout.flush()
+        for name, plusargs in test_dir.tests:
+            if ok:
+                queue.add_test(run_one, test_dir, name, plusargs)
+            else:
+                report(test_dir, name, "fail", "(build failed)")
 
-        for future in [build_pool.submit(build_one, d) for d in dirs]:
-            future.result()
-        for future in list(pending):
-            future.result()
+    for test_dir in dirs:
+        queue.add_build(build_one, test_dir)
+    queue.run()
 
     if failures:
         print("unexpected failures: " + " ".join(failures))
