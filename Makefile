@@ -47,6 +47,9 @@ PNR_UNITS ?= $(UNITS)
 
 UNIT ?=
 TEST ?=
+# Cores for tests, coverage and mutants; by default the cores make may run on
+JOBS ?=
+RUN_OPTIONS = $(if $(UNIT),--unit $(UNIT)) $(if $(JOBS),--jobs $(JOBS))
 
 .PHONY: all lint lint-lists elab test test-long coverage formal formal-ci synth synth-top synth-stitch synth-unit pnr mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -109,16 +112,22 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "== elab $* clean"
 
 test:
-	python3 dv/run_tests.py $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+	python3 dv/run_tests.py $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')
 
 # Long top-level runs, outside CI
 test-long:
-	python3 dv/run_tests.py --long $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+	python3 dv/run_tests.py --long $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')
 
-# Run the suite again with coverage builds, then sum lines, branches and cover points
+# Run the suite with coverage builds, then sum lines, branches and cover points.
+# Drop the counts of earlier runs first, so that only this run is summed. Report
+# the coverage even when a test fails, and fail if either falls short.
 coverage:
-	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage $(if $(UNIT),--unit $(UNIT))
-	python3 scripts/coverage.py $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage
+	find $(BUILD)/coverage -name '*.dat' ! -name '*__verFiles.dat' -delete
+	@status=0; \
+	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage $(RUN_OPTIONS) || status=1; \
+	python3 scripts/coverage.py $(BUILD)/coverage || status=1; \
+	exit $$status
 
 # Prove the sample path in SymbiYosys, then run the same properties in simulation
 formal:
@@ -173,7 +182,7 @@ pnr:
 	done
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run $(if $(JOBS),--jobs $(JOBS))
 
 clean:
 	rm -rf $(BUILD)

@@ -32,6 +32,16 @@ def read_points(build):
     return counts, len(files)
 
 
+def runs_without_counts(build):
+    """Return {test directory: runs} for the test runs that left no counts behind."""
+    missing = defaultdict(int)
+    for log in sorted(build.rglob("*.log")):
+        if log.name == "build.log" or log.with_suffix(".dat").exists():
+            continue
+        missing[log.parent.relative_to(build).as_posix()] += 1
+    return missing
+
+
 def read_exclusions():
     """Return {(file, line or None): reason}; every exclusion must give a reason."""
     excluded = {}
@@ -50,7 +60,10 @@ def read_exclusions():
 
 
 def design_file(path):
-    relative = Path(path).resolve()
+    relative = Path(path)
+    if not relative.is_absolute():
+        relative = ROOT / relative
+    relative = relative.resolve()
     try:
         relative = relative.relative_to(ROOT)
     except ValueError:
@@ -94,6 +107,9 @@ def main():
             missed.append(f"{kind} {name}:{line} ({comment})")
 
     print(f"coverage from {runs} runs")
+    # Name the directories whose runs wrote no counts, because their lines are then missing
+    for directory, missing in sorted(runs_without_counts(build).items()):
+        print(f"warning: {missing} runs of {directory} wrote no coverage counts and are not counted")
     print(f"{'file':32} {'lines':>16} {'branches':>16}")
     for name, data in sorted(per_file.items()):
         cells = [f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-" for total, hit in
