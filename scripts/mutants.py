@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -19,7 +20,12 @@ import run_tests  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "table.rst"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
+CATCHERS = ROOT / "dv" / "mutants" / "catchers.txt"
+CATCHERS_HEADER = """# The test that caught each row in the last full run, which make mutants tries first.
+# It only sets the order: a row still counts as caught only if one of its tests fails.
+"""
 MAX_WAIVERS = 2
+EQY_TIMEOUT = 1800
 WORK = ROOT / "build" / "mutants"
 SEED = "juterbog-bf mutants"
 DRAW_SIZE = 30
@@ -365,7 +371,39 @@ def apply(row, rtl_copy):
     return True
 
 
-def run_row(row, dirs, baseline):
+def read_catchers():
+    """Return {id: test} from the list of the tests that caught each row last time."""
+    catchers = {}
+    if not CATCHERS.exists():
+        return catchers
+    for line in CATCHERS.read_text().splitlines():
+        fields = line.split("#")[0].split()
+        if len(fields) == 2:
+            catchers[fields[0]] = fields[1]
+    return catchers
+
+
+def write_catchers(rows, catchers):
+    """Record the test that caught each row, so that the next run tries it first."""
+    lines = [CATCHERS_HEADER.rstrip("\n")]
+    lines += [f"{row['id']} {catchers[row['id']]}" for row in rows if catchers.get(row["id"])]
+    CATCHERS.write_text("\n".join(lines) + "\n")
+
+
+def test_order(row, test_dir, tests, seconds, catchers):
+    """Order a row's tests so that it is likely caught early.
+
+    The test that caught the row last time goes first, then the rest from the
+    quickest, by their times in the baseline. Every test still runs if none fails.
+    """
+    first = catchers.get(row["id"], "")
+    known = run_tests.read_known_failures()
+    tests = [t for t in tests if f"{test_dir.name}/{t[0]}" not in known and t[0] not in known]
+    return sorted(tests, key=lambda t: (f"{test_dir.name}/{t[0]}" != first,
+                                        seconds.get(f"{test_dir.name}/{t[0]}", 0.0)))
+
+
+def run_row(row, dirs, baseline, seconds, catchers, build_jobs):
     """Apply one row to a copy and run its tests until one fails. Return (outcome, test)."""
     test_dir, tests = find_tests(row["test"], dirs)
     if test_dir is None or not tests:
@@ -377,14 +415,11 @@ def run_row(row, dirs, baseline):
     shutil.copytree(ROOT / "rtl", work / "rtl")
     if not apply(row, work / "rtl"):
         return "line gone", ""
-    built, _ = run_tests.build(test_dir, work / "build", work / "rtl")
+    built, _ = run_tests.build(test_dir, work / "build", work / "rtl", jobs=build_jobs)
     if not built:
         return "not built", ""
-    known = run_tests.read_known_failures()
     timed_out = ""
-    for name, plusargs in tests:
-        if f"{test_dir.name}/{name}" in known or name in known:
-            continue
+    for name, plusargs in test_order(row, test_dir, tests, seconds, catchers):
         status, _, _ = run_tests.run_test(test_dir, work / "build", name, plusargs)
         if status == "fail":
             return "killed", f"{test_dir.name}/{name}"
@@ -393,50 +428,105 @@ def run_row(row, dirs, baseline):
     return ("timed out", timed_out) if timed_out else ("survived", "")
 
 
-def run(ids, jobs):
+def run_baseline(labels, dirs, jobs):
+    """Build each directory a row names from the unmutated RTL and run the tests the rows run.
+
+    Return ({label: passed}, {test: seconds}). The builds also fill the compiler
+    cache that the mutant builds then draw on.
+    """
+    known = run_tests.read_known_failures()
+    build_jobs, build_workers = run_tests.build_plan(jobs)
+    queue = run_tests.WorkQueue(jobs, build_workers)
+    lock = threading.Lock()
+    baseline = {}
+    seconds = {}
+    remaining = {}
+
+    def finish(label, ok):
+        with lock:
+            baseline[label] = baseline.get(label, True) and ok
+            remaining[label] -= 1
+            if remaining[label] == 0:
+                print(f"baseline {label}: {'pass' if baseline[label] else 'fails'}")
+                sys.stdout.flush()
+
+    def run_one(label, test_dir, name, plusargs):
+        status, duration, _ = run_tests.run_test(test_dir, WORK / "baseline", name, plusargs)
+        with lock:
+            seconds[f"{test_dir.name}/{name}"] = duration
+            if status != "pass":
+                print(f"baseline {test_dir.name}/{name}: {status}")
+        finish(label, status == "pass")
+
+    def build_one(label, test_dir, tests):
+        ok = run_tests.build(test_dir, WORK / "baseline", ROOT / "rtl", jobs=build_jobs)[0]
+        if not ok:
+            with lock:
+                print(f"baseline {label}: build failed")
+            remaining[label] = 1
+            finish(label, False)
+            return
+        with lock:
+            remaining[label] = len(tests)
+        for name, plusargs in tests:
+            queue.add_test(run_one, label, test_dir, name, plusargs)
+        if not tests:
+            with lock:
+                remaining[label] = 1
+            finish(label, True)
+
+    for label in labels:
+        test_dir, tests = find_tests(label, dirs)
+        if test_dir is None:
+            continue
+        tests = [t for t in tests if f"{test_dir.name}/{t[0]}" not in known and t[0] not in known]
+        queue.add_build(build_one, label, test_dir, tests)
+    queue.run()
+    return baseline, seconds
+
+
+def run(ids, jobs, record):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         print("no rows to run")
         return 1
     dirs = run_tests.find_dirs()
+    print(f"{len(rows)} rows on {jobs} cores")
+    sys.stdout.flush()
 
-    # The unmutated design must pass every test a row runs, known failures aside
-    baseline = {}
-    known = run_tests.read_known_failures()
-    for label in sorted({row["test"] for row in rows}):
-        test_dir, tests = find_tests(label, dirs)
-        if test_dir is None:
-            continue
-        ok = run_tests.build(test_dir, WORK / "baseline", ROOT / "rtl")[0]
-        for name, plusargs in tests if ok else []:
-            if f"{test_dir.name}/{name}" in known or name in known:
-                continue
-            status = run_tests.run_test(test_dir, WORK / "baseline", name, plusargs)[0]
-            if status != "pass":
-                print(f"baseline {test_dir.name}/{name}: {status}")
-                ok = False
-        baseline[label] = ok
-        print(f"baseline {label}: {'pass' if ok else 'fails'}")
-        sys.stdout.flush()
+    # Check that the unmutated design passes every test a row runs, known failures aside
+    labels = sorted({row["test"] for row in rows})
+    baseline, seconds = run_baseline(labels, dirs, jobs)
+
+    # Start the rows that need an equivalence proof, then those of the slowest
+    # directories, so that no long row runs alone at the end
+    claimed = read_list(EQUIVALENT)
+
+    def directory_seconds(row):
+        return sum(t for name, t in seconds.items() if name.startswith(row["test"] + "/"))
+    ordered = sorted(rows, key=lambda row: (row["id"] not in claimed, -directory_seconds(row)))
+
+    # Run the rows one per core, each build on one core since most of it comes from the cache.
+    # A survivor listed as equivalent passes only if eqy proves it again here.
+    listed = read_catchers()
+
+    def run_and_prove(row):
+        outcome, test = run_row(row, dirs, baseline, seconds, listed, 1)
+        if outcome == "survived" and row["id"] in claimed:
+            outcome = "equivalent" if prove_equivalent(row, jobs) else "survived"
+            print(f"{row['id']} {outcome} by eqy: {claimed[row['id']]}")
+        return outcome, test
 
     results = {}
+    catchers = {}
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        futures = {pool.submit(run_row, row, dirs, baseline): row for row in rows}
-        catchers = {}
+        futures = {pool.submit(run_and_prove, row): row for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results[row["id"]], catchers[row["id"]] = future.result()
             caught_by = f" by {catchers[row['id']]}" if catchers[row["id"]] else ""
             print(f"{row['id']} {results[row['id']]:14} {row['file']}:{row['line']} ({row['test']}){caught_by}")
             sys.stdout.flush()
-
-    # A survivor listed as equivalent passes only if eqy proves it again here
-    claimed = read_list(EQUIVALENT)
-    for ident, outcome in list(results.items()):
-        if outcome == "survived" and ident in claimed:
-            row = next(r for r in rows if r["id"] == ident)
-            results[ident] = "equivalent" if prove_equivalent(row) else "survived"
-            print(f"{ident} {results[ident]} by eqy: {claimed[ident]}")
 
     # A survivor passes only with a written waiver, and only two may have one
     waivers = read_waivers()
@@ -450,6 +540,13 @@ def run(ids, jobs):
 
     report = WORK / "results.txt"
     report.write_text("".join(f"{row['id']} {results[row['id']]} {catchers[row['id']]}\n" for row in rows))
+    moved = [ident for ident, test in catchers.items()
+             if results[ident] == "killed" and listed.get(ident, test) != test]
+    if moved:
+        print(f"caught by another test than listed in {CATCHERS.relative_to(ROOT)}: {' '.join(sorted(moved))}")
+    if record:
+        write_catchers(read_table(), {**listed, **{i: t for i, t in catchers.items() if results[i] == "killed"}})
+        print(f"{CATCHERS.relative_to(ROOT)} updated")
     counts = {}
     for outcome in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
@@ -459,7 +556,7 @@ def run(ids, jobs):
     return 0 if caught == len(rows) else 1
 
 
-def prove_equivalent(row):
+def prove_equivalent(row, jobs=1):
     """Prove with eqy that a row's module equals the unmutated one."""
     work = WORK / f"{row['id']}_eqy"
     shutil.rmtree(work, ignore_errors=True)
@@ -476,8 +573,14 @@ def prove_equivalent(row):
         f"[gold]\nread_slang --top {top} {gold}\nprep -top {top}\n\n"
         f"[gate]\nread_slang --top {top} {gate}\nprep -top {top}\n\n"
         "[strategy simple]\nuse sat\n")
-    result = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True,
-                            env={**os.environ, "TMPDIR": "/tmp"})
+    # Give up on a proof that runs past the limit, which leaves the row a survivor
+    try:
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", "check.eqy"], cwd=work,
+                                capture_output=True, text=True,
+                                env={**os.environ, "TMPDIR": "/tmp"}, timeout=EQY_TIMEOUT)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        (work / "eqy.log").write_text(f"eqy did not finish: {error}\n")
+        return False
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
@@ -511,7 +614,10 @@ def main():
                              help="rows to add to an existing table")
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("ids", nargs="*", help="rows to run (all by default)")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=run_tests.available_cores(),
+                            help="cores to use (the cores this process may run on)")
+    run_parser.add_argument("--record", action="store_true",
+                            help=f"write the test that caught each row to {CATCHERS.relative_to(ROOT)}")
     args = parser.parse_args()
 
     if args.mode == "draw":
@@ -519,7 +625,7 @@ def main():
             print(f"{TABLE.relative_to(ROOT)} already has rows; use --add N to draw more")
             return 1
         return draw(args.add or DRAW_SIZE)
-    return run(args.ids, args.jobs)
+    return run(args.ids, max(1, args.jobs), args.record)
 
 
 if __name__ == "__main__":
