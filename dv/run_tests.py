@@ -26,6 +26,9 @@ BUILD_TIMEOUT = 1800
 UNIT_TIMEOUT = 180
 TOP_TIMEOUT = 600
 LONG_TIMEOUT = 4 * 3600
+# A test is limited in processor time, which a shared or busy machine does not
+# stretch, and in wall-clock time at this multiple, for a test that waits
+WALL_FACTOR = 4
 LOG_TAIL = 20
 
 VERILATOR = [
@@ -127,14 +130,20 @@ def build_environment():
     return environment
 
 
-def run_limited(command, log_path, timeout, cwd=None, env=None):
+def run_limited(command, log_path, timeout, cwd=None, env=None, cpu_limit=None):
     """Run a command into a log file. Return its exit code, or None on time-out.
 
+    With cpu_limit, a run that uses that much processor time is a time-out too.
     A command that cannot be started returns 127, so a missing tool is a failure.
     """
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
+        # Set the limit in a shell that then becomes the command, because a
+        # preexec_fn is not safe with the runner's threads
+        if cpu_limit:
+            limits = f"ulimit -S -t {cpu_limit} && ulimit -H -t {cpu_limit + 10}"
+            command = ["bash", "-c", limits + ' && exec "$@"', "bash"] + command
         try:
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                        cwd=cwd, env=env, start_new_session=True)
@@ -142,7 +151,11 @@ def run_limited(command, log_path, timeout, cwd=None, env=None):
             log.write(f"cannot run {command[0]}: {error}\n")
             return 127
         try:
-            return process.wait(timeout=timeout)
+            code = process.wait(timeout=timeout)
+            if cpu_limit and code in (-signal.SIGXCPU, -signal.SIGKILL):
+                log.write(f"\nprocessor time limit of {cpu_limit} s reached\n")
+                return None
+            return code
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
@@ -194,7 +207,8 @@ def run_test(test_dir, build_root, name, plusargs, timeout=None, coverage=False)
     if coverage:
         command.append(f"+verilator+coverage+file+{out / (name + '.dat')}")
     start = time.monotonic()
-    code = run_limited(command, log_path, timeout or test_dir.timeout, cwd=out)
+    limit = timeout or test_dir.timeout
+    code = run_limited(command, log_path, WALL_FACTOR * limit, cwd=out, cpu_limit=limit)
     seconds = time.monotonic() - start
     if code is None:
         return "timeout", seconds, log_path
@@ -351,7 +365,7 @@ def main():
                                              coverage=args.coverage)
         with lock:
             counts["executed"] += 1
-        detail = f"({seconds:.1f} s)" if status != "timeout" else "(wall-clock limit)"
+        detail = f"({seconds:.1f} s)" if status != "timeout" else "(time limit)"
         report(test_dir, name, status, detail, log_path)
 
     def build_one(test_dir):
