@@ -431,58 +431,62 @@ def run_row(row, dirs, baseline, seconds, catchers, build_jobs):
 def run_baseline(labels, dirs, jobs):
     """Build each directory a row names from the unmutated RTL and run the tests the rows run.
 
-    Return ({label: passed}, {test: seconds}). The builds also fill the compiler
-    cache that the mutant builds then draw on.
+    Return ({label: passed}, {test: seconds}). A directory is built once for all
+    of its labels. The builds also fill the compiler cache that the mutant
+    builds then draw on.
     """
     known = run_tests.read_known_failures()
     build_jobs, build_workers = run_tests.build_plan(jobs)
     queue = run_tests.WorkQueue(jobs, build_workers)
     lock = threading.Lock()
-    baseline = {}
+    passed = {}
     seconds = {}
     remaining = {}
 
-    def finish(label, ok):
+    def finish(test_dir, ok):
         with lock:
-            baseline[label] = baseline.get(label, True) and ok
-            remaining[label] -= 1
-            if remaining[label] == 0:
-                print(f"baseline {label}: {'pass' if baseline[label] else 'fails'}")
+            passed[test_dir.name] = passed.get(test_dir.name, True) and ok
+            remaining[test_dir.name] -= 1
+            if remaining[test_dir.name] == 0:
+                print(f"baseline {test_dir.name}: {'pass' if passed[test_dir.name] else 'fails'}")
                 sys.stdout.flush()
 
-    def run_one(label, test_dir, name, plusargs):
+    def run_one(test_dir, name, plusargs):
         status, duration, _ = run_tests.run_test(test_dir, WORK / "baseline", name, plusargs)
         with lock:
             seconds[f"{test_dir.name}/{name}"] = duration
             if status != "pass":
                 print(f"baseline {test_dir.name}/{name}: {status}")
-        finish(label, status == "pass")
+        finish(test_dir, status == "pass")
 
-    def build_one(label, test_dir, tests):
+    def build_one(test_dir, tests):
         ok = run_tests.build(test_dir, WORK / "baseline", ROOT / "rtl", jobs=build_jobs)[0]
-        if not ok:
-            with lock:
-                print(f"baseline {label}: build failed")
-            remaining[label] = 1
-            finish(label, False)
-            return
         with lock:
-            remaining[label] = len(tests)
+            remaining[test_dir.name] = len(tests) if ok and tests else 1
+            if not ok:
+                print(f"baseline {test_dir.name}: build failed")
+        if not ok or not tests:
+            finish(test_dir, ok)
+            return
         for name, plusargs in tests:
-            queue.add_test(run_one, label, test_dir, name, plusargs)
-        if not tests:
-            with lock:
-                remaining[label] = 1
-            finish(label, True)
+            queue.add_test(run_one, test_dir, name, plusargs)
 
+    # Gather the tests of every label by directory
+    wanted = {}
+    directory_of = {}
     for label in labels:
         test_dir, tests = find_tests(label, dirs)
         if test_dir is None:
             continue
-        tests = [t for t in tests if f"{test_dir.name}/{t[0]}" not in known and t[0] not in known]
-        queue.add_build(build_one, label, test_dir, tests)
+        directory_of[label] = test_dir.name
+        entry = wanted.setdefault(test_dir.name, (test_dir, {}))
+        for name, plusargs in tests:
+            if f"{test_dir.name}/{name}" not in known and name not in known:
+                entry[1][name] = plusargs
+    for test_dir, tests in wanted.values():
+        queue.add_build(build_one, test_dir, list(tests.items()))
     queue.run()
-    return baseline, seconds
+    return {label: passed.get(name, False) for label, name in directory_of.items()}, seconds
 
 
 def run(ids, jobs, record):
