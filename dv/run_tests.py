@@ -285,8 +285,12 @@ class WorkQueue:
 
 
 def build_plan(cores):
-    """Return (compile jobs per build, builds at a time) for this many cores."""
-    jobs = max(1, min(BUILD_JOBS, cores))
+    """Return (compile jobs per build, builds at a time) for this many cores.
+
+    Two builds share the cores at most, so that the top-level build, which is
+    the longest, compiles on half of them.
+    """
+    jobs = max(1, min(cores, max(BUILD_JOBS, cores // 2)))
     return jobs, max(1, cores // jobs)
 
 
