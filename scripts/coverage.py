@@ -16,10 +16,8 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 def read_points(build):
     """Sum the counts of every coverage point over all runs under build."""
     counts = defaultdict(int)
-    files = sorted(build.rglob("*.dat"))
+    files = [path for path in sorted(build.rglob("*.dat")) if not path.name.endswith("__verFiles.dat")]
     for path in files:
-        if path.name.endswith("__verFiles.dat"):
-            continue
         for line in path.read_text(errors="replace").splitlines():
             match = POINT.match(line)
             if not match:
