@@ -51,7 +51,7 @@ TEST ?=
 JOBS ?=
 RUN_OPTIONS = $(if $(UNIT),--unit $(UNIT)) $(if $(JOBS),--jobs $(JOBS))
 
-.PHONY: all lint lint-lists elab test test-long coverage formal formal-ci synth synth-top synth-stitch synth-unit pnr mutants clean help \
+.PHONY: all lint lint-lists elab test test-long coverage coverage-report formal formal-ci synth synth-top synth-stitch synth-unit pnr mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -111,23 +111,33 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@awk $(UNDRIVEN_AWK) $(BUILD)/infra/elab/$*.il
 	@echo "== elab $* clean"
 
+# Run the suite. COVERAGE=1 builds with line, branch and cover-point coverage
+# in build/coverage and drops the counts of earlier runs first.
+COVERAGE ?= 0
+COVERAGE_BUILD := $(BUILD)/coverage
 test:
+ifeq ($(COVERAGE),1)
+	@mkdir -p $(COVERAGE_BUILD)
+	find $(COVERAGE_BUILD) -name '*.dat' ! -name '*__verFiles.dat' -delete
+	python3 dv/run_tests.py --coverage --build $(COVERAGE_BUILD) $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')
+else
 	python3 dv/run_tests.py $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')
+endif
 
 # Long top-level runs, outside CI
 test-long:
 	python3 dv/run_tests.py --long $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')
 
 # Run the suite with coverage builds, then sum lines, branches and cover points.
-# Drop the counts of earlier runs first, so that only this run is summed. Report
-# the coverage even when a test fails, and fail if either falls short.
+# Report the coverage even when a test fails, and fail if either falls short.
 coverage:
-	@mkdir -p $(BUILD)/coverage
-	find $(BUILD)/coverage -name '*.dat' ! -name '*__verFiles.dat' -delete
 	@status=0; \
-	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage $(RUN_OPTIONS) || status=1; \
-	python3 scripts/coverage.py $(BUILD)/coverage || status=1; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
+
+coverage-report:
+	python3 scripts/coverage.py $(COVERAGE_BUILD)
 
 # Prove the sample path in SymbiYosys, then run the same properties in simulation
 formal:
