@@ -5,6 +5,9 @@ module jbf_echo
 #(
     parameter int unsigned Lanes = NumLanes,
     parameter int unsigned Channels = LaneChannels,
+    // Samples kept per channel and width of the ring index, narrowed only in proofs
+    parameter int unsigned RingSamples = RingDepth,
+    parameter int unsigned IndexW = RingIndexW,
     // Cycles from afe_all_sched_q to apod_echo_pair_q, 21 in jbf_delay and 15 in jbf_apod
     parameter int unsigned PairLatency = 36
 ) (
@@ -62,7 +65,9 @@ module jbf_echo
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     jbf_echo_lane #(
-        .Channels(Channels)
+        .Channels   (Channels),
+        .RingSamples(RingSamples),
+        .IndexW     (IndexW)
     ) u_lane (
         .clk                  (clk),
         .rst_n                (rst_n),

@@ -3,7 +3,9 @@
 module jbf_echo_lane
   import jbf_pkg::*;
 #(
-    parameter int unsigned Channels = LaneChannels
+    parameter int unsigned Channels = LaneChannels,
+    parameter int unsigned RingSamples = RingDepth,
+    parameter int unsigned IndexW = RingIndexW
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -25,14 +27,19 @@ module jbf_echo_lane
   localparam int unsigned GroupShift = $clog2(GroupChannels);
   localparam int unsigned Depth = 256;
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned RowW = $clog2(RingDepth) - BankW;
+  localparam int unsigned RowW = $clog2(RingSamples) - BankW;
   localparam int unsigned WordW = 2 * IqW;
-  localparam int unsigned CountW = $clog2(RingDepth) + 1;
+  localparam int unsigned CountW = $clog2(RingSamples) + 1;
   localparam int unsigned HalfSlot = Channels / 2;
 
+  // The held test needs an index range wider than the ring
+  if (IndexW <= $clog2(RingSamples)) begin : g_index_check
+    $error("jbf_echo_lane: IndexW must exceed the width of RingSamples");
+  end
+
   typedef struct packed {
-    logic [ChannelW-1:0]   channel;
-    logic [RingIndexW-1:0] index;
+    logic [ChannelW-1:0] channel;
+    logic [IndexW-1:0]   index;
     iq_t sample;
   } held_write_t;
 
@@ -67,9 +74,9 @@ module jbf_echo_lane
   logic [AddrW-1:0] read_addr_q2[Banks];
   logic [GroupW-1:0] read_group_q2;
   logic [GroupW-1:0] read_group_q3;
-  logic [RingIndexW-1:0] tap_index_q2[TapCount];
-  logic [RingIndexW-1:0] tap_index_q3[TapCount];
-  logic [RingIndexW-1:0] newest_q3;
+  logic [IndexW-1:0] tap_index_q2[TapCount];
+  logic [IndexW-1:0] tap_index_q3[TapCount];
+  logic [IndexW-1:0] newest_q3;
   logic [CountW-1:0] count_q3;
   logic [WordW-1:0] bank_word_q4[Banks];
   logic [TapCount-1:0] held_q4;
@@ -81,10 +88,10 @@ module jbf_echo_lane
   logic [AddrW-1:0] write_addr_q2;
   logic [WordW-1:0] write_word_q2;
   logic [ChannelW-1:0] write_channel_q2;
-  logic [RingIndexW-1:0] write_index_q2;
+  logic [IndexW-1:0] write_index_q2;
 
   // Per-channel write history
-  logic [RingIndexW-1:0] newest_q[Channels];
+  logic [IndexW-1:0] newest_q[Channels];
   logic [CountW-1:0] count_q[Channels];
 
   // Macros
@@ -131,7 +138,7 @@ module jbf_echo_lane
       if (demod_echo_write_q.valid && group_of(demod_echo_write_q.channel) == GroupW'(g)) begin
         hold_q[g] <= '{
             channel: demod_echo_write_q.channel,
-            index: demod_echo_write_q.index,
+            index: demod_echo_write_q.index[IndexW-1:0],
             sample : '{i: demod_echo_write_q.i, q: demod_echo_write_q.q}
         };
       end
@@ -167,8 +174,8 @@ module jbf_echo_lane
       for (int c = 0; c < Channels; c++) begin
         if (write_channel_q2 == ChannelW'(c)) begin
           newest_q[c] <= write_index_q2;
-          if (count_q[c] != '0 && write_index_q2 == newest_q[c] + RingIndexW'(1)) begin
-            if (count_q[c] != CountW'(RingDepth)) begin
+          if (count_q[c] != '0 && write_index_q2 == newest_q[c] + IndexW'(1)) begin
+            if (count_q[c] != CountW'(RingSamples)) begin
               count_q[c] <= count_q[c] + CountW'(1);
             end
           end else begin
@@ -224,7 +231,7 @@ module jbf_echo_lane
     read_group_q2 <= group_of(pair_q1.pair.channel);
     read_group_q3 <= read_group_q2;
     for (int t = 0; t < TapCount; t++) begin
-      tap_index_q2[t] <= pair_q1.pair.window_index + RingIndexW'(t);
+      tap_index_q2[t] <= pair_q1.pair.window_index[IndexW-1:0] + IndexW'(t);
     end
     tap_index_q3 <= tap_index_q2;
   end
@@ -269,7 +276,7 @@ module jbf_echo_lane
       bank_word_q4[b] <= macro_rdata[b][read_group_q3];
     end
     for (int t = 0; t < TapCount; t++) begin
-      held_q4[t] <= (newest_q3 - tap_index_q3[t]) < RingIndexW'(count_q3);
+      held_q4[t] <= (newest_q3 - tap_index_q3[t]) < IndexW'(count_q3);
     end
   end
 
