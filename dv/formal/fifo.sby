@@ -1,12 +1,20 @@
+[tasks]
+depth4 prove_four
+depth8 prove_eight
+depth16 prove_sixteen
+
 [options]
 multiclock on
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc boolector
 
 [script]
-read_slang --top jbf_formal_fifo -G Depth=4 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
+prove_four: read_slang --top jbf_formal_fifo -G Depth=4 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
+prove_eight: read_slang --top jbf_formal_fifo -G Depth=8 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
+prove_sixteen: read_slang --top jbf_formal_fifo -G Depth=16 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
 prep -top jbf_formal_fifo
 
 [files]

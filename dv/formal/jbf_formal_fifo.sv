@@ -135,4 +135,103 @@ module jbf_formal_fifo #(
     end
   end
 
+  // Lemmas that make the properties inductive at any depth
+
+  localparam int unsigned AddrW = $clog2(Depth);
+
+  function automatic logic [PtrW-1:0] gray_to_bin(input logic [PtrW-1:0] gray);
+    logic [PtrW-1:0] bin;
+    bin[PtrW-1] = gray[PtrW-1];
+    for (int i = int'(PtrW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  logic [PtrW-1:0] wr_ptr;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] rd_seen_meta;
+  logic [PtrW-1:0] rd_seen;
+  logic [PtrW-1:0] wr_seen_meta;
+  logic [PtrW-1:0] wr_seen;
+  logic [PtrW-1:0] fill;
+  logic [PtrW-1:0] first_ahead;
+  logic [PtrW-1:0] second_ahead;
+  logic            first_live;
+  logic            second_live;
+
+  assign wr_ptr = u_fifo.wr_ptr_bin_q;
+  assign rd_ptr = u_fifo.rd_ptr_bin_q;
+  assign rd_seen_meta = gray_to_bin(u_fifo.u_wr_ptr_sync.meta_q);
+  assign rd_seen = gray_to_bin(u_fifo.rd_wr_ptr_gray);
+  assign wr_seen_meta = gray_to_bin(u_fifo.u_rd_ptr_sync.meta_q);
+  assign wr_seen = gray_to_bin(u_fifo.wr_rd_ptr_gray);
+  assign fill = wr_ptr - rd_ptr;
+  assign first_ahead = first_slot_q - rd_ptr;
+  assign second_ahead = second_slot_q - rd_ptr;
+  assign first_live = first_written_q && !first_read_q;
+  assign second_live = second_written_q && !second_read_q;
+
+  always_comb begin
+    // Pointers and their Gray copies agree
+    l_gray :
+    assert (u_fifo.wr_ptr_gray_q == (wr_ptr ^ (wr_ptr >> 1)) &&
+        u_fifo.rd_ptr_gray_q == (rd_ptr ^ (rd_ptr >> 1)));
+
+    // Each synchronizer passes a rising level through its first stage
+    l_sync_order :
+    assert ((!wr_side_rst_n || u_fifo.u_wr_rst_sync.meta_q) &&
+        (!rd_side_rst_n || u_fifo.u_rd_rst_sync.meta_q) &&
+        (!u_fifo.wr_far_up || u_fifo.u_wr_up_sync.meta_q) &&
+        (!rd_up || u_fifo.u_rd_up_sync.meta_q));
+
+    // Each side is up only while the other has left reset
+    l_up :
+    assert ((!u_fifo.u_wr_up_sync.meta_q || rd_side_rst_n) &&
+        (!u_fifo.wr_far_up || rd_side_rst_n) && (!u_fifo.u_rd_up_sync.meta_q || wr_side_rst_n) &&
+        (!rd_up || wr_side_rst_n));
+
+    // Nothing is written or read while the other side is in reset
+    l_reset : assert ((rd_side_rst_n || wr_ptr == '0) && (wr_side_rst_n || rd_ptr == '0));
+
+    // The harness numbering follows the pointers
+    l_numbering : assert (wr_count_q == wr_ptr && rd_count_q == rd_ptr);
+
+    // Synchronized copies lie between the read and the write pointer, in order
+    l_fill : assert (fill <= PtrW'(Depth));
+    l_rd_copies :
+    assert ((rd_seen - rd_ptr) <= (rd_seen_meta - rd_ptr) && (rd_seen_meta - rd_ptr) <= fill);
+    l_wr_copies :
+    assert ((rd_ptr - wr_seen_meta) <= (rd_ptr - wr_seen) &&
+        (wr_ptr - wr_seen) <= PtrW'(Depth) && (rd_ptr - wr_seen) <= (wr_ptr - wr_seen));
+
+    // The colored entries are written, read and held in order
+    l_color_order :
+    assert ((first_written_q || !first_read_q) &&
+        (second_written_q || !second_read_q) && (first_written_q || !second_written_q) &&
+        (first_read_q || !second_read_q));
+    l_first_live : assert (!first_live || first_ahead < fill);
+    l_second_live : assert (!second_live || second_ahead < fill);
+    l_color_queue : assert (!(first_live && second_live) || first_ahead < second_ahead);
+  end
+
+  // Every live entry holds its own color and no other entry is colored
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+    logic live;
+
+    assign live = AddrW'(AddrW'(slot) - rd_ptr[AddrW-1:0]) < fill;
+
+    always_comb begin
+      if (live) begin
+        l_slot_first :
+        assert ((u_fifo.mem_q[slot] == ColorFirst) ==
+            (first_live && first_slot_q[AddrW-1:0] == AddrW'(slot)));
+        l_slot_second :
+        assert ((u_fifo.mem_q[slot] == ColorSecond) ==
+            (second_live && second_slot_q[AddrW-1:0] == AddrW'(slot)));
+        l_slot_plain : assert (u_fifo.mem_q[slot] != 2'd3);
+      end
+    end
+  end
+
 endmodule
