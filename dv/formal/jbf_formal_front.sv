@@ -226,9 +226,32 @@ module jbf_formal_front
   always_ff @(posedge clk) begin
     if (rst_n) begin
       c_second_shown : cover (shown && shown_color == ColorSecond && first_shown_q);
-      c_first_slipped : cover (first_pending_q[DropWindow] && !first_shown_q &&
-          afe_regs_lane_up_q[track_lane_q]);
+      c_first_slipped :
+      cover (first_pending_q[DropWindow] && !first_shown_q && afe_regs_lane_up_q[track_lane_q]);
       c_overflow : cover (afe_all_event_q.overflow[track_lane_q]);
+    end
+  end
+
+  // Keep the schedule to the model that the write and ring proofs assume
+  sched_t sched_model;
+  logic   sched_rested;
+
+  jbf_formal_sched #(
+      .Channels(Channels)
+  ) u_sched (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .run   (afe_all_sched_q.run),
+      .sched (sched_model),
+      .rested(sched_rested)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_sched_follows : assert (afe_all_sched_q == sched_model);
+      if (afe_all_sched_q.run && !u_sched.last_q.run) begin
+        a_sched_rested : assert (sched_rested);
+      end
     end
   end
 

@@ -7,120 +7,126 @@ module jbf_formal_ring
     parameter  int unsigned Channels    = 2,
     // Pair stream latency of the ring under proof
     parameter  int unsigned PairLatency = 3,
+    // Narrowed ring, so that the index and the addresses wrap within reach
+    parameter  int unsigned RingSamples = 8,
+    parameter  int unsigned IndexW      = 4,
     localparam int unsigned Banks       = TapCount,
     localparam int unsigned Groups      = Channels,
-    localparam int unsigned AddrW       = 8
+    localparam int unsigned AddrW       = 8,
+    localparam int unsigned RowW        = $clog2(RingSamples) - $clog2(Banks)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic       [Lanes-1:0]                  afe_frame_clk,
-    input logic       [Lanes-1:0]                  afe_rst_n,
-    input logic       [Lanes-1:0]                  afe_frame_valid,
-    input logic       [Lanes-1:0][FrameIndexW-1:0] afe_frame_index,
-    input logic       [Lanes-1:0]                  lane_enable,
-    input logic                                    reacquire,
-    input logic                                    seq_idle,
-    input pair_kind_e [Lanes-1:0]                  pair_kind,
-    input logic       [Lanes-1:0][ RingIndexW-1:0] pair_window_index,
-    input logic       [Lanes-1:0][   TapCount-1:0] pair_before_start,
-    input logic       [Lanes-1:0]                  pair_weighted
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   run,
+    input logic       [Lanes-1:0][       IqW-1:0] write_i,
+    input logic       [Lanes-1:0][       IqW-1:0] write_q,
+    input pair_kind_e [Lanes-1:0]                 pair_kind,
+    input logic       [Lanes-1:0][RingIndexW-1:0] pair_window_index,
+    input logic       [Lanes-1:0][  TapCount-1:0] pair_before_start,
+    input logic       [Lanes-1:0]                 pair_weighted
 );
 
   localparam int unsigned HalfSlot = Channels / 2;
   localparam int unsigned SlotCycles = Channels;
-  // A write of channel c leaves 4c + 25 cycles after its round starts, which
-  // is c + 25 cycles after its last sample (cycle 3c of the round)
+  // A write of channel c leaves c + 25 cycles after its last sample (cycle 3c
+  // of the round), as the write proof shows for jbf_demod
   localparam int unsigned LastCycle1 = 3;
   localparam int unsigned WriteDelay0 = 25;
   localparam int unsigned WriteDelay1 = 26;
   // Cycles from arrival at the ring to the macro write, at most
   localparam int unsigned LandLimit = HalfSlot + SlotCycles + 1;
 
-  logic           [   Lanes-1:0][Channels-1:0][SampleW-1:0] afe_frame_data;
-  cfg_t                                                     cfg;
-  ctrl_t                                                    ctrl;
-  sched_t                                                   afe_all_sched_q;
-  afe_sample_t    [   Lanes-1:0]                            afe_demod_sample_q;
-  afe_event_t                                               afe_all_event_q;
-  logic           [NumLanes-1:0]                            afe_regs_lane_up_q;
-  echo_write_t    [   Lanes-1:0]                            demod_echo_write_q;
-  logic           [  PhaseW-1:0]                            demod_delay_nco_phase_q;
-  weighted_pair_t [   Lanes-1:0]                            apod_echo_pair_q;
-  window_pair_t   [   Lanes-1:0]                            echo_sum_pair_q;
-  logic           [NumLanes-1:0]                            echo_all_oow_q;
+  sched_t                        sched;
+  echo_write_t    [   Lanes-1:0] demod_echo_write_q;
+  weighted_pair_t [   Lanes-1:0] apod_echo_pair_q;
+  window_pair_t   [   Lanes-1:0] echo_sum_pair_q;
+  logic           [NumLanes-1:0] echo_all_oow_q;
+
+  // Start in reset, keep run low while in reset and let it rise only after a
+  // rest, as jbf_afe does
+  logic                          init_q = 1'b1;
+  logic                          rested;
+  logic                          sched_last_run;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
 
   always_comb begin
-    afe_frame_data = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      afe_frame_data[lane][0][FrameIndexW-1:0] = afe_frame_index[lane];
-    end
-    cfg = '0;
-    ctrl = '0;
-    ctrl.lane_enable[Lanes-1:0] = lane_enable;
-    ctrl.reacquire_pulse = reacquire;
+    if (init_q) assume (!rst_n);
+    if (!rst_n) assume (!run);
+    if (run && !sched_last_run) assume (rested);
   end
 
-  jbf_afe #(
-      .Lanes   (Lanes),
+  assign sched_last_run = u_sched.last_q.run;
+
+  jbf_formal_sched #(
       .Channels(Channels)
-  ) u_afe (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .afe_frame_clk     (afe_frame_clk),
-      .afe_rst_n         (afe_rst_n),
-      .afe_frame_valid   (afe_frame_valid),
-      .afe_frame_data    (afe_frame_data),
-      .afe_frame_index   (afe_frame_index),
-      .regs_all_cfg_q    (cfg),
-      .regs_all_ctrl_q   (ctrl),
-      .seq_afe_idle_q    (seq_idle),
-      .afe_all_sched_q   (afe_all_sched_q),
-      .afe_demod_sample_q(afe_demod_sample_q),
-      .afe_all_event_q   (afe_all_event_q),
-      .afe_regs_lane_up_q(afe_regs_lane_up_q)
+  ) u_sched (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .run   (run),
+      .sched (sched),
+      .rested(rested)
   );
 
-  jbf_demod #(
-      .Lanes   (Lanes),
-      .Channels(Channels)
-  ) u_demod (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_all_cfg_q         (cfg),
-      .afe_all_sched_q        (afe_all_sched_q),
-      .afe_demod_sample_q     (afe_demod_sample_q),
-      .seq_all_fire_q         (1'b0),
-      .demod_echo_write_q     (demod_echo_write_q),
-      .demod_delay_nco_phase_q(demod_delay_nco_phase_q)
-  );
+  // Write one sample per channel for every round whose frame was presented.
+  // Only the ring's own index bits are carried, because jbf_echo drops the
+  // others at its input. The schedule history runs three cycles past the
+  // write for the lemmas.
+  localparam int unsigned History = WriteDelay1 + 3;
+
+  logic [    History:1]             last0_q;
+  logic [    History:1]             last1_q;
+  logic [WriteDelay1:1][IndexW-1:0] last_round_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last0_q      <= '0;
+      last1_q      <= '0;
+      last_round_q <= '0;
+    end else begin
+      last0_q <= {last0_q[History-1:1], sched.run && sched.cycle == '0};
+      last1_q <= {last1_q[History-1:1], sched.run && sched.cycle == RoundCycleW'(LastCycle1)};
+      last_round_q <= {last_round_q[WriteDelay1-1:1], sched.round[IndexW-1:0]};
+    end
+  end
+
+  always_comb begin
+    demod_echo_write_q = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      demod_echo_write_q[lane].i = write_i[lane];
+      demod_echo_write_q[lane].q = write_q[lane];
+      if (last0_q[WriteDelay0]) begin
+        demod_echo_write_q[lane].valid = 1'b1;
+        demod_echo_write_q[lane].index = RingIndexW'(last_round_q[WriteDelay0]);
+      end
+      if (last1_q[WriteDelay1]) begin
+        demod_echo_write_q[lane].valid   = 1'b1;
+        demod_echo_write_q[lane].channel = ChannelW'(1);
+        demod_echo_write_q[lane].index   = RingIndexW'(last_round_q[WriteDelay1]);
+      end
+    end
+  end
 
   jbf_echo #(
       .Lanes      (Lanes),
       .Channels   (Channels),
+      .RingSamples(RingSamples),
+      .IndexW     (IndexW),
       .PairLatency(PairLatency)
   ) u_echo (
       .clk               (clk),
       .rst_n             (rst_n),
-      .afe_all_sched_q   (afe_all_sched_q),
+      .afe_all_sched_q   (sched),
       .demod_echo_write_q(demod_echo_write_q),
       .apod_echo_pair_q  (apod_echo_pair_q),
       .echo_sum_pair_q   (echo_sum_pair_q),
       .echo_all_oow_q    (echo_all_oow_q)
   );
 
-  // Start in reset
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) init_q <= 1'b0;
-
-  always_comb begin
-    if (init_q) assume (!rst_n);
-  end
-
   // Pick the tracked lane, channel and index once
-  logic                  track_lane_q;
-  logic                  track_channel_q;
-  logic [RingIndexW-1:0] track_index_q;
+  logic              track_lane_q;
+  logic              track_channel_q;
+  logic [IndexW-1:0] track_index_q;
 
   always_ff @(posedge clk) begin
     track_lane_q    <= track_lane_q;
@@ -139,8 +145,8 @@ module jbf_formal_ring
       pair_run_q     <= '0;
       pair_channel_q <= '0;
     end else begin
-      pair_run_q[1]     <= afe_all_sched_q.run;
-      pair_channel_q[1] <= afe_all_sched_q.cycle[0];
+      pair_run_q[1]     <= sched.run;
+      pair_channel_q[1] <= sched.cycle[0];
       for (int k = 2; k <= PairLatency; k++) begin
         pair_run_q[k]     <= pair_run_q[k-1];
         pair_channel_q[k] <= pair_channel_q[k-1];
@@ -165,44 +171,9 @@ module jbf_formal_ring
     end
   end
 
-  // Follow the last sample of each channel to the write it completes
-  logic [WriteDelay1:1]                 last0_q;
-  logic [WriteDelay1:1]                 last1_q;
-  logic [WriteDelay1:1][RingIndexW-1:0] last_round_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last0_q      <= '0;
-      last1_q      <= '0;
-      last_round_q <= '0;
-    end else begin
-      last0_q <= {last0_q[WriteDelay1-1:1], afe_all_sched_q.run && afe_all_sched_q.cycle == '0};
-      last1_q <= {
-        last1_q[WriteDelay1-1:1],
-        afe_all_sched_q.run && afe_all_sched_q.cycle == RoundCycleW'(LastCycle1)
-      };
-      last_round_q <= {last_round_q[WriteDelay1-1:1], afe_all_sched_q.round};
-    end
-  end
-
   echo_write_t write;
 
   assign write = demod_echo_write_q[track_lane_q];
-
-  // Write one sample per channel for every round whose frame was presented
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      a_write_when_due : assert (write.valid == (last0_q[WriteDelay0] || last1_q[WriteDelay1]));
-      if (last0_q[WriteDelay0]) begin
-        a_write_first_channel :
-        assert (write.channel == '0 && write.index == last_round_q[WriteDelay0]);
-      end
-      if (last1_q[WriteDelay1]) begin
-        a_write_second_channel :
-        assert (write.channel == ChannelW'(1) && write.index == last_round_q[WriteDelay1]);
-      end
-    end
-  end
 
   // Look at the macro pins of the tracked lane
   logic [Banks-1:0][Groups-1:0]            macro_write;
@@ -226,7 +197,7 @@ module jbf_formal_ring
 
         // Make every macro keep the word of the tracked sample's address
         always_comb begin
-          assume (lane_track_addr[lane] == AddrW'(track_index_q[RingIndexW-1:2]));
+          assume (lane_track_addr[lane] == AddrW'(track_index_q[2+:RowW]));
         end
       end
 
@@ -266,9 +237,9 @@ module jbf_formal_ring
 
   assign track_bank = track_index_q[1:0];
   assign track_arrive = write.valid && write.channel == ChannelW'(track_channel_q) &&
-      write.index == track_index_q;
+      write.index[IndexW-1:0] == track_index_q;
   assign track_land = macro_write[track_bank][track_channel_q] &&
-      macro_addr[track_bank][track_channel_q] == AddrW'(track_index_q[RingIndexW-1:2]);
+      macro_addr[track_bank][track_channel_q] == AddrW'(track_index_q[2+:RowW]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,6 +276,8 @@ module jbf_formal_ring
       a_write_not_doubled : assert (!owed_q);
     end
   end
+
+  logic [IndexW-1:0] lane_newest;
 
   // Keep what the macros held when the read was issued
   always_ff @(posedge clk or negedge rst_n) begin
@@ -343,11 +316,218 @@ module jbf_formal_ring
   for (genvar tap = 0; tap < TapCount; tap++) begin : g_tap
     always_ff @(posedge clk) begin
       if (rst_n && read_valid && read_pair.pair.channel == ChannelW'(track_channel_q) &&
-          read_pair.pair.window_index + RingIndexW'(tap) == track_index_q &&
+          read_pair.pair.window_index[IndexW-1:0] + IndexW'(tap) == track_index_q &&
           read_held[tap] && !read_pair.pair.tap_before_start[tap]) begin
         a_read_returns_write : assert (stored_d_q[1] && read_taps[tap] == stored_word_d_q[1]);
         c_read_checked : cover (stored_d_q[1]);
+        c_read_past_wrap : cover (stored_d_q[1] && lane_newest < track_index_q);
       end
+    end
+  end
+
+  // Lemmas that make the properties inductive
+
+  localparam int unsigned RoundLength = NumSlots * Channels;
+  localparam int unsigned RestCycles = 2 * Channels + 3;
+  localparam int unsigned WriteGap = RoundLength;
+  // Writes of the two channels leave at least four cycles apart
+  localparam int unsigned ChannelGap = LastCycle1 + 1;
+  localparam int unsigned RestW = $clog2(RestCycles + 1);
+
+  logic [Lanes-1:0] lane_pair_q1;
+
+  // Keep the schedule model in its own reachable states
+  always_comb begin
+    l_sched_state :
+    assert (u_sched.last_q.cycle < RoundCycleW'(RoundLength) &&
+        u_sched.low_count_q <= RestW'(RestCycles) &&
+        (!u_sched.last_q.run || u_sched.low_count_q == '0) &&
+        (u_sched.last_q.run || u_sched.last_q.cycle == '0));
+  end
+
+  // The pair stream and the ring's copy of run are the same delay line
+  always_comb begin
+    l_pair_delay :
+    assert (pair_run_q == u_echo.run_late_q && pair_run_q[1] == u_sched.last_q.run &&
+        pair_channel_q[1] == u_sched.last_q.cycle[0]);
+    if (u_echo.run_q1) begin
+      l_position : assert (u_echo.position_q1 == lane_pair_q1[track_lane_q]);
+    end
+  end
+
+  for (genvar k = 1; k < PairLatency; k++) begin : g_pair_lemma
+    always_comb begin
+      if (pair_run_q[k] && pair_run_q[k+1]) begin
+        l_pair_steps : assert (pair_channel_q[k] != pair_channel_q[k+1]);
+      end
+      if (pair_run_q[k] && !pair_run_q[k+1]) begin
+        l_pair_starts : assert (!pair_channel_q[k]);
+      end
+    end
+  end
+
+  // Each pending write knows the cycle of the schedule that made it
+  for (genvar j = 1; j <= WriteGap; j++) begin : g_cycle_lemma
+    always_comb begin
+      if (last0_q[j]) begin
+        l_write0_cycle :
+        assert (u_sched.last_q.run ?
+            u_sched.last_q.cycle == RoundCycleW'(j - 1) : int'(u_sched.low_count_q) < j);
+      end
+      if (last1_q[j]) begin
+        l_write1_cycle :
+        assert (u_sched.last_q.run ?
+            u_sched.last_q.cycle == RoundCycleW'((LastCycle1 + j - 1) % RoundLength) :
+            int'(u_sched.low_count_q) < j);
+      end
+    end
+  end
+
+  // Writes of one channel are a round apart, and of two channels four cycles
+  for (genvar i = 1; i <= History; i++) begin : g_apart_lemma
+    for (genvar j = i + 1; j <= History && j < i + WriteGap; j++) begin : g_later
+      always_comb begin
+        l_write0_apart : assert (!(last0_q[i] && last0_q[j]));
+        l_write1_apart : assert (!(last1_q[i] && last1_q[j]));
+      end
+    end
+    for (genvar j = 1; j <= History; j++) begin : g_other
+      if (j + ChannelGap > i + 1 && j < i + 1 + ChannelGap) begin : g_near
+        always_comb begin
+          l_writes_apart : assert (!(last0_q[i] && last1_q[j]));
+        end
+      end
+    end
+  end
+
+  // The tracked write waits in the hold or the write register until it lands
+  logic                                                lane_hold_valid;
+  logic [  IndexW-1:0]                                 lane_hold_index;
+  logic [        31:0]                                 lane_hold_word;
+  logic                                                lane_stage_valid;
+  logic [ChannelW-1:0]                                 lane_stage_channel;
+  logic [  IndexW-1:0]                                 lane_stage_index;
+  logic [        31:0]                                 lane_stage_word;
+  logic [    IndexW:0]                                 lane_count;
+  logic [        31:0]                                 lane_ram_word;
+  logic                                                track_held;
+  logic                                                hold_tracked;
+  logic                                                stage_tracked;
+
+  logic [   Lanes-1:0][  Groups-1:0]                   all_hold_valid;
+  logic [   Lanes-1:0][  Groups-1:0][IndexW-1:0]       all_hold_index;
+  logic [   Lanes-1:0][  Groups-1:0][      31:0]       all_hold_word;
+  logic [   Lanes-1:0]                                 all_stage_valid;
+  logic [   Lanes-1:0][ChannelW-1:0]                   all_stage_channel;
+  logic [   Lanes-1:0][  IndexW-1:0]                   all_stage_index;
+  logic [   Lanes-1:0][        31:0]                   all_stage_word;
+  logic [   Lanes-1:0][Channels-1:0][IndexW-1:0]       all_newest;
+  logic [   Lanes-1:0][Channels-1:0][  IndexW:0]       all_count;
+  logic [   Lanes-1:0][   Banks-1:0][Groups-1:0][31:0] all_ram_word;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lemma
+    assign lane_pair_q1[lane] = u_echo.g_lane[lane].u_lane.pair_q1.pair.channel[0];
+    assign all_stage_valid[lane] = u_echo.g_lane[lane].u_lane.write_valid_q2;
+    assign all_stage_channel[lane] = u_echo.g_lane[lane].u_lane.write_channel_q2;
+    assign all_stage_index[lane] = u_echo.g_lane[lane].u_lane.write_index_q2;
+    assign all_stage_word[lane] = u_echo.g_lane[lane].u_lane.write_word_q2;
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      assign all_hold_valid[lane][group] = u_echo.g_lane[lane].u_lane.hold_valid_q[group];
+      assign all_hold_index[lane][group] = u_echo.g_lane[lane].u_lane.hold_q[group].index;
+      assign all_hold_word[lane][group] = u_echo.g_lane[lane].u_lane.hold_q[group].sample;
+      assign all_newest[lane][group] = u_echo.g_lane[lane].u_lane.newest_q[group];
+      assign all_count[lane][group] = u_echo.g_lane[lane].u_lane.count_q[group];
+      for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+        assign all_ram_word[lane][bank][group] =
+            u_echo.g_lane[lane].u_lane.g_bank[bank].g_group[group].u_ram.track_word_q;
+      end
+    end
+  end
+
+  assign lane_hold_valid = all_hold_valid[track_lane_q][track_channel_q];
+  assign lane_hold_index = all_hold_index[track_lane_q][track_channel_q];
+  assign lane_hold_word = all_hold_word[track_lane_q][track_channel_q];
+  assign lane_stage_valid = all_stage_valid[track_lane_q];
+  assign lane_stage_channel = all_stage_channel[track_lane_q];
+  assign lane_stage_index = all_stage_index[track_lane_q];
+  assign lane_stage_word = all_stage_word[track_lane_q];
+  assign lane_newest = all_newest[track_lane_q][track_channel_q];
+  assign lane_count = all_count[track_lane_q][track_channel_q];
+  assign lane_ram_word = all_ram_word[track_lane_q][track_bank][track_channel_q];
+
+  assign hold_tracked = lane_hold_valid && lane_hold_index == track_index_q;
+  assign stage_tracked = lane_stage_valid && lane_stage_channel == ChannelW'(track_channel_q) &&
+      lane_stage_index == track_index_q;
+  assign track_held = IndexW'(lane_newest - track_index_q) < IndexW'(lane_count);
+
+  always_comb begin
+    l_owed_where :
+    assert (owed_q == (hold_tracked || stage_tracked) && !(hold_tracked && stage_tracked));
+    if (hold_tracked) begin
+      l_owed_held : assert (owed_age_q <= 4'd1 && owed_word_q == lane_hold_word);
+    end
+    if (stage_tracked) begin
+      l_owed_staged : assert (owed_age_q <= 4'd2 && owed_word_q == lane_stage_word);
+    end
+  end
+
+  // Every write waits at most one cycle in the hold and one in the write
+  // register, in the group of its own channel
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_hold_lemma
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      logic hold_valid;
+      logic stage_valid;
+      logic hold_new;
+      logic hold_old;
+      logic stage_new;
+      logic stage_old;
+
+      assign hold_valid = all_hold_valid[lane][group];
+      assign stage_valid = all_stage_valid[lane] && all_stage_channel[lane] == ChannelW'(group);
+      assign hold_new = group == 0 ? last0_q[WriteDelay0+1] : last1_q[WriteDelay1+1];
+      assign hold_old = group == 0 ? last0_q[WriteDelay0+2] : last1_q[WriteDelay1+2];
+      assign stage_new = hold_old;
+      assign stage_old = group == 0 ? last0_q[WriteDelay0+3] : last1_q[WriteDelay1+3];
+
+      always_comb begin
+        if (hold_valid) begin
+          l_hold_channel :
+          assert (u_echo.g_lane[lane].u_lane.hold_q[group].channel ==
+              ChannelW'(group) && (hold_new || hold_old));
+        end
+        if (hold_valid && !hold_new) begin
+          l_hold_release : assert (!u_echo.run_q1 || u_echo.position_q1 == 1'(group + HalfSlot));
+        end
+        if (hold_new) begin
+          l_hold_filled : assert (hold_valid);
+        end
+        if (stage_valid) begin
+          l_stage_recent : assert (stage_new || stage_old);
+        end
+      end
+    end
+
+    always_comb begin
+      if (all_stage_valid[lane]) begin
+        l_stage_channel : assert (all_stage_channel[lane] < ChannelW'(Channels));
+      end
+    end
+  end
+
+  // Leave a round between the tracked write and the next of its channel
+  for (genvar m = 0; m < WriteGap - 1; m++) begin : g_alone_lemma
+    always_comb begin
+      if (owed_q && 4'(m) + owed_age_q < 4'(WriteGap - 1)) begin
+        l_owed_alone : assert (track_channel_q ? !last1_q[WriteDelay1-m] : !last0_q[WriteDelay0-m]);
+      end
+    end
+  end
+
+  // A held index reads back the word stored for it
+  always_comb begin
+    l_count_bound : assert (lane_count <= (IndexW + 1)'(RingSamples));
+    if (track_held) begin
+      l_held_word : assert (stored_q && lane_ram_word == stored_word_q);
     end
   end
 

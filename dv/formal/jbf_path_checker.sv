@@ -249,6 +249,46 @@ module jbf_path_checker
         slot_known_q && shown[lane] |-> shown_index[lane] == slot_index_q);
   end
 
+  // Keep the schedule to the counts that the write and ring proofs assume
+  localparam int unsigned RoundLength = NumSlots * Channels;
+  localparam int unsigned RestCycles = 2 * Channels + 3;
+
+  sched_t sched_last_q;
+  logic sched_going;
+  logic sched_wrap;
+  int unsigned low_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_last_q <= '0;
+    end else begin
+      sched_last_q <= afe_all_sched_q;
+    end
+  end
+
+  assign sched_going = afe_all_sched_q.run && sched_last_q.run;
+  assign sched_wrap  = sched_last_q.cycle == RoundCycleW'(RoundLength - 1);
+
+  a_sched_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_going ? afe_all_sched_q.cycle == (sched_wrap ? '0 : sched_last_q.cycle + RoundCycleW'(1)) &&
+      afe_all_sched_q.round == sched_last_q.round + RoundW'(sched_wrap) :
+      afe_all_sched_q.cycle == '0 && afe_all_sched_q.round == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_count_q <= 0;
+    end else if (afe_all_sched_q.run) begin
+      low_count_q <= 0;
+    end else if (low_count_q < RestCycles) begin
+      low_count_q <= low_count_q + 1;
+    end
+  end
+
+  a_sched_rested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      afe_all_sched_q.run && !sched_last_q.run |-> low_count_q == RestCycles);
+
   // Ring writes follow the last sample of each channel in its round
   logic last0;
   logic last1;

@@ -1,51 +1,61 @@
 [tasks]
-bmc short bounded
-late_bmc late bounded
-late_cover late reach
+write
+short ring prove_ring
+late ring prove_ring
+full ring prove_ring
+late_cover ring reach
 
 [options]
-bounded: mode bmc
-bounded: depth 52
+write: mode prove
+prove_ring: mode prove
+prove_ring: depth 6
 reach: mode cover
-reach: depth 52
+reach: depth 80
 
 [engines]
-bounded: abc bmc3
+write: abc pdr
+prove_ring: smtbmc boolector
 reach: smtbmc yices
 
 [script]
-short: read_slang --top jbf_formal_ring -G PairLatency=3 -f files.f
-late: read_slang --top jbf_formal_ring -G PairLatency=9 -f files.f
-prep -top jbf_formal_ring
+write: read_slang --top jbf_formal_write -f write.f
+short: read_slang --top jbf_formal_ring -G PairLatency=3 -f ring.f
+late: read_slang --top jbf_formal_ring -G PairLatency=9 -f ring.f
+full: read_slang --top jbf_formal_ring -G PairLatency=36 -f ring.f
+late_cover: read_slang --top jbf_formal_ring -G PairLatency=9 -f ring.f
+write: prep -top jbf_formal_write
+ring: prep -top jbf_formal_ring
 
-[file files.f]
+[file write.f]
 jbf_pkg.sv
 jbf_filter_pkg.sv
 jbf_sincos_pkg.sv
-jbf_formal_afifo.sv
-jbf_formal_ram.sv
 jbf_formal_demod_lane.sv
-jbf_afe.sv
-jbf_afe_lane.sv
 jbf_demod.sv
 jbf_demod_nco.sv
 jbf_sincos.sv
+jbf_formal_sched.sv
+jbf_formal_write.sv
+
+[file ring.f]
+jbf_pkg.sv
+jbf_formal_ram.sv
 jbf_echo.sv
 jbf_echo_lane.sv
+jbf_formal_sched.sv
 jbf_formal_ring.sv
 
 [files]
 ../../rtl/jbf_pkg.sv
 ../../rtl/jbf_filter_pkg.sv
 ../../rtl/jbf_sincos_pkg.sv
-../../rtl/jbf_afe.sv
-../../rtl/jbf_afe_lane.sv
 ../../rtl/jbf_demod.sv
 ../../rtl/jbf_demod_nco.sv
 ../../rtl/jbf_sincos.sv
 ../../rtl/jbf_echo.sv
 ../../rtl/jbf_echo_lane.sv
-jbf_formal_afifo.sv
-jbf_formal_ram.sv
 jbf_formal_demod_lane.sv
+jbf_formal_ram.sv
+jbf_formal_sched.sv
+jbf_formal_write.sv
 jbf_formal_ring.sv

@@ -5,56 +5,111 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 here="$root/dv/formal"
 out="${JBF_FORMAL_BUILD:-$root/build/formal}"
+jobs="${JBF_FORMAL_JOBS:-2}"
+limit="${JBF_FORMAL_TIMEOUT:-1800}"
 export TMPDIR=/tmp
 mkdir -p "$out"
 
 # Each proof as sby file and task, in the order of the path
 proofs=(
-  "fifo"
+  "fifo depth4"
+  "fifo depth8"
+  "fifo depth16"
   "front prove"
   "front cover"
-  "ring bmc"
-  "ring late_bmc"
+  "ring write"
+  "ring short"
+  "ring late"
   "ring late_cover"
 )
 
-failed=0
-results=()
+# The CI set leaves out the unbounded front proof of every property at once,
+# which make formal runs; CI proves the same properties in parts
+ci_proofs=(
+  "fifo depth4"
+  "fifo depth8"
+  "fifo depth16"
+  "front sched"
+  "front frames"
+  "front index"
+  "front overflow"
+  "front cover"
+  "ring write"
+  "ring short"
+  "ring late"
+  "ring late_cover"
+)
 
-# Run one proof and keep its verdict
+# Check that every tool is there before anything runs
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 boolector verilator timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "== formal error: $tool is missing"
+    exit 1
+  fi
+done
+
+# Run one proof and write its verdict line to its own file
 run_proof() {
-  local file=$1 task=${2:-}
-  local dir="$out/${file}${task:+_$task}"
+  local file=$1 task=$2
+  local dir="$out/${file}_${task}"
   local start=$SECONDS
-  echo "== formal ${file}${task:+ $task}: running"
-  # shellcheck disable=SC2086
-  (cd "$here" && sby -f -d "$dir" "$file.sby" $task > "$dir.log" 2>&1)
+  echo "== formal $file $task: running"
+  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$file.sby" "$task" > "$dir.log" 2>&1)
+  local code=$?
   local status="ERROR"
   [[ -f "$dir/status" ]] && status=$(cut -d' ' -f1 "$dir/status")
-  local line="${file}${task:+ $task}: ${status} in $((SECONDS - start)) s"
+  [[ $code -eq 124 ]] && status="TIMEOUT"
+  [[ $code -ne 0 && "$status" == "PASS" ]] && status="ERROR"
+  local line="$file $task: $status in $((SECONDS - start)) s"
   if [[ "$status" != "PASS" ]]; then
-    failed=1
     local cause
     cause=$(grep -m1 -E "failed assertion|Unreached cover|ERROR" "$dir.log" | sed 's/.*summary: *//')
     [[ -n "$cause" ]] && line="$line (${cause})"
   fi
   echo "== formal $line"
-  results+=("$line")
+  echo "$line" > "$dir.verdict"
 }
 
-# The CI set leaves out the unbounded front proof and the late ring runs,
-# which take about 30 minutes together; make formal runs them all
-ci_proofs=("fifo" "front cover" "ring bmc")
+# Pick the proofs: ci, one file such as ring, or all
+selected=()
+if [[ "${1:-}" == "ci" ]]; then
+  selected=("${ci_proofs[@]}")
+else
+  for proof in "${proofs[@]}"; do
+    [[ -n "${1:-}" && "${proof%% *}" != "$1" ]] && continue
+    selected+=("$proof")
+  done
+fi
 
-# Run only the proofs of one file if one is named, for example "ring"
-for proof in "${proofs[@]}"; do
-  if [[ "${1:-}" == "ci" ]]; then
-    printf '%s\n' "${ci_proofs[@]}" | grep -qx "$proof" || continue
-  elif [[ -n "${1:-}" && "${proof%% *}" != "$1" ]]; then
-    continue
-  fi
+# Run them a few at a time
+failed=0
+results=()
+running=0
+for proof in "${selected[@]}"; do
   # shellcheck disable=SC2086
-  run_proof $proof
+  set -- $proof
+  rm -f "$out/${1}_${2}.verdict"
+  run_proof "$1" "$2" &
+  running=$((running + 1))
+  if ((running >= jobs)); then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# Collect the verdicts in order
+for proof in "${selected[@]}"; do
+  # shellcheck disable=SC2086
+  set -- $proof
+  verdict="$out/${1}_${2}.verdict"
+  if [[ -f "$verdict" ]]; then
+    line=$(cat "$verdict")
+  else
+    line="$1 $2: no verdict"
+  fi
+  [[ "$line" == *": PASS in "* ]] || failed=1
+  results+=("$line")
 done
 
 # Build the simulation of the same properties
