@@ -84,6 +84,7 @@ void Model::clear_core() {
   stages_.clear();
   element_q_.fill(0);
   overflow_due_.clear();
+  overflow_last_due_.fill(-1);
   out_lanes_.fill(Lane{});
   out_events_ = Events{};
   out_sched_ = Sched{};
@@ -156,11 +157,17 @@ void Model::frame_edge(int i) {
   int64_t outstanding = f.write_count - seen;
   stats.write_fill[i] = std::max(stats.write_fill[i], int(outstanding));
   if (outstanding >= kFifoFrames) {
+    stats.refused_run[i]++;
+    stats.refused_run_max[i] = std::max(stats.refused_run_max[i], stats.refused_run[i]);
     stats.refused[i]++;
     stats.overflow[i]++;
-    overflow_due_.push_back({edge_ + kOverflowDelay, uint8_t(1u << i)});
+    // Refused frames that reach the core side together leave one cycle apart
+    int64_t due = std::max(edge_ + kOverflowDelay, overflow_last_due_[i] + 1);
+    overflow_last_due_[i] = due;
+    overflow_due_.push_back({due, uint8_t(1u << i)});
     return;
   }
+  stats.refused_run[i] = 0;
   f.entries.push_back({in_.frame_index[i], in_.frame_seq[i], edge_ + 2});
   f.write_count++;
   stats.written[i]++;
@@ -181,6 +188,7 @@ void Model::start_wait(uint8_t lanes) {
     lane.presented = false;
     lane.settled = false;
     lane.slip_pending = false;
+    lane.run = 0;
   }
 }
 
@@ -201,15 +209,17 @@ void Model::timeout(Stage &stage) {
 
 void Model::drop_between(int64_t cycle) {
   for (int i = 0; i < kLanes; i++) {
+    LaneState &lane = lanes_[i];
+    if (!fifo_up(i, cycle)) lane.run = 0;
     int count = visible_count(i, cycle);
     if (count == 0) continue;
     int d = index_difference(fifos_[i].entries.front().index, expected_);
-    LaneState &lane = lanes_[i];
     if (lane.role == Role::Up && inside(d, -kWindow, -1)) {
       pop(i, false);
       lane.slip_pending = true;
     } else if (lane.role == Role::Lost && (d < 0 || d > kWindow)) {
       pop(i, false);
+      lane.run = 0;
     } else if (lane.role == Role::Off) {
       pop(i, false);
     }
@@ -227,10 +237,20 @@ void Model::decide(int64_t cycle, Stage &stage) {
     int d = count > 0 ? index_difference(fifos_[i].entries.front().index, expected_) : 0;
     bool zero = true;
 
-    // Rejoin a lost lane whose head is the expected frame, with no line in flight
-    if (lane.role == Role::Lost && live && count > 0 && d == 0 && idle_q_) {
-      lane.role = Role::Up;
-      lane.slip_pending = false;
+    // Rejoin a lost lane after a run of expected heads, with no line in flight
+    bool counted = false;
+    if (lane.role == Role::Lost && live && count > 0 && d == 0) {
+      if (lane.run == kRejoinRun && idle_q_) {
+        lane.role = Role::Up;
+        lane.slip_pending = false;
+        lane.run = 0;
+      } else {
+        pop(i, false);
+        lane.run = std::min(lane.run + 1, kRejoinRun);
+        counted = true;
+      }
+    } else if (lane.role == Role::Lost) {
+      lane.run = 0;
     }
 
     if (lane.role == Role::Up) {
@@ -264,9 +284,10 @@ void Model::decide(int64_t cycle, Stage &stage) {
         stage.events.lost |= bit;
         stats.lost[i]++;
         lane.role = Role::Lost;
+        lane.run = 0;
       }
     } else if (lane.role == Role::Lost) {
-      if (count > 0 && (d < 0 || d > kWindow)) pop(i, false);
+      if (!counted && count > 0 && (d < 0 || d > kWindow)) pop(i, false);
     } else if (count > 0) {
       pop(i, false);
     }
@@ -334,9 +355,8 @@ void Model::core_edge() {
           if (!searching && count[i] <= 1) lane.settled = true;
           if (!searching && count[i] > 1) pop(i, false);
           if (searching && head_valid[i] && target_valid_ && index_difference(head[i], target_) < 0) pop(i, false);
-        } else if (lane.role == Role::Off) {
-          if (count[i] > 0) pop(i, false);
-        } else if (count[i] > 1) {
+        } else if (count[i] > 0) {
+          // Disabled and left-out lanes keep nothing before the match
           pop(i, false);
         }
       }
@@ -479,10 +499,14 @@ void Model::core_edge() {
   }
   out_events_ = out.events;
   out_events_.overflow = 0;
-  while (!overflow_due_.empty() && overflow_due_.front().first <= edge_) {
-    if (overflow_due_.front().first == edge_) out_events_.overflow |= overflow_due_.front().second;
-    overflow_due_.pop_front();
+  for (const auto &due : overflow_due_) {
+    if (due.first == edge_) out_events_.overflow |= due.second;
   }
+  overflow_due_.erase(std::remove_if(overflow_due_.begin(), overflow_due_.end(),
+                                     [this](const std::pair<int64_t, uint8_t> &due) {
+                                       return due.first <= edge_;
+                                     }),
+                      overflow_due_.end());
   out_sched_.run = out.run;
   out_sched_.cycle = out.run ? out.cycle : 0;
   out_sched_.round = out.run ? out.round : 0;
