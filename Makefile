@@ -124,7 +124,7 @@ coverage:
 formal:
 	bash dv/formal/run.sh
 
-# The proofs that fit CI, and the simulation of every property
+# CI runs the same proofs and simulation as make formal
 formal-ci:
 	bash dv/formal/run.sh ci
 

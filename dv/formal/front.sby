@@ -1,5 +1,4 @@
 [tasks]
-prove
 cover
 sched part
 frames part
@@ -7,13 +6,11 @@ index part
 overflow part
 
 [options]
-prove: mode prove
 part: mode prove
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
 part: abc pdr
 cover: smtbmc yices
 

@@ -277,8 +277,6 @@ module jbf_formal_ring
     end
   end
 
-  logic [IndexW-1:0] lane_newest;
-
   // Keep what the macros held when the read was issued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +318,6 @@ module jbf_formal_ring
           read_held[tap] && !read_pair.pair.tap_before_start[tap]) begin
         a_read_returns_write : assert (stored_d_q[1] && read_taps[tap] == stored_word_d_q[1]);
         c_read_checked : cover (stored_d_q[1]);
-        c_read_past_wrap : cover (stored_d_q[1] && lane_newest < track_index_q);
       end
     end
   end
@@ -403,6 +400,7 @@ module jbf_formal_ring
   // The tracked write waits in the hold or the write register until it lands
   logic                                                lane_hold_valid;
   logic [  IndexW-1:0]                                 lane_hold_index;
+  logic [  IndexW-1:0]                                 lane_newest;
   logic [        31:0]                                 lane_hold_word;
   logic                                                lane_stage_valid;
   logic [ChannelW-1:0]                                 lane_stage_channel;

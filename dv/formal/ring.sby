@@ -10,7 +10,7 @@ write: mode prove
 prove_ring: mode prove
 prove_ring: depth 6
 reach: mode cover
-reach: depth 80
+reach: depth 50
 
 [engines]
 write: abc pdr

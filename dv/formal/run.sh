@@ -10,34 +10,22 @@ limit="${JBF_FORMAL_TIMEOUT:-1800}"
 export TMPDIR=/tmp
 mkdir -p "$out"
 
-# Each proof as sby file and task, in the order of the path
+# Each proof as sby file and task, longest first so that two at a time end
+# together. CI runs them all.
 proofs=(
-  "fifo depth4"
-  "fifo depth8"
-  "fifo depth16"
-  "front prove"
-  "front cover"
-  "ring write"
-  "ring short"
-  "ring late"
-  "ring late_cover"
-)
-
-# The CI set leaves out the unbounded front proof of every property at once,
-# which make formal runs; CI proves the same properties in parts
-ci_proofs=(
-  "fifo depth4"
-  "fifo depth8"
-  "fifo depth16"
-  "front sched"
   "front frames"
-  "front index"
-  "front overflow"
-  "front cover"
-  "ring write"
-  "ring short"
+  "front sched"
+  "fifo depth16"
+  "ring full"
   "ring late"
+  "ring short"
+  "front cover"
   "ring late_cover"
+  "front index"
+  "ring write"
+  "fifo depth8"
+  "fifo depth4"
+  "front overflow"
 )
 
 # Check that every tool is there before anything runs
@@ -70,16 +58,12 @@ run_proof() {
   echo "$line" > "$dir.verdict"
 }
 
-# Pick the proofs: ci, one file such as ring, or all
+# Pick the proofs: all of them (also for ci), or those of one file such as ring
 selected=()
-if [[ "${1:-}" == "ci" ]]; then
-  selected=("${ci_proofs[@]}")
-else
-  for proof in "${proofs[@]}"; do
-    [[ -n "${1:-}" && "${proof%% *}" != "$1" ]] && continue
-    selected+=("$proof")
-  done
-fi
+for proof in "${proofs[@]}"; do
+  [[ -n "${1:-}" && "${1:-}" != "ci" && "${proof%% *}" != "$1" ]] && continue
+  selected+=("$proof")
+done
 
 # Run them a few at a time
 failed=0
