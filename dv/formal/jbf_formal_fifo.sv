@@ -1,9 +1,11 @@
 // Frame FIFO proof harness
 
 module jbf_formal_fifo #(
-    parameter  int unsigned Depth = 16,
-    localparam int unsigned Width = 2,
-    localparam int unsigned PtrW  = $clog2(Depth) + 1
+    parameter  int unsigned Depth         = 16,
+    // Check the overflow count, with the read clock at least as fast as the write clock
+    parameter  bit          CheckOverflow = 1'b0,
+    localparam int unsigned Width         = 2,
+    localparam int unsigned PtrW          = $clog2(Depth) + 1
 ) (
     input logic             wr_clk,
     input logic             wr_rst_n,
@@ -231,6 +233,100 @@ module jbf_formal_fifo #(
             (second_live && second_slot_q[AddrW-1:0] == AddrW'(slot)));
         l_slot_plain : assert (u_fifo.mem_q[slot] != 2'd3);
       end
+    end
+  end
+
+  // Overflow count
+
+  localparam int unsigned OverflowW = 3;
+  localparam int unsigned TallyW = 4;
+  // Read edges after the last refused frame by which every pulse is out
+  localparam int unsigned DrainEdges = 5;
+
+  function automatic logic [OverflowW-1:0] count_of(input logic [OverflowW-1:0] gray);
+    logic [OverflowW-1:0] bin;
+    bin[OverflowW-1] = gray[OverflowW-1];
+    for (int i = int'(OverflowW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  if (CheckOverflow) begin : g_overflow
+    logic [          1:0] wr_edges_q = '0;
+    logic [          1:0] rd_edges_seen_q = '0;
+    logic [   TallyW-1:0] refused_q;
+    logic                 refused_toggle_q;
+    logic [   TallyW-1:0] pulses_q;
+    logic                 toggle_seen_q;
+    logic [          2:0] quiet_q;
+    logic [OverflowW-1:0] sent;
+    logic [OverflowW-1:0] meta;
+    logic [OverflowW-1:0] seen;
+    logic [OverflowW-1:0] done;
+
+    // Let at most one write edge fall between two read edges
+    always_ff @(posedge wr_clk) wr_edges_q <= wr_edges_q + 2'd1;
+    always_ff @(posedge rd_clk) rd_edges_seen_q <= wr_edges_q;
+
+    always_comb begin
+      assume (2'(wr_edges_q - rd_edges_seen_q) <= 2'd1);
+    end
+
+    // Count refused frames and pulses since the last reset
+    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+      if (!wr_side_rst_n) begin
+        refused_q        <= '0;
+        refused_toggle_q <= 1'b0;
+      end else if (u_fifo.wr_overflow) begin
+        refused_q        <= refused_q + TallyW'(1);
+        refused_toggle_q <= !refused_toggle_q;
+      end
+    end
+
+    always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+      if (!rd_side_rst_n) begin
+        pulses_q      <= '0;
+        toggle_seen_q <= 1'b0;
+        quiet_q       <= '0;
+      end else begin
+        if (rd_overflow_q) pulses_q <= pulses_q + TallyW'(1);
+        toggle_seen_q <= refused_toggle_q;
+        if (toggle_seen_q != refused_toggle_q) quiet_q <= '0;
+        else if (quiet_q != 3'(DrainEdges)) quiet_q <= quiet_q + 3'd1;
+      end
+    end
+
+    // Never more pulses than refused frames, and all of them once quiet
+    always_ff @(posedge rd_clk) begin
+      if (rd_side_rst_n && wr_side_rst_n) begin
+        a_overflow_not_extra : assert (TallyW'(refused_q - pulses_q) <= TallyW'(4));
+        if (quiet_q == 3'(DrainEdges) && toggle_seen_q == refused_toggle_q) begin
+          a_overflow_all_pulsed : assert (pulses_q == refused_q);
+        end
+      end
+    end
+
+    // Lemmas for the count crossing
+    assign sent = u_fifo.wr_overflow_bin_q;
+    assign meta = count_of(u_fifo.u_overflow_sync.meta_q);
+    assign seen = u_fifo.rd_overflow_bin;
+    assign done = u_fifo.rd_overflow_done_q;
+
+    always_comb begin
+      l_overflow_gray : assert (u_fifo.wr_overflow_gray_q == (sent ^ (sent >> 1)));
+      l_overflow_reset : assert (rd_side_rst_n || (sent == '0 && refused_q == '0));
+      l_overflow_meta :
+      assert (OverflowW'(sent - meta) <= OverflowW'(2'(wr_edges_q - rd_edges_seen_q)));
+      l_overflow_seen : assert (OverflowW'(meta - seen) <= OverflowW'(1));
+      l_overflow_done : assert (OverflowW'(seen - done) <= OverflowW'(1));
+      l_overflow_quiet :
+      assert (OverflowW'(sent - meta) == OverflowW'(toggle_seen_q != refused_toggle_q) &&
+          (quiet_q < 3'd1 || seen == meta) && (quiet_q < 3'd2 || done == seen) &&
+          (quiet_q < 3'd3 || !rd_overflow_q));
+      l_overflow_tally :
+      assert (OverflowW'(refused_q) == sent &&
+          TallyW'(refused_q - pulses_q - TallyW'(rd_overflow_q)) == TallyW'(OverflowW'(sent - done)));
     end
   end
 

@@ -29,6 +29,7 @@ module jbf_path_checker
     input logic           [     Lanes-1:0]                                 fifo_wr_clk_up,
     input logic           [     Lanes-1:0]                                 fifo_accept,
     input logic           [     Lanes-1:0]                                 fifo_drop,
+    input logic           [     Lanes-1:0]                                 fifo_overflow,
     input logic           [     Lanes-1:0]                                 fifo_take,
     input logic           [     Lanes-1:0]                                 fifo_flush,
     input logic           [     Lanes-1:0][  ColorW-1:0]                   fifo_head_color,
@@ -206,6 +207,44 @@ module jbf_path_checker
         drop_age_q <= drop_age_q + 4'd1;
       end
     end
+
+    // Pulse the FIFO's overflow once for every refused frame
+    logic [3:0] refused_q;
+    logic       refused_toggle_q;
+    logic [3:0] pulses_q;
+    logic       toggle_seen_q;
+    logic [2:0] quiet_q;
+
+    always_ff @(posedge afe_frame_clk[lane] or negedge fifo_wr_clk_up[lane]) begin
+      if (!fifo_wr_clk_up[lane]) begin
+        refused_q        <= '0;
+        refused_toggle_q <= 1'b0;
+      end else if (fifo_drop[lane]) begin
+        refused_q        <= refused_q + 4'd1;
+        refused_toggle_q <= !refused_toggle_q;
+      end
+    end
+
+    always_ff @(posedge clk or posedge fifo_flush[lane]) begin
+      if (fifo_flush[lane]) begin
+        pulses_q      <= '0;
+        toggle_seen_q <= 1'b0;
+        quiet_q       <= '0;
+      end else begin
+        if (fifo_overflow[lane]) pulses_q <= pulses_q + 4'd1;
+        toggle_seen_q <= refused_toggle_q;
+        if (toggle_seen_q != refused_toggle_q) quiet_q <= '0;
+        else if (quiet_q != 3'd5) quiet_q <= quiet_q + 3'd1;
+      end
+    end
+
+    a_overflow_not_extra :
+    assert property (@(posedge clk) disable iff (!rst_n || fifo_flush[lane] || !fifo_wr_clk_up[lane])
+        4'(refused_q - pulses_q) <= 4'd4);
+
+    a_overflow_all_pulsed :
+    assert property (@(posedge clk) disable iff (!rst_n || fifo_flush[lane] || !fifo_wr_clk_up[lane])
+        quiet_q == 3'd5 && toggle_seen_q == refused_toggle_q |-> pulses_q == refused_q);
 
     a_overflow_cause :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -462,6 +501,7 @@ bind tb_path jbf_path_checker #(
     .fifo_wr_clk_up    (fifo_wr_clk_up),
     .fifo_accept       (fifo_accept),
     .fifo_drop         (fifo_drop),
+    .fifo_overflow     (fifo_overflow),
     .fifo_take         (fifo_take),
     .fifo_flush        (fifo_flush),
     .fifo_head_color   (fifo_head_color),

@@ -25,6 +25,8 @@ proofs=(
   "ring write"
   "fifo depth8"
   "fifo depth4"
+  "fifo overflow8"
+  "fifo overflow16"
   "front overflow"
 )
 

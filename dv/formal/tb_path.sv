@@ -162,6 +162,7 @@ module tb_path
   logic           [Lanes-1:0]                                 fifo_wr_clk_up;
   logic           [Lanes-1:0]                                 fifo_accept;
   logic           [Lanes-1:0]                                 fifo_drop;
+  logic           [Lanes-1:0]                                 fifo_overflow;
   logic           [Lanes-1:0]                                 fifo_take;
   logic           [Lanes-1:0]                                 fifo_flush;
   logic           [Lanes-1:0][  ColorW-1:0]                   fifo_head_color;
@@ -179,6 +180,7 @@ module tb_path
     assign fifo_wr_clk_up[lane] = u_afe.g_lane[lane].u_lane.u_fifo.wr_side_rst_n;
     assign fifo_accept[lane] = u_afe.g_lane[lane].u_lane.u_fifo.wr_accept;
     assign fifo_drop[lane] = u_afe.g_lane[lane].u_lane.u_fifo.wr_overflow;
+    assign fifo_overflow[lane] = u_afe.g_lane[lane].u_lane.u_fifo.rd_overflow_q;
     assign fifo_take[lane] = u_afe.g_lane[lane].u_lane.u_fifo.rd_pop_accept;
     assign fifo_flush[lane] = !u_afe.g_lane[lane].u_lane.u_fifo.rd_side_rst_n;
     assign fifo_head_color[lane] = u_afe.g_lane[lane].u_lane.fifo_head.samples[0][ColorLsb+:ColorW];
