@@ -1,9 +1,11 @@
 // Frame FIFO proof harness
 
 module jbf_formal_fifo #(
-    parameter  int unsigned Depth = 16,
-    localparam int unsigned Width = 2,
-    localparam int unsigned PtrW  = $clog2(Depth) + 1
+    parameter  int unsigned Depth         = 16,
+    // Check the overflow count, with the read clock at least as fast as the write clock
+    parameter  bit          CheckOverflow = 1'b0,
+    localparam int unsigned Width         = 2,
+    localparam int unsigned PtrW          = $clog2(Depth) + 1
 ) (
     input logic             wr_clk,
     input logic             wr_rst_n,
@@ -132,6 +134,199 @@ module jbf_formal_fifo #(
       end
       a_count_exact : assert (!rd_up || rd_count <= PtrW'(Depth));
       a_valid_count : assert (rd_valid == (rd_count != '0));
+    end
+  end
+
+  // Lemmas that make the properties inductive at any depth
+
+  localparam int unsigned AddrW = $clog2(Depth);
+
+  function automatic logic [PtrW-1:0] gray_to_bin(input logic [PtrW-1:0] gray);
+    logic [PtrW-1:0] bin;
+    bin[PtrW-1] = gray[PtrW-1];
+    for (int i = int'(PtrW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  logic [PtrW-1:0] wr_ptr;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] rd_seen_meta;
+  logic [PtrW-1:0] rd_seen;
+  logic [PtrW-1:0] wr_seen_meta;
+  logic [PtrW-1:0] wr_seen;
+  logic [PtrW-1:0] fill;
+  logic [PtrW-1:0] first_ahead;
+  logic [PtrW-1:0] second_ahead;
+  logic            first_live;
+  logic            second_live;
+
+  assign wr_ptr = u_fifo.wr_ptr_bin_q;
+  assign rd_ptr = u_fifo.rd_ptr_bin_q;
+  assign rd_seen_meta = gray_to_bin(u_fifo.u_wr_ptr_sync.meta_q);
+  assign rd_seen = gray_to_bin(u_fifo.rd_wr_ptr_gray);
+  assign wr_seen_meta = gray_to_bin(u_fifo.u_rd_ptr_sync.meta_q);
+  assign wr_seen = gray_to_bin(u_fifo.wr_rd_ptr_gray);
+  assign fill = wr_ptr - rd_ptr;
+  assign first_ahead = first_slot_q - rd_ptr;
+  assign second_ahead = second_slot_q - rd_ptr;
+  assign first_live = first_written_q && !first_read_q;
+  assign second_live = second_written_q && !second_read_q;
+
+  always_comb begin
+    // Pointers and their Gray copies agree
+    l_gray :
+    assert (u_fifo.wr_ptr_gray_q == (wr_ptr ^ (wr_ptr >> 1)) &&
+        u_fifo.rd_ptr_gray_q == (rd_ptr ^ (rd_ptr >> 1)));
+
+    // Each synchronizer passes a rising level through its first stage
+    l_sync_order :
+    assert ((!wr_side_rst_n || u_fifo.u_wr_rst_sync.meta_q) &&
+        (!rd_side_rst_n || u_fifo.u_rd_rst_sync.meta_q) &&
+        (!u_fifo.wr_far_up || u_fifo.u_wr_up_sync.meta_q) &&
+        (!rd_up || u_fifo.u_rd_up_sync.meta_q));
+
+    // Each side is up only while the other has left reset
+    l_up :
+    assert ((!u_fifo.u_wr_up_sync.meta_q || rd_side_rst_n) &&
+        (!u_fifo.wr_far_up || rd_side_rst_n) && (!u_fifo.u_rd_up_sync.meta_q || wr_side_rst_n) &&
+        (!rd_up || wr_side_rst_n));
+
+    // Nothing is written or read while the other side is in reset
+    l_reset : assert ((rd_side_rst_n || wr_ptr == '0) && (wr_side_rst_n || rd_ptr == '0));
+
+    // The harness numbering follows the pointers
+    l_numbering : assert (wr_count_q == wr_ptr && rd_count_q == rd_ptr);
+
+    // Synchronized copies lie between the read and the write pointer, in order
+    l_fill : assert (fill <= PtrW'(Depth));
+    l_rd_copies :
+    assert ((rd_seen - rd_ptr) <= (rd_seen_meta - rd_ptr) && (rd_seen_meta - rd_ptr) <= fill);
+    l_wr_copies :
+    assert ((rd_ptr - wr_seen_meta) <= (rd_ptr - wr_seen) &&
+        (wr_ptr - wr_seen) <= PtrW'(Depth) && (rd_ptr - wr_seen) <= (wr_ptr - wr_seen));
+
+    // The colored entries are written, read and held in order
+    l_color_order :
+    assert ((first_written_q || !first_read_q) &&
+        (second_written_q || !second_read_q) && (first_written_q || !second_written_q) &&
+        (first_read_q || !second_read_q));
+    l_first_live : assert (!first_live || first_ahead < fill);
+    l_second_live : assert (!second_live || second_ahead < fill);
+    l_color_queue : assert (!(first_live && second_live) || first_ahead < second_ahead);
+  end
+
+  // Every live entry holds its own color and no other entry is colored
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+    logic live;
+
+    assign live = AddrW'(AddrW'(slot) - rd_ptr[AddrW-1:0]) < fill;
+
+    always_comb begin
+      if (live) begin
+        l_slot_first :
+        assert ((u_fifo.mem_q[slot] == ColorFirst) ==
+            (first_live && first_slot_q[AddrW-1:0] == AddrW'(slot)));
+        l_slot_second :
+        assert ((u_fifo.mem_q[slot] == ColorSecond) ==
+            (second_live && second_slot_q[AddrW-1:0] == AddrW'(slot)));
+        l_slot_plain : assert (u_fifo.mem_q[slot] != 2'd3);
+      end
+    end
+  end
+
+  // Overflow count
+
+  localparam int unsigned OverflowW = 3;
+  localparam int unsigned TallyW = 4;
+  // Read edges after the last refused frame by which every pulse is out
+  localparam int unsigned DrainEdges = 5;
+
+  function automatic logic [OverflowW-1:0] count_of(input logic [OverflowW-1:0] gray);
+    logic [OverflowW-1:0] bin;
+    bin[OverflowW-1] = gray[OverflowW-1];
+    for (int i = int'(OverflowW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  if (CheckOverflow) begin : g_overflow
+    logic [          1:0] wr_edges_q = '0;
+    logic [          1:0] rd_edges_seen_q = '0;
+    logic [   TallyW-1:0] refused_q;
+    logic                 refused_toggle_q;
+    logic [   TallyW-1:0] pulses_q;
+    logic                 toggle_seen_q;
+    logic [          2:0] quiet_q;
+    logic [OverflowW-1:0] sent;
+    logic [OverflowW-1:0] meta;
+    logic [OverflowW-1:0] seen;
+    logic [OverflowW-1:0] done;
+
+    // Let at most one write edge fall between two read edges
+    always_ff @(posedge wr_clk) wr_edges_q <= wr_edges_q + 2'd1;
+    always_ff @(posedge rd_clk) rd_edges_seen_q <= wr_edges_q;
+
+    always_comb begin
+      assume (2'(wr_edges_q - rd_edges_seen_q) <= 2'd1);
+    end
+
+    // Count refused frames and pulses since the last reset
+    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+      if (!wr_side_rst_n) begin
+        refused_q        <= '0;
+        refused_toggle_q <= 1'b0;
+      end else if (u_fifo.wr_overflow) begin
+        refused_q        <= refused_q + TallyW'(1);
+        refused_toggle_q <= !refused_toggle_q;
+      end
+    end
+
+    always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+      if (!rd_side_rst_n) begin
+        pulses_q      <= '0;
+        toggle_seen_q <= 1'b0;
+        quiet_q       <= '0;
+      end else begin
+        if (rd_overflow_q) pulses_q <= pulses_q + TallyW'(1);
+        toggle_seen_q <= refused_toggle_q;
+        if (toggle_seen_q != refused_toggle_q) quiet_q <= '0;
+        else if (quiet_q != 3'(DrainEdges)) quiet_q <= quiet_q + 3'd1;
+      end
+    end
+
+    // Never more pulses than refused frames, and all of them once quiet
+    always_ff @(posedge rd_clk) begin
+      if (rd_side_rst_n && wr_side_rst_n) begin
+        a_overflow_not_extra : assert (TallyW'(refused_q - pulses_q) <= TallyW'(4));
+        if (quiet_q == 3'(DrainEdges) && toggle_seen_q == refused_toggle_q) begin
+          a_overflow_all_pulsed : assert (pulses_q == refused_q);
+        end
+      end
+    end
+
+    // Lemmas for the count crossing
+    assign sent = u_fifo.wr_overflow_bin_q;
+    assign meta = count_of(u_fifo.u_overflow_sync.meta_q);
+    assign seen = u_fifo.rd_overflow_bin;
+    assign done = u_fifo.rd_overflow_done_q;
+
+    always_comb begin
+      l_overflow_gray : assert (u_fifo.wr_overflow_gray_q == (sent ^ (sent >> 1)));
+      l_overflow_reset : assert (rd_side_rst_n || (sent == '0 && refused_q == '0));
+      l_overflow_meta :
+      assert (OverflowW'(sent - meta) <= OverflowW'(2'(wr_edges_q - rd_edges_seen_q)));
+      l_overflow_seen : assert (OverflowW'(meta - seen) <= OverflowW'(1));
+      l_overflow_done : assert (OverflowW'(seen - done) <= OverflowW'(1));
+      l_overflow_quiet :
+      assert (OverflowW'(sent - meta) == OverflowW'(toggle_seen_q != refused_toggle_q) &&
+          (quiet_q < 3'd1 || seen == meta) && (quiet_q < 3'd2 || done == seen) &&
+          (quiet_q < 3'd3 || !rd_overflow_q));
+      l_overflow_tally :
+      assert (OverflowW'(refused_q) == sent &&
+          TallyW'(refused_q - pulses_q - TallyW'(rd_overflow_q)) == TallyW'(OverflowW'(sent - done)));
     end
   end
 
