@@ -701,15 +701,23 @@ calibrate after every acquisition (sticky flag ``ACQUIRED`` in ``ERR``):
 1. Set ``SYS_OFFSET`` to 0 and ``POST`` to decimation 1, and fire one line
    with one beam at a point reflector of known range, r output samples along
    the beam.
-2. Find the output sample p of the echo's peak magnitude, refined by a
-   parabola through the peak and its two neighbours.
+2. Find the output sample p of the echo, as the power centroid of the 13
+   output samples centred on the largest magnitude.
 3. Set ``SYS_OFFSET`` to 512 (p - r), because one output sample is 512 fine
    units of round-trip delay.
 4. Fire the same line again. The peak then lies within 0.1 output sample of
    r. Repeat step 3 once if it does not.
 
-The top-level test ``tb/calibrate`` runs this procedure, and the testbench
-checks the result against the value that the receive-front timing predicts.
+The calibrated value then lies within 0.1 output sample (51.2 fine units) of
+8 (f - s0). A parabola through the peak and its two neighbours is not enough
+at decimation 1. The magnitude of a 2.5 MHz echo ripples by about 30% at half
+the output rate, so the parabola follows an offset error with a gain well
+below one and one correction stops about 100 fine units short.
+
+The top-level tests ``tb/calibrate`` and ``tb/calibrate_linear_*`` and
+``tb/calibrate_phased_*`` (0, +-20 and +-45 degrees) run this procedure, and
+the testbench checks the result against the value that the receive-front
+timing predicts.
 
 
 Limits
