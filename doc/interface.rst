@@ -709,8 +709,7 @@ calibrate after every acquisition (sticky flag ``ACQUIRED`` in ``ERR``):
    r. Repeat step 3 once if it does not.
 
 With a lone point reflector on the line, the calibrated value lies within 0.1
-output sample (51.2 fine units) of
-8 (f - s0). A parabola through the peak and its two neighbours is not enough
+output sample (51.2 fine units) of 8 (f - s0). A parabola through the peak and its two neighbours is not enough
 at decimation 1. The magnitude of a 2.5 MHz echo ripples by about 30% at half
 the output rate, so the parabola follows an offset error with a gain well
 below one and one correction stops about 100 fine units short.
