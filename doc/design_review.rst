@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete case, the change made, and the test or run that
 covers it. A second set of cases, found later by reading the plan against the
-requirements, is in the second table. "Not covered yet" means that no test of
+requirements, is in the second table. The third table holds faults that
+tests, proofs and error budgets showed after the units were built. "Not covered yet" means that no test of
 this project exercises the case so far.
 
 Plan review
@@ -46,7 +47,7 @@ Plan review
      - serious
      - Each pair carries the window position and, separately, the geometric
        residual for rotation; the NCO phase of frame 0 is captured per firing
-     - ``unit/sum`` sum_point_snr; ``tb`` bmode_point_1beam and bmode_point_4beam are bit-exact against the model. Two identical firings giving identical output is not tested yet
+     - ``unit/sum`` sum_point_snr; ``tb`` bmode_point_1beam and bmode_point_4beam are bit-exact against the model; ``tb`` repeat_firing, repeat_firing_odd and repeat_firing_5mhz (one entry fired repeatedly in a frame, with equal and opposite NCO phases and at 5 MHz, every output equal apart from the header's indices and bit-exact)
    * - 5
      - A frame edge near a ``clk`` edge resolves one cycle differently after a
        re-acquisition, moving every receive time by 1.67 ns
@@ -148,7 +149,7 @@ Second review
      - serious
      - The receive part of the read lag is computed per firing from its
        origin, angle and the array ends; the programmed lag is a margin
-     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins); ``tb`` lag_linear_ends (40 mm array, +45 degrees, lines from both ends; a known failure, see README)
+     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins); ``tb`` lag_linear_ends (40 mm array, +45 degrees, lines from both ends, no weighted pair lost since row 21; its SNR is a known failure, see README)
    * - 18
      - Plane and diverging firings at -10 and +10 degrees have only one angle,
        so transmit and receive steering cannot differ
@@ -170,3 +171,71 @@ Second review
        phase are rounded without bias, the rotation uses all 16 phase bits,
        and the double-precision model keeps every delay unrounded
      - ``unit/sum`` sum_point_snr (80.3 dB), sum_speckle_snr (78.9 dB); ``tb`` bmode_point_1beam (73.6 dB), bmode_point_4beam (71.5 dB), bmode_speckle_4beam (70.7 dB), bmode_budget (the error budget stage by stage)
+
+Findings in verification
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - The read lag took the whole array's extent from the line's origin, so
+       a line from the end of a 40 mm array steered to +45 degrees, and the
+       off-centre lines of a curved array, read near elements more than 255
+       rounds late and lost weighted pairs
+     - serious
+     - ``jbf_delay_bound`` bounds the delay excess of every pair that can
+       carry weight from above and below at line start. The upper bound sets
+       the lag, and a line whose spread does not fit the ring raises
+       ``ERR.LAG_RANGE``, the interrupt and the trailer's lag-range flag
+     - ``unit/lag`` (10,000 random legal lines against the exact geometry, worst margin +64.0 fine units above and +64.1 below); ``unit/delay`` delay_lag_boundary, delay_lag_range; ``tb`` usecase_curved, lag_linear_ends, lag_wide_mla (no weighted pair lost), lag_range_report, corner_past_ring
+   * - 22
+     - A line fired right behind another inherited the out-of-window flag of
+       the earlier line's last pairs
+     - moderate
+     - An out-of-window event marks the line whose pair missed
+     - ``unit/out``; ``tb`` random_window_tukey, lag_range_report (only the unfit line carries the flags)
+   * - 23
+     - Two refused frames close together merged into one overflow pulse
+     - moderate
+     - The FIFO passes a Gray count of refused frames to the core side, which
+       pulses once for each
+     - ``unit/afe`` afe_overflow_burst; ``tb`` receive_overflow (refusals on consecutive frames); ``formal`` fifo overflow8 and overflow16
+   * - 24
+     - A lost lane stuck on one frame index rejoined for one slot every 256
+       frames and injected stale data
+     - serious
+     - A lost lane rejoins only after three releases in sequence, with the
+       fourth frame delivered
+     - ``unit/afe`` afe_stuck; ``unit/afe_narrow`` afe_narrow_stuck_1; ``tb`` receive_stuck (12 index wraps, never rejoined), receive_recover
+   * - 25
+     - The firing-table copy-back had no specified length, and register reads
+       during it were unspecified
+     - minor
+     - The copy-back takes 258 cycles plus one per sequencer read, at most
+       264, and every access during it is specified
+     - ``unit/regs`` regs_copyback, regs_copyback_2; ``tb`` stream_copyback, stream_swap_twice, stream_swap_twice_gap
+   * - 26
+     - The calibration's parabola through three samples stopped about 100
+       fine units short at 2.5 MHz and decimation 1 (574 against a predicted
+       656)
+     - moderate
+     - The echo position is the power centroid of 13 samples, with a stated
+       tolerance of 51.2 fine units
+     - ``tb`` calibrate, calibrate_linear_* and calibrate_phased_* (0, +-20 and +-45 degrees); calibrate_model_phased is a known failure
+   * - 27
+     - On steered beams the point-rounding correction, projected on the beam
+       direction, leaves a delay error shared by the aperture of 0.13 fine
+       unit rms, which costs the sector, plane and diverging scans 64 to 70
+       dB against the double-precision model
+     - serious
+     - None yet. Projecting the rounding on the direction from the aperture
+       centre to the point cuts the term by 4 to 12 dB
+     - ``tb`` budget_sector, budget_plane, budget_diverging (``make test-long``); usecase_sector, usecase_plane, usecase_diverging (known failures)
+
