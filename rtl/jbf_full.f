@@ -44,6 +44,7 @@ rtl/jbf_sum_lane.sv
 rtl/jbf_top.sv
 rtl/jbf_tx.sv
 rtl/jbf_tx_mul.sv
+rtl/jbf_tx_order.sv
 rtl/jbf_tx_prep.sv
 rtl/jbf_tx_pulse.sv
 

@@ -87,9 +87,9 @@ bind jbf_tx jbf_tx_checker u_tx_checker (
     .tx_pulse_n(tx_pulse_n),
     .fifo_count_q(u_prep.fifo_count_q),
     .fifo_push(u_prep.fifo_push),
-    .fifo_pop(u_prep.fifo_pop),
+    .fifo_pop(u_prep.u_order.fifo_pop),
     .inflight_q(u_prep.inflight_q),
-    .collect_in_order   (!u_prep.collect_valid_q || u_prep.state_q != u_prep.PrepStream ||
-                       9'(u_prep.collect_slot_q) == u_prep.received_q)
+    .collect_in_order   (!u_prep.u_order.collect_valid_q || u_prep.state_q != u_prep.PrepStream ||
+                       9'(u_prep.u_order.collect_slot_q) == u_prep.u_order.received_q)
 );
 `endif

@@ -34,7 +34,6 @@ module jbf_tx_prep
   localparam int unsigned DiffW = PosW + 1;
   localparam int unsigned ClampW = CoordW + 2;
   localparam int unsigned ProductW = PosW + TrigW;
-  localparam int unsigned ValueW = 25;
   localparam int unsigned SumSplitW = 25;
   localparam int unsigned CompareSplitW = 22;
   localparam int unsigned TagSlotW = 8;
@@ -44,10 +43,7 @@ module jbf_tx_prep
   localparam int unsigned CountW = FifoPtrW + 1;
   localparam int unsigned FlushCycles = 16;
   localparam int unsigned FlushW = 5;
-  localparam int unsigned OutstandingW = 6;
   localparam int unsigned ReceivedW = 8;
-  localparam int unsigned FireLatency = 3;
-  localparam int unsigned FineBits = 3;
   localparam logic signed [ClampW-1:0] ClampMax = ClampW'(1 << CoordW);
   localparam logic [TagSlotW-1:0] OriginSlot = TagSlotW'(NumElements);
 
@@ -61,12 +57,6 @@ module jbf_tx_prep
     PrepNormalize,
     PrepDone
   } prep_state_e;
-
-  typedef struct packed {
-    logic [TagSlotW-1:0] slot;
-    logic fires;
-    logic [SqrtInW-1:0] payload;
-  } stream_entry_t;
 
   prep_state_e state_q;
   logic [FlushW-1:0] step_q;
@@ -153,36 +143,13 @@ module jbf_tx_prep
   logic [SqrtInW-1:0] s10_aperture_q;
   logic aperture_inside;
 
-  // Ordering buffer in front of the square-root unit
-  stream_entry_t fifo_q[FifoDepth];
-  logic [FifoPtrW-1:0] fifo_write_q;
-  logic [FifoPtrW-1:0] fifo_read_q;
-  logic [CountW-1:0] fifo_count_q;
+  // Ordering buffer and collection
   logic fifo_push;
-  logic fifo_pop;
-  stream_entry_t fifo_head;
-  logic [OutstandingW-1:0] outstanding_q;
-  logic request_accept;
-
-  // Collection and normalization
-  logic collect_valid_q;
-  logic [TagSlotW-1:0] collect_slot_q;
-  logic collect_fires_q;
-  logic signed [ValueW-1:0] collect_value_q;
-  logic response_ours;
-  logic [ReceivedW:0] received_q;
-  logic [ReceivedW:0] expected;
-  logic signed [ValueW-1:0] value_q[NumElements];
-  logic signed [ValueW-1:0] origin_value_q;
-  logic signed [ValueW-1:0] minimum_q;
-  logic any_fires_q;
-  logic signed [ValueW:0] minimum_round_q;
-  logic signed [ValueW:0] shift_q;
-  logic signed [ValueW+1:0] t0_base_q;
-  logic signed [ValueW+1:0] t0_sum_q;
-  logic signed [ValueW:0] normalize_diff;
-  logic [TxDelayW-1:0] normalize_delay;
-  logic rotate;
+  logic push_fires;
+  logic [CountW-1:0] fifo_count_q;
+  logic outstanding_none;
+  logic received_all;
+  logic received_none;
 
   assign restart = seq_tx_prep_valid_q || seq_all_abort_q;
 
@@ -262,21 +229,21 @@ module jbf_tx_prep
           if (step_q <= FlushW'(MulLatency + 1)) begin
             step_q <= step_q + 1'b1;
           end
-          if (step_q > FlushW'(MulLatency + 1) && outstanding_q == '0 &&
+          if (step_q > FlushW'(MulLatency + 1) && outstanding_none &&
               !tx_delay_sqrt_req_q.valid) begin
             state_q <= PrepStream;
             step_q  <= '0;
           end
         end
         PrepStream: begin
-          if (received_q == expected) begin
+          if (received_all) begin
             state_q <= PrepNormalize;
           end
         end
         PrepNormalize: begin
-          if (received_q == '0 && step_q == FlushW'(3)) begin
+          if (received_none && step_q == FlushW'(3)) begin
             state_q <= PrepDone;
-          end else if (received_q == '0) begin
+          end else if (received_none) begin
             step_q <= step_q + 1'b1;
           end
         end
@@ -413,8 +380,6 @@ module jbf_tx_prep
   end
 
   // Inject elements while the buffer has room for all in flight
-  assign expected = mode_q == TxPlane ? (ReceivedW + 1)'(NumElements) :
-      (ReceivedW + 1)'(NumElements + 1);
   assign inject = state_q == PrepStream && inject_busy_q && !restart &&
       (inflight_q + fifo_count_q) < CountW'(FifoDepth);
 
@@ -566,210 +531,42 @@ module jbf_tx_prep
         s10_aperture_q[CompareSplitW-1:0] <= aperture_sq_q[CompareSplitW-1:0]);
   end
 
-  assign fifo_push = s10_valid_q && state_q == PrepStream;
+  assign fifo_push  = s10_valid_q && state_q == PrepStream;
+  assign push_fires = s10_live_q && (regs_all_cfg_q.tx_aperture == '0 || aperture_inside);
 
-  always_ff @(posedge clk) begin
-    if (fifo_push) begin
-      fifo_q[fifo_write_q].slot <= s10_slot_q;
-      fifo_q[fifo_write_q].fires <= s10_live_q &&
-          (regs_all_cfg_q.tx_aperture == '0 || aperture_inside);
-      fifo_q[fifo_write_q].payload <= s10_value_q;
-    end
-  end
-
-  // Buffer pointers
-  assign fifo_head = fifo_q[fifo_read_q];
-  assign fifo_pop = fifo_count_q != '0 && state_q == PrepStream && !restart &&
-      (mode_q == TxPlane || !tx_delay_sqrt_req_q.valid || delay_tx_sqrt_ready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_write_q <= '0;
-      fifo_read_q  <= '0;
-      fifo_count_q <= '0;
-    end else if (restart) begin
-      fifo_write_q <= '0;
-      fifo_read_q  <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_write_q <= fifo_write_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        fifo_read_q <= fifo_read_q + 1'b1;
-      end
-      fifo_count_q <= fifo_count_q + CountW'(fifo_push) - CountW'(fifo_pop);
-    end
-  end
-
-  // Square-root requests, withdrawn only by an abort
-  assign request_accept = tx_delay_sqrt_req_q.valid && delay_tx_sqrt_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_delay_sqrt_req_q <= '0;
-    end else if (seq_all_abort_q) begin
-      tx_delay_sqrt_req_q.valid <= 1'b0;
-    end else if (fifo_pop && mode_q != TxPlane) begin
-      tx_delay_sqrt_req_q.valid <= 1'b1;
-      tx_delay_sqrt_req_q.generation <= generation_q;
-      tx_delay_sqrt_req_q.tag <= {id_q, fifo_head.fires, fifo_head.slot};
-      tx_delay_sqrt_req_q.operand <= fifo_head.payload;
-    end else if (request_accept) begin
-      tx_delay_sqrt_req_q.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else if (seq_all_abort_q) begin
-      outstanding_q <= '0;
-    end else if (request_accept && !delay_tx_sqrt_rsp_q.valid) begin
-      outstanding_q <= outstanding_q + 1'b1;
-    end else if (!request_accept && delay_tx_sqrt_rsp_q.valid && outstanding_q != '0) begin
-      outstanding_q <= outstanding_q - 1'b1;
-    end
-  end
-
-  // Collect the value of each element
-  // Focused firings negate the root so that the element farthest from the focus has the
-  // smallest value and fires first.
-  assign response_ours = delay_tx_sqrt_rsp_q.valid && state_q == PrepStream &&
-      delay_tx_sqrt_rsp_q.tag[SqrtTagW-1] == id_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      collect_valid_q <= 1'b0;
-    end else begin
-      collect_valid_q <= !restart && (response_ours || (fifo_pop && mode_q == TxPlane));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mode_q == TxPlane) begin
-      collect_slot_q  <= fifo_head.slot;
-      collect_fires_q <= fifo_head.fires;
-      collect_value_q <= ValueW'($signed(fifo_head.payload));
-    end else begin
-      collect_slot_q  <= delay_tx_sqrt_rsp_q.tag[TagSlotW-1:0];
-      collect_fires_q <= delay_tx_sqrt_rsp_q.tag[TagSlotW];
-      if (mode_q == TxFocused) begin
-        collect_value_q <= -ValueW'(delay_tx_sqrt_rsp_q.root);
-      end else begin
-        collect_value_q <= ValueW'(delay_tx_sqrt_rsp_q.root);
-      end
-    end
-  end
-
-  // Keep every value in element order and track the minimum
-  assign rotate = state_q == PrepNormalize && received_q != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      received_q <= '0;
-    end else if (restart) begin
-      received_q <= '0;
-    end else if (state_q == PrepStream && received_q == expected) begin
-      received_q <= (ReceivedW + 1)'(NumElements + 1);
-    end else if (rotate) begin
-      received_q <= received_q - 1'b1;
-    end else if (collect_valid_q && state_q == PrepStream) begin
-      received_q <= received_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (collect_valid_q && state_q == PrepStream && collect_slot_q != OriginSlot) begin
-      for (int e = 0; e < NumElements - 1; e++) begin
-        value_q[e] <= value_q[e+1];
-        prep_fires_q[e] <= prep_fires_q[e+1];
-      end
-      value_q[NumElements-1] <= collect_value_q;
-      prep_fires_q[NumElements-1] <= collect_fires_q;
-    end else if (rotate && received_q <= (ReceivedW + 1)'(NumElements)) begin
-      for (int e = 0; e < NumElements - 1; e++) begin
-        value_q[e] <= value_q[e+1];
-        prep_fires_q[e] <= prep_fires_q[e+1];
-      end
-      value_q[NumElements-1] <= ValueW'(normalize_delay);
-      prep_fires_q[NumElements-1] <= prep_fires_q[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == PrepSource) begin
-      origin_value_q <= '0;
-      minimum_q <= '0;
-      any_fires_q <= 1'b0;
-    end else if (collect_valid_q && state_q == PrepStream) begin
-      if (collect_slot_q == OriginSlot) begin
-        origin_value_q <= collect_value_q;
-      end else if (collect_fires_q && (!any_fires_q || collect_value_q < minimum_q)) begin
-        minimum_q   <= collect_value_q;
-        any_fires_q <= 1'b1;
-      end
-    end
-  end
-
-  // Normalize to the earliest element, rounding to the nearest cycle
-  always_ff @(posedge clk) begin
-    if (state_q == PrepNormalize && received_q == (ReceivedW + 1)'(NumElements + 1)) begin
-      if (any_fires_q) begin
-        minimum_round_q <= (ValueW + 1)'(minimum_q) - (ValueW + 1)'(4);
-        shift_q <= (ValueW + 1)'(origin_value_q) - (ValueW + 1)'(minimum_q);
-      end else begin
-        minimum_round_q <= (ValueW + 1)'(origin_value_q) - (ValueW + 1)'(4);
-        shift_q <= '0;
-      end
-    end
-  end
-
-  assign normalize_diff = (ValueW + 1)'(value_q[0]) - minimum_round_q;
-
-  always_comb begin
-    if (normalize_diff < 0) begin
-      normalize_delay = '0;
-    end else if (normalize_diff[ValueW-1:FineBits+TxDelayW] != '0) begin
-      normalize_delay = '1;
-    end else begin
-      normalize_delay = normalize_diff[FineBits+:TxDelayW];
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < NumElements; e++) begin
-      prep_delay_q[e] = value_q[e][TxDelayW-1:0];
-    end
-  end
-
-  // Form the receive time zero
-  always_ff @(posedge clk) begin
-    if (state_q == PrepNormalize && step_q == FlushW'(1)) begin
-      t0_base_q <= (ValueW + 2)'(shift_q) + (ValueW + 2)'(FireLatency << FineBits);
-    end
-    if (state_q == PrepNormalize && step_q == FlushW'(2)) begin
-      t0_sum_q <= t0_base_q + (ValueW + 2)'({prep_pattern_q.centroid, 3'b000});
-    end
-    if (state_q == PrepNormalize && step_q == FlushW'(3)) begin
-      if (t0_sum_q < 0) begin
-        prep_t0_q <= '0;
-      end else if (t0_sum_q[ValueW:DelayW] != '0) begin
-        prep_t0_q <= '1;
-      end else begin
-        prep_t0_q <= t0_sum_q[DelayW-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_ready_q <= 1'b0;
-    end else if (restart) begin
-      prep_ready_q <= 1'b0;
-    end else if (state_q == PrepNormalize && received_q == '0 && step_q == FlushW'(3)) begin
-      prep_ready_q <= 1'b1;
-    end
-  end
+  jbf_tx_order #(
+      .TagSlotW (TagSlotW),
+      .CountW   (CountW),
+      .StepW    (FlushW),
+      .ReceivedW(ReceivedW)
+  ) u_order (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_all_abort_q    (seq_all_abort_q),
+      .restart            (restart),
+      .mode_q             (mode_q),
+      .generation_q       (generation_q),
+      .id_q               (id_q),
+      .source             (state_q == PrepSource),
+      .stream             (state_q == PrepStream),
+      .normalize          (state_q == PrepNormalize),
+      .step_q             (step_q),
+      .centroid_q         (prep_pattern_q.centroid),
+      .fifo_push          (fifo_push),
+      .push_slot          (s10_slot_q),
+      .push_fires         (push_fires),
+      .push_payload       (s10_value_q),
+      .fifo_count_q       (fifo_count_q),
+      .tx_delay_sqrt_req_q(tx_delay_sqrt_req_q),
+      .delay_tx_sqrt_ready(delay_tx_sqrt_ready),
+      .delay_tx_sqrt_rsp_q(delay_tx_sqrt_rsp_q),
+      .outstanding_none   (outstanding_none),
+      .received_all       (received_all),
+      .received_none      (received_none),
+      .prep_ready_q       (prep_ready_q),
+      .prep_t0_q          (prep_t0_q),
+      .prep_delay_q       (prep_delay_q),
+      .prep_fires_q       (prep_fires_q)
+  );
 
 endmodule
