@@ -19,10 +19,11 @@ export SDC_FILE = $(JBF_ROOT)/syn/constraint.sdc
 # Build parameters, set only on the units that have them
 JBF_LANES_full = 8
 JBF_LANES_pnr = 2
+JBF_LANES ?= $(JBF_LANES_$(JBF_BUILD))
 JBF_LANE_UNITS = jbf_top jbf_afe jbf_demod jbf_delay jbf_apod jbf_echo jbf_sum
 JBF_BEAM_UNITS = jbf_top jbf_delay jbf_apod jbf_sum
 export VERILOG_TOP_PARAMS = \
-  $(if $(filter $(JBF_UNIT),$(JBF_LANE_UNITS)),Lanes $(JBF_LANES_$(JBF_BUILD)) Channels 16) \
+  $(if $(filter $(JBF_UNIT),$(JBF_LANE_UNITS)),Lanes $(JBF_LANES) Channels 16) \
   $(if $(filter $(JBF_UNIT),$(JBF_BEAM_UNITS)),Beams 4)
 
 # Synthesis
@@ -68,6 +69,10 @@ JBF_PIN_BOUND_UNITS = jbf_seq jbf_out
 ifneq ($(filter $(JBF_UNIT),$(JBF_PIN_BOUND_UNITS)),)
 export DIE_AREA = 0 0 260 260
 export CORE_AREA = 5 5 255 255
+# Set the placement density just above the utilization of about 1 to 3%. At
+# the default density the placer fills this die with about 250,000 filler
+# cells, and each iteration of jbf_seq took about 3 s.
+export PLACE_DENSITY = 0.05
 else
 export CORE_UTILIZATION ?= 40
 endif

@@ -18,6 +18,23 @@ proc bus_bits {name} {
   return [get_ports "$name\[*\]"]
 }
 
+# Inputs that reach a cell or another port. A unit netlist keeps the whole
+# configuration bus as ports, and most of them are left unconnected. Only the
+# connected inputs take a port delay, because OpenSTA seeds a tag of its own
+# for every input delay, and the 9,600 of jbf_seq made each timing update take
+# about 100 s. An unconnected input has no path, so no check is lost.
+proc connected {ports} {
+  set block [ord::get_db_block]
+  set result {}
+  foreach port $ports {
+    set net [[$block findBTerm [get_full_name $port]] getNet]
+    if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+      lappend result $port
+    }
+  }
+  return $result
+}
+
 # Core clock
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -59,6 +76,7 @@ foreach port [all_inputs -no_clocks] {
     lappend core_inputs $port
   }
 }
+set core_inputs [connected $core_inputs]
 set_input_delay -max [expr {$input_max * $clk_period}] -clock clk $core_inputs
 set_input_delay -min [expr {$input_min * $clk_period}] -clock clk $core_inputs
 set_output_delay -max [expr {$output_max * $clk_period}] -clock clk [all_outputs]
