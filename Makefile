@@ -48,7 +48,7 @@ PNR_UNITS ?= $(UNITS)
 UNIT ?=
 TEST ?=
 
-.PHONY: all lint lint-lists elab test test-long coverage formal formal-ci synth synth-top synth-stitch synth-unit pnr mutants clean help \
+.PHONY: all lint lint-lists elab test test-long coverage formal formal-ci synth synth-top synth-stitch synth-unit pnr pnr-unit pnr-report gate mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -61,7 +61,8 @@ help:
 	@echo "make coverage  the suite with coverage builds, against 90% of lines and branches"
 	@echo "make formal    SymbiYosys proofs of the sample path and their simulation"
 	@echo "make synth     ASAP7 synthesis of the full build and its reports (SYNTH_UNIT=jbf_regs for one unit)"
-	@echo "make pnr       ASAP7 layout of the two-lane build, unit by unit"
+	@echo "make pnr       ASAP7 layout of the two-lane build, block by block (PNR_UNITS=seq for one)"
+	@echo "make gate      unit netlists against their RTL in Icarus, outside CI"
 	@echo "make mutants   run the mutant table against its tests"
 
 # Lint every build with both tools, after checking that every list names every source
@@ -164,13 +165,58 @@ synth-unit:
 	  RUN_SCRIPT=$(ROOT)/syn/sta.tcl JBF_STA_DESIGN=1_synth.odb JBF_STA_SDC=1_synth.sdc run > $(SYNTH_WORK)/sta.log
 	python3 syn/report.py --sta $(SYNTH_WORK)/sta.log $(SYNTH_WORK) | tee $(SYNTH_WORK)/summary.txt
 
-# Lay out the two-lane build one unit at a time, to routing
+# Lay out the two-lane build block by block: the shared units whole and the
+# per-lane units as one-lane slices, two blocks at a time
+PNR_SHARED := seq out regs afe post tx
+PNR_SLICES := demod echo delay apod sum
+PNR_UNITS ?= $(PNR_SHARED) $(PNR_SLICES)
+PNR_HOME ?= $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_UNIT ?= seq
+pnr_work = $(PNR_HOME)/$(1)
+pnr_lanes = $(if $(filter $(1),$(PNR_SLICES)),1,2)
+pnr_flow = $(ORFS) WORK_HOME=$(call pnr_work,$(1)) JBF_BUILD=pnr JBF_LANES=$(call pnr_lanes,$(1)) \
+  JBF_UNIT=jbf_$(1) NUM_CORES=$(PNR_CORES)
+pnr_results = $(call pnr_work,$(1))/results/asap7/jbf_$(1)_pnr/base
+
 pnr:
-	@for unit in $(PNR_UNITS); do \
-	  echo "== pnr jbf_$$unit"; \
-	  mkdir -p $(BUILD)/synth/pnr/$$unit; \
-	  $(ORFS) WORK_HOME=$(BUILD)/synth/pnr/$$unit JBF_BUILD=pnr JBF_UNIT=jbf_$$unit route; \
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I '{}' \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT='{}' || true
+	$(MAKE) --no-print-directory pnr-report
+
+# Lay out one block to the final report, then time it at both corners with the
+# extracted parasitics
+pnr-unit:
+	@mkdir -p $(call pnr_work,$(PNR_UNIT))
+	@echo "== pnr jbf_$(PNR_UNIT) ($(call pnr_lanes,$(PNR_UNIT)) lanes), log $(call pnr_work,$(PNR_UNIT))/flow.log"
+	$(call pnr_flow,$(PNR_UNIT)) \
+	  $(call pnr_work,$(PNR_UNIT))/logs/asap7/jbf_$(PNR_UNIT)_pnr/base/6_report.log \
+	  > $(call pnr_work,$(PNR_UNIT))/flow.log 2>&1
+	$(call pnr_flow,$(PNR_UNIT)) RUN_SCRIPT=$(ROOT)/syn/sta.tcl JBF_STA_DESIGN=6_final.odb \
+	  JBF_STA_SDC=6_final.sdc JBF_STA_SPEF=$(call pnr_results,$(PNR_UNIT))/6_final.spef \
+	  run > $(call pnr_work,$(PNR_UNIT))/sta.log
+	@echo "== pnr jbf_$(PNR_UNIT) done"
+
+# Read every block's reports, failing on a missing one
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_HOME) $(PNR_UNITS) | tee $(PNR_HOME)/summary.txt
+
+# Simulate unit netlists against their RTL in Icarus. The netlists are those of
+# make pnr, synthesized here when the layout has not run.
+GATE_UNITS := regs seq out afe
+GATE_HOME ?= $(BUILD)/gate
+gate_netlist = $(call pnr_results,$(1))/1_2_yosys.v
+
+gate:
+	@for unit in $(GATE_UNITS); do \
+	  mkdir -p $(call pnr_work,$$unit); \
+	  echo "== gate netlist of jbf_$$unit"; \
+	  $(call pnr_flow,$$unit) $(call gate_netlist,$$unit) > $(call pnr_work,$$unit)/gate_synth.log 2>&1 || \
+	    { echo "error: synthesis of jbf_$$unit failed, see $(call pnr_work,$$unit)/gate_synth.log"; exit 1; }; \
 	done
+	python3 dv/gate/run.py --build $(GATE_HOME) --flow $(FLOW_HOME) \
+	  $(foreach unit,$(GATE_UNITS),jbf_$(unit)=$(call gate_netlist,$(unit)))
 
 mutants:
 	python3 scripts/mutants.py run

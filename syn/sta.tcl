@@ -3,8 +3,14 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(JBF_STA_DESIGN) $::env(JBF_STA_SDC)
 
-# Leave out recovery and removal, because the reset tree is not buffered before placement
-set sta_recovery_removal_checks_enabled 0
+# Time a layout with its extracted parasitics and propagated clocks. Leave out
+# recovery and removal before placement, because the reset tree is not buffered.
+if {[info exists ::env(JBF_STA_SPEF)]} {
+  read_spef $::env(JBF_STA_SPEF)
+  set_propagated_clock [all_clocks]
+} else {
+  set sta_recovery_removal_checks_enabled 0
+}
 
 # Print one line per path for the summary
 proc print_paths {tag corner delay clock paths} {
@@ -47,3 +53,17 @@ report_checks -path_delay min -corner BC -group_path_count 3 -fields {fanout cap
 report_worst_slack -max
 report_worst_slack -min
 report_tns -max
+
+# Count the signal nets of a layout that have pins but no routing
+if {[info exists ::env(JBF_STA_SPEF)]} {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts "jbf_unrouted $unrouted"
+}

@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Juterbog-BF layout summary, one row per block."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+STAGES = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts",
+          "5_1_grt", "5_2_route", "6_report"]
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)")
+
+
+def seconds(log):
+    """Sum the elapsed times that the flow writes at the end of every step log."""
+    total = 0
+    for match in ELAPSED.finditer(log.read_text(errors="replace")):
+        total += int(match.group(1) or 0) * 3600 + int(match.group(2)) * 60 + int(match.group(3))
+    return total
+
+
+def read_block(home, unit):
+    """Return the figures of one block and the report sections that are missing."""
+    work = home / unit
+    logs = next(iter(sorted(work.glob("logs/asap7/*/base"))), None)
+    reports = next(iter(sorted(work.glob("reports/asap7/*/base"))), None)
+    row = {"unit": unit, "stage": "none", "wall": 0}
+    missing = []
+    if logs is None:
+        return row, ["logs"]
+
+    # Find the last step that finished, and the time taken so far
+    for stage in STAGES:
+        log = logs / f"{stage}.log"
+        if log.exists() and ELAPSED.search(log.read_text(errors="replace")):
+            row["stage"] = stage
+    row["wall"] = sum(seconds(log) for log in logs.glob("*.log"))
+
+    # Area and utilization from the final report
+    final = logs / "6_report.log"
+    area = None
+    if final.exists():
+        area = re.findall(r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization", final.read_text())
+    if area:
+        row["area"], row["utilization"] = float(area[-1][0]), float(area[-1][1])
+    else:
+        missing.append("design area")
+
+    # Router violations
+    drc = reports / "5_route_drc.rpt" if reports else None
+    route = logs / "5_2_route.log"
+    if drc is not None and drc.exists() and route.exists():
+        row["drc"] = len(re.findall(r"violation type", drc.read_text()))
+    else:
+        missing.append("router violations")
+
+    # Slack at both corners and unrouted nets from the timing run
+    sta = work / "sta.log"
+    lines = [line.split() for line in sta.read_text().splitlines()] if sta.exists() else []
+    for tag, corner, key in (("jbf_setup", "WC", "setup"), ("jbf_hold", "BC", "hold")):
+        slacks = [float(f[3]) for f in lines if f[:2] == [tag, corner] and f[3] != "none"]
+        if slacks:
+            row[key] = min(slacks)
+            worst = min((f for f in lines if f[:2] == [tag, corner] and f[3] != "none"),
+                        key=lambda f: float(f[3]))
+            row[key + "_path"] = f"{worst[2]}: {worst[4]} -> {worst[5]}"
+        else:
+            missing.append(f"{key} slack at {corner}")
+    unrouted = [int(f[1]) for f in lines if f and f[0] == "jbf_unrouted"]
+    if unrouted:
+        row["unrouted"] = unrouted[-1]
+    else:
+        missing.append("unrouted nets")
+    return row, missing
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("home", type=Path, help="layout work folder")
+    parser.add_argument("units", nargs="+", help="blocks, for example seq out regs")
+    arguments = parser.parse_args()
+
+    status = 0
+    print(f"{'block':8} {'stage':14} {'setup WC':>9} {'hold BC':>8} {'area um2':>10} "
+          f"{'util %':>7} {'DRC':>5} {'unrouted':>8} {'wall':>8}  verdict")
+    notes = []
+    for unit in arguments.units:
+        row, missing = read_block(arguments.home, unit)
+        failed = list(missing)
+        if row.get("setup", 0) < 0:
+            failed.append("setup")
+        if row.get("hold", 0) < 0:
+            failed.append("hold")
+        if row.get("drc", 0) > 0:
+            failed.append("router violations")
+        if row.get("unrouted", 0) > 0:
+            failed.append("unrouted nets")
+        status |= bool(failed)
+
+        def cell(key, form):
+            width = int(re.match(r"\d+", form).group())
+            return format(row[key], form) if key in row else "-".rjust(width)
+        wall = f"{row['wall'] // 3600}:{row['wall'] // 60 % 60:02}:{row['wall'] % 60:02}"
+        print(f"{unit:8} {row['stage']:14} {cell('setup', '9.1f')} {cell('hold', '8.1f')} "
+              f"{cell('area', '10.1f')} {cell('utilization', '7.1f')} {cell('drc', '5d')} "
+              f"{cell('unrouted', '8d')} {wall:>8}  {'FAILED' if failed else 'met'}")
+        for key in ("setup_path", "hold_path"):
+            if key in row:
+                notes.append(f"  {unit} worst {key.split('_')[0]}, {row[key]}")
+        if missing:
+            notes.append(f"  {unit} missing: {', '.join(missing)}")
+    print("\n".join(notes))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
