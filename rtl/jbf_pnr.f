@@ -32,6 +32,7 @@ rtl/jbf_echo.sv
 rtl/jbf_echo_lane.sv
 rtl/jbf_out.sv
 rtl/jbf_post.sv
+rtl/jbf_post_gain.sv
 rtl/jbf_recip.sv
 rtl/jbf_regs.sv
 rtl/jbf_regs_fire.sv
