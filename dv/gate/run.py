@@ -18,6 +18,11 @@ BENCHES = {
     "out": ["jbf_out"],
     "afe": ["jbf_afe"],
 }
+
+# Units of a bench that run as RTL alone, to drive the unit under test faster
+RTL_ONLY = {"seq": ["jbf_regs"]}
+BENCH_TOPS = {"seq": "regs_seq"}
+BENCHES["seq"] = ["jbf_regs", "jbf_seq"]
 PARAMETERS = {"jbf_afe": ["Lanes=2", "Channels=16"]}
 
 
@@ -74,29 +79,45 @@ def gate_model(unit, netlist, work, libraries):
     run(["yosys", "-q", "-p", script], work / f"gate_{unit}.log")
 
 
-def wrapper(unit, ports):
-    """Write a module that drives both models and compares their outputs."""
+def wrapper(unit, ports, gate=True):
+    """Write a module that drives both models and compares their outputs.
+
+    An output bit is wrong when the RTL drives it to 0 or 1 and the netlist
+    does not. A bit the RTL leaves unknown is not compared, because synthesis
+    may tie it off. Any unknown bit on a netlist output is reported apart.
+    """
     inputs = [(name, width) for name, direction, width in ports if direction == "input"]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
     lines = [f"module cmp_{unit} ("]
     lines += [f"    input  [{width - 1}:0] {name}," for name, width in inputs]
-    lines += [f"    output [{width - 1}:0] {name}," for name, width in outputs]
-    lines += ["    output mismatch,", "    output gate_x", ");"]
+    lines += [f"    output [{width - 1}:0] {name}{',' if index < len(outputs) - 1 else ''}"
+              for index, (name, width) in enumerate(outputs)]
+    lines.append(");")
     for name, width in outputs:
         lines.append(f"  wire [{width - 1}:0] gate_{name};")
-    for side in ("rtl", "gate"):
-        connections = [f".{name}({name})" for name, _ in inputs]
-        connections += [f".{name}({'' if side == 'rtl' else 'gate_'}{name})" for name, _ in outputs]
-        lines.append(f"  {side}_{unit} u_{side} ({', '.join(connections)});")
-    lines.append("  assign mismatch = 1'b0" +
-                 "".join(f" | ({name} !== gate_{name})" for name, _ in outputs) + ";")
-    lines.append("  assign gate_x = 1'b0" +
-                 "".join(f" | ((^gate_{name}) === 1'bx)" for name, _ in outputs) + ";")
-    lines.append("  task report;")
-    lines.append("    begin")
-    for name, _ in outputs:
-        lines.append(f"      if ({name} !== gate_{name} || (^gate_{name}) === 1'bx) "
-                     f"$display(\"  {unit}.{name}: rtl %h gate %h\", {name}, gate_{name});")
+    connections = [f".{name}({name})" for name, _ in inputs]
+    lines.append(f"  rtl_{unit} u_rtl ({', '.join(connections + [f'.{n}({n})' for n, _ in outputs])});")
+    if gate:
+        lines.append(f"  gate_{unit} u_gate "
+                     f"({', '.join(connections + [f'.{n}(gate_{n})' for n, _ in outputs])});")
+    else:
+        lines += [f"  assign gate_{name} = {name};" for name, _ in outputs]
+    lines += ["  function automatic wrong;", "    input integer width;",
+              "    input [16383:0] rtl;", "    input [16383:0] net;", "    integer index;",
+              "    begin", "      wrong = 1'b0;",
+              "      for (index = 0; index < width; index = index + 1) begin",
+              "        if ((rtl[index] === 1'b0 || rtl[index] === 1'b1) && rtl[index] !== net[index]) begin",
+              "          wrong = 1'b1;", "        end", "      end", "    end", "  endfunction"]
+    lines += ["  task compare;", "    output mismatch;", "    output unknown;", "    input show;",
+              "    begin", "      mismatch = 1'b0;", "      unknown = 1'b0;"]
+    if gate:
+        for name, width in outputs:
+            lines += [f"      if (wrong({width}, {name}, gate_{name}) || (^gate_{name}) === 1'bx) begin",
+                      f"        mismatch = mismatch | wrong({width}, {name}, gate_{name});",
+                      f"        unknown = unknown | ((^gate_{name}) === 1'bx);",
+                      f"        if (show) $display(\"  {unit}.{name}: rtl %h gate %h\", "
+                      f"{name}, gate_{name});",
+                      "      end"]
     lines += ["    end", "  endtask", "endmodule", ""]
     return "\n".join(lines)
 
@@ -110,7 +131,7 @@ def main():
     arguments = parser.parse_args()
 
     netlists = dict(item.split("=", 1) for item in arguments.netlists)
-    benches = arguments.bench or list(BENCHES)
+    benches = arguments.bench or ["regs_seq", "out", "afe"]
     work = arguments.build.resolve()
     work.mkdir(parents=True, exist_ok=True)
     platform = arguments.flow / "platforms" / "asap7"
@@ -128,21 +149,26 @@ def main():
         files = []
         widths = []
         for unit in BENCHES[bench]:
-            if unit not in netlists or not Path(netlists[unit]).exists():
-                raise SystemExit(f"error: no netlist of {unit}")
+            gate = unit not in RTL_ONLY.get(bench, [])
             ports = rtl_model(unit, work, rtl_files)
-            gate_model(unit, netlists[unit], work, libraries)
-            (work / f"cmp_{unit}.v").write_text(wrapper(unit, ports))
+            if gate:
+                if unit not in netlists or not Path(netlists[unit]).exists():
+                    raise SystemExit(f"error: no netlist of {unit}")
+                gate_model(unit, netlists[unit], work, libraries)
+                files.append(work / f"gate_{unit}.v")
+            (work / f"cmp_{unit}_{bench}.v").write_text(wrapper(unit, ports, gate))
             widths += [f"`define W_{name} {width}" for name, _, width in ports]
-            files += [work / f"rtl_{unit}.v", work / f"gate_{unit}.v", work / f"cmp_{unit}.v"]
+            files += [work / f"rtl_{unit}.v", work / f"cmp_{unit}_{bench}.v"]
         (work / f"widths_{bench}.svh").write_text("\n".join(sorted(set(widths))) + "\n")
 
         # Compile with the cell models and run
         print(f"== gate {bench}: compile", flush=True)
         binary = work / f"tb_{bench}.vvp"
         run(["iverilog", "-g2012", "-o", str(binary), "-I", str(work),
-             "-D", f"WIDTHS=\"widths_{bench}.svh\"", "-s", f"tb_gate_{bench}",
-             str(ROOT / "rtl" / "jbf_pkg.sv"), str(GATE / f"tb_gate_{bench}.sv"),
+             "-D", f"WIDTHS=\"widths_{bench}.svh\"", "-D", f"BENCH=\"{bench}\"",
+             "-s", f"tb_gate_{BENCH_TOPS.get(bench, bench)}",
+             str(ROOT / "rtl" / "jbf_pkg.sv"),
+             str(GATE / f"tb_gate_{BENCH_TOPS.get(bench, bench)}.sv"),
              str(GATE / "fakeram7_256x32.v")]
             + [str(model) for model in models] + [str(path) for path in files],
             work / f"compile_{bench}.log")

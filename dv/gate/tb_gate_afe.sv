@@ -18,6 +18,9 @@ module tb_gate_afe
   reg checking = 1'b0;
   integer cycle = 0;
   integer errors = 0;
+  integer mismatches = 0;
+  integer unknowns = 0;
+  integer last_unknown = 0;
   integer samples = 0;
 
   reg [Lanes-1:0] afe_frame_clk = '0;
@@ -33,8 +36,8 @@ module tb_gate_afe
   wire [`W_afe_demod_sample_q-1:0] afe_demod_sample_q;
   wire [`W_afe_all_event_q-1:0] afe_all_event_q;
   wire [`W_afe_regs_lane_up_q-1:0] afe_regs_lane_up_q;
-  wire mismatch;
-  wire gate_x;
+  reg mismatch;
+  reg gate_x;
 
   cmp_jbf_afe u_afe (
       .clk               (clk),
@@ -50,9 +53,7 @@ module tb_gate_afe
       .afe_all_sched_q   (afe_all_sched_q),
       .afe_demod_sample_q(afe_demod_sample_q),
       .afe_all_event_q   (afe_all_event_q),
-      .afe_regs_lane_up_q(afe_regs_lane_up_q),
-      .mismatch          (mismatch),
-      .gate_x            (gate_x)
+      .afe_regs_lane_up_q(afe_regs_lane_up_q)
   );
 
   always #(CorePeriod / 2) clk = !clk;
@@ -72,11 +73,17 @@ module tb_gate_afe
       $display("cycle %0d, %0d samples, %0d errors", cycle, samples, errors);
       $fflush;
     end
+    u_afe.compare(mismatch, gate_x, 1'b0);
     if (checking && (mismatch || gate_x)) begin
       errors = errors + 1;
+      mismatches = mismatches + mismatch;
+      unknowns = unknowns + gate_x;
+      if (gate_x) begin
+        last_unknown = cycle;
+      end
       if (errors <= 5) begin
         $display("cycle %0d: mismatch %b x %b", cycle, mismatch, gate_x);
-        u_afe.report;
+        u_afe.compare(mismatch, gate_x, 1'b1);
       end
     end
   end
@@ -137,6 +144,8 @@ module tb_gate_afe
       $display("FAIL afe: no sample left the receive front");
     end else if (errors != 0) begin
       $display("FAIL afe: %0d cycles with a mismatch or an unknown output", errors);
+      $display("  %0d cycles with a mismatch, %0d with an unknown output, the last at cycle %0d",
+               mismatches, unknowns, last_unknown);
     end else begin
       $display("PASS afe: %0d cycles compared, %0d samples", cycle, samples);
     end

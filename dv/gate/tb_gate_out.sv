@@ -15,6 +15,9 @@ module tb_gate_out
   reg checking = 1'b0;
   integer cycle = 0;
   integer errors = 0;
+  integer mismatches = 0;
+  integer unknowns = 0;
+  integer last_unknown = 0;
   integer beats = 0;
   integer packets = 0;
 
@@ -33,8 +36,8 @@ module tb_gate_out
   wire axis_tvalid;
   wire axis_tlast;
   wire [`W_axis_tuser-1:0] axis_tuser;
-  wire mismatch;
-  wire gate_x;
+  reg mismatch;
+  reg gate_x;
 
   cmp_jbf_out u_out (
       .clk                 (clk),
@@ -52,9 +55,7 @@ module tb_gate_out
       .axis_tvalid         (axis_tvalid),
       .axis_tready         (axis_tready),
       .axis_tlast          (axis_tlast),
-      .axis_tuser          (axis_tuser),
-      .mismatch            (mismatch),
-      .gate_x              (gate_x)
+      .axis_tuser          (axis_tuser)
   );
 
   always #5 clk = !clk;
@@ -66,11 +67,17 @@ module tb_gate_out
       $display("cycle %0d, %0d errors", cycle, errors);
       $fflush;
     end
+    u_out.compare(mismatch, gate_x, 1'b0);
     if (checking && (mismatch || gate_x)) begin
       errors = errors + 1;
+      mismatches = mismatches + mismatch;
+      unknowns = unknowns + gate_x;
+      if (gate_x) begin
+        last_unknown = cycle;
+      end
       if (errors <= 5) begin
         $display("cycle %0d: mismatch %b x %b", cycle, mismatch, gate_x);
-        u_out.report;
+        u_out.compare(mismatch, gate_x, 1'b1);
       end
     end
   end
@@ -162,6 +169,8 @@ module tb_gate_out
       $display("FAIL out: %0d packets, expected at least %0d", packets, Lines - 1);
     end else if (errors != 0) begin
       $display("FAIL out: %0d cycles with a mismatch or an unknown output", errors);
+      $display("  %0d cycles with a mismatch, %0d with an unknown output, the last at cycle %0d",
+               mismatches, unknowns, last_unknown);
     end else begin
       $display("PASS out: %0d cycles compared, %0d packets, %0d beats", cycle, packets, beats);
     end

@@ -18,6 +18,9 @@ module tb_gate_regs_seq;
   reg checking = 1'b0;
   integer cycle = 0;
   integer errors = 0;
+  integer mismatches = 0;
+  integer unknowns = 0;
+  integer last_unknown = 0;
   integer fires = 0;
 
   // APB and environment inputs
@@ -62,10 +65,10 @@ module tb_gate_regs_seq;
   wire [`W_seq_regs_event_q-1:0] seq_regs_event_q;
 
   wire [`W_afe_all_sched_q-1:0] sched = {sched_run, sched_cycle, sched_round};
-  wire regs_mismatch;
-  wire regs_x;
-  wire seq_mismatch;
-  wire seq_x;
+  reg regs_mismatch;
+  reg regs_x;
+  reg seq_mismatch;
+  reg seq_x;
 
   cmp_jbf_regs u_regs (
       .clk                    (clk),
@@ -99,9 +102,7 @@ module tb_gate_regs_seq;
       .echo_regs_oow_q        ('0),
       .post_regs_saturated_q  (1'b0),
       .out_regs_event_q       ('0),
-      .irq                    (irq),
-      .mismatch               (regs_mismatch),
-      .gate_x                 (regs_x)
+      .irq                    (irq)
   );
 
   cmp_jbf_seq u_seq (
@@ -129,9 +130,7 @@ module tb_gate_regs_seq;
       .out_seq_line_done_q    (out_seq_line_done_q),
       .seq_regs_scanning_q    (seq_regs_scanning_q),
       .seq_regs_frozen_q      (seq_regs_frozen_q),
-      .seq_regs_event_q       (seq_regs_event_q),
-      .mismatch               (seq_mismatch),
-      .gate_x                 (seq_x)
+      .seq_regs_event_q       (seq_regs_event_q)
   );
 
   always #5 clk = !clk;
@@ -143,13 +142,20 @@ module tb_gate_regs_seq;
       $display("cycle %0d, %0d errors", cycle, errors);
       $fflush;
     end
+    u_regs.compare(regs_mismatch, regs_x, 1'b0);
+    u_seq.compare(seq_mismatch, seq_x, 1'b0);
     if (checking && (regs_mismatch || regs_x || seq_mismatch || seq_x)) begin
       errors = errors + 1;
+      mismatches = mismatches + (regs_mismatch || seq_mismatch);
+      unknowns = unknowns + (regs_x || seq_x);
+      if ((regs_x || seq_x)) begin
+        last_unknown = cycle;
+      end
       if (errors <= 5) begin
         $display("cycle %0d: regs mismatch %b x %b, seq mismatch %b x %b", cycle, regs_mismatch,
                  regs_x, seq_mismatch, seq_x);
-        u_regs.report;
-        u_seq.report;
+        u_regs.compare(regs_mismatch, regs_x, 1'b1);
+        u_seq.compare(seq_mismatch, seq_x, 1'b1);
       end
     end
   end
@@ -270,11 +276,13 @@ module tb_gate_regs_seq;
     apb(1'b0, `JBF_ERR, 0, word);
 
     if (fires < Frames * Firings) begin
-      $display("FAIL regs_seq: %0d fires, expected %0d", fires, Frames * Firings);
+      $display("FAIL %s: %0d fires, expected %0d", `BENCH, fires, Frames * Firings);
     end else if (errors != 0) begin
-      $display("FAIL regs_seq: %0d cycles with a mismatch or an unknown output", errors);
+      $display("FAIL %s: %0d cycles with a mismatch or an unknown output", `BENCH, errors);
+      $display("  %0d cycles with a mismatch, %0d with an unknown output, the last at cycle %0d",
+               mismatches, unknowns, last_unknown);
     end else begin
-      $display("PASS regs_seq: %0d cycles compared, %0d fires", cycle, fires);
+      $display("PASS %s: %0d cycles compared, %0d fires", `BENCH, cycle, fires);
     end
     $finish;
   end
