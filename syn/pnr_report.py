@@ -6,8 +6,9 @@ import re
 import sys
 from pathlib import Path
 
-STAGES = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts",
-          "5_1_grt", "5_2_route", "6_report"]
+STAGES = {"1_2_yosys.v": "synth", "2_floorplan.odb": "floorplan", "3_3_place_gp.odb": "global place",
+          "3_place.odb": "place", "4_cts.odb": "cts", "5_1_grt.odb": "global route",
+          "5_route.odb": "route", "6_final.odb": "finish"}
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)")
 
 
@@ -29,10 +30,10 @@ def read_block(home, unit):
     if logs is None:
         return row, ["logs"]
 
-    # Find the last step that finished, and the time taken so far
-    for stage in STAGES:
-        log = logs / f"{stage}.log"
-        if log.exists() and ELAPSED.search(log.read_text(errors="replace")):
+    # Find the last stage whose result was written, and the time taken so far
+    results = Path(str(logs).replace("/logs/", "/results/"))
+    for result, stage in STAGES.items():
+        if (results / result).exists():
             row["stage"] = stage
     row["wall"] = sum(seconds(log) for log in logs.glob("*.log"))
 

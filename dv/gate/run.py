@@ -131,7 +131,7 @@ def main():
     arguments = parser.parse_args()
 
     netlists = dict(item.split("=", 1) for item in arguments.netlists)
-    benches = arguments.bench or ["regs_seq", "out", "afe"]
+    benches = arguments.bench or ["seq", "out", "afe", "regs_seq"]
     work = arguments.build.resolve()
     work.mkdir(parents=True, exist_ok=True)
     platform = arguments.flow / "platforms" / "asap7"
