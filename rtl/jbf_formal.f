@@ -35,6 +35,7 @@ rtl/jbf_echo.sv
 rtl/jbf_echo_lane.sv
 rtl/jbf_out.sv
 rtl/jbf_post.sv
+rtl/jbf_post_gain.sv
 rtl/jbf_recip.sv
 rtl/jbf_regs.sv
 rtl/jbf_regs_fire.sv
@@ -47,6 +48,7 @@ rtl/jbf_sum_lane.sv
 rtl/jbf_top.sv
 rtl/jbf_tx.sv
 rtl/jbf_tx_mul.sv
+rtl/jbf_tx_order.sv
 rtl/jbf_tx_prep.sv
 rtl/jbf_tx_pulse.sv
 
