@@ -43,7 +43,6 @@ ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/c
 unit_work = $(SYNTH_UNIT_HOME)/jbf_$(1)_full
 unit_netlist = $(call unit_work,$(1))/results/asap7/jbf_$(1)_full/base/1_2_yosys.v
 TOP_RESULTS := $(BUILD)/synth/$(TOP)_full/results/asap7/$(TOP)_full/base
-PNR_UNITS ?= $(UNITS)
 
 UNIT ?=
 TEST ?=
