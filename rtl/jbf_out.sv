@@ -511,7 +511,13 @@ module jbf_out
     if (fifo_write) begin
       fifo_mem_q[fifo_wr_ptr_q] <= fifo_write_beat;
     end
-    if (fifo_load) begin
+  end
+
+  // Reset the output beat, so that TDATA, TUSER and TLAST are known from reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_beat_q <= '0;
+    end else if (fifo_load) begin
       axis_beat_q <= fifo_mem_q[fifo_rd_ptr_q];
     end
   end

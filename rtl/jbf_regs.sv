@@ -231,8 +231,10 @@ module jbf_regs
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (reg_issue) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata <= '0;
+    end else if (reg_issue) begin
       apb_prdata <= apb_pwrite ? '0 : read_word;
     end else if (fire_rdata_valid_q) begin
       apb_prdata <= fire_rdata;

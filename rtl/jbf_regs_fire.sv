@@ -175,7 +175,13 @@ module jbf_regs_fire
       seq_bank_d1_q  <= bank_active_q;
       seq_macro_d1_q <= seq_regs_fire_addr_q[FiringIndexW-1-:MacroW];
     end
-    if (seq_read_d1_q) begin
+  end
+
+  // Reset the entry, so that the port is known before the first read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_seq_fire_entry_q <= '0;
+    end else if (seq_read_d1_q) begin
       regs_seq_fire_entry_q <= macro_rdata[seq_bank_d1_q][seq_macro_d1_q];
     end
   end

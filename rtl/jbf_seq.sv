@@ -226,8 +226,11 @@ module jbf_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slot_q == SlotCheck) begin
+  // Reset the descriptor too, so that the port is known from reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tx_prep_line_q <= '0;
+    end else if (slot_q == SlotCheck) begin
       seq_tx_prep_line_q.frame_index <= frame_index_q;
       seq_tx_prep_line_q.firing_index <= next_index_q;
       seq_tx_prep_line_q.first_beam <= first_beam_q;
