@@ -228,10 +228,10 @@ gate_netlist = $(call pnr_results,$(1))/1_2_yosys.v
 
 gate:
 	@for unit in $(GATE_UNITS); do \
-	  mkdir -p $(call pnr_work,$$unit); \
-	  echo "== gate netlist of jbf_$$unit"; \
-	  $(call pnr_flow,$$unit) $(call gate_netlist,$$unit) > $(call pnr_work,$$unit)/gate_synth.log 2>&1 || \
-	    { echo "error: synthesis of jbf_$$unit failed, see $(call pnr_work,$$unit)/gate_synth.log"; exit 1; }; \
+	  mkdir -p $(call pnr_work,$${unit}); \
+	  echo "== gate netlist of jbf_$${unit}"; \
+	  $(call pnr_flow,$${unit}) $(call gate_netlist,$${unit}) > $(call pnr_work,$${unit})/gate_synth.log 2>&1 || \
+	    { echo "error: synthesis of jbf_$${unit} failed, see $(call pnr_work,$${unit})/gate_synth.log"; exit 1; }; \
 	done
 	python3 dv/gate/run.py --build $(GATE_HOME) --flow $(FLOW_HOME) \
 	  $(foreach unit,$(GATE_UNITS),jbf_$(unit)=$(call gate_netlist,$(unit)))
