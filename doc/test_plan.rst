@@ -63,7 +63,21 @@ Test names are the directory and the name in its list, for example
        tx_curved
    * - Read lag and ring limits
      - ``tb``: lag_wide_mla, lag_linear_ends, corner_before_start,
-       corner_past_ring, aperture_entry; ``unit/delay`` delay_mla_reach
+       corner_past_ring, aperture_entry, lag_range_report (a line that does
+       not fit the ring raises the sticky bit, the interrupt and its own
+       trailer's flags), ring_newest_taps (weighted taps on ring indices R
+       and R + 1 of the read round); lag_linear_ends_30cm, lag_wide_mla_deep
+       (long runs); ``unit/delay`` delay_mla_reach, delay_lag_boundary,
+       delay_lag_range; ``unit/lag`` (10,000 random legal lines, the bound
+       against the exact delay excess of every weighted pair)
+   * - System offset calibration
+     - ``tb``: calibrate, calibrate_linear_* and calibrate_phased_* (0, +-20
+       and +-45 degrees, against the value the receive-front timing
+       predicts), calibrate_model_linear and calibrate_model_phased (the
+       procedure on the model alone)
+   * - Error budget of each scan, stage by stage
+     - ``tb``: bmode_budget; budget_sector, budget_curved, budget_plane,
+       budget_diverging, budget_wide_mla, budget_aperture_entry (long runs)
    * - Receive front: acquisition, slip, missing, lost, overflow, skew
      - ``tb``: fault_slip_late, fault_slip_early, fault_missing_1,
        fault_missing_3, fault_lost, fault_overflow, fault_skew_*,
@@ -74,8 +88,9 @@ Test names are the directory and the name in its list, for example
        pulse against the model), receive_stuck (a lane stuck on one index
        never rejoins), receive_recover (a recovered lane rejoins after the
        specified run);
-       ``unit/afe`` (37 tests against an independent model of the receive
-       front)
+       ``unit/afe`` (43 tests against a model of the receive front, overflow
+       bursts, stuck lanes and disagreeing indices among them) and
+       ``unit/afe_narrow`` (the same bench on two lanes of two channels)
    * - Resets of each domain alone, in mid-traffic, and an access in the first
        cycle after each
      - ``tb``: reset_core, reset_lane, reset_lane_0, reset_lane_7, regs_reset;
@@ -87,8 +102,8 @@ Test names are the directory and the name in its list, for example
      - ``tb``: ctl_trigger, ctl_pri_stretch, ctl_freeze, ctl_single_run,
        ctl_abort, ctl_abort_sweep, ctl_invalid; ``unit/seq``
    * - Registers and tables, accesses that meet the sequencer or the copy-back
-     - ``tb``: regs_access, ctl_table_access, calibrate (``SYS_OFFSET``
-       procedure); ``unit/regs``
+     - ``tb``: regs_access, ctl_table_access; ``unit/regs`` (regs_copyback
+       and regs_copyback_2 time the copy-back against its bound)
    * - Output stream: truncation, dropped lines, ready held low past the FIFO
      - ``tb``: stream_backpressure, stream_backpressure_long (long run);
        ``unit/out``
@@ -120,7 +135,7 @@ Test names are the directory and the name in its list, for example
        and 8, packets against the model); ``unit/post`` post_centre_*,
        post_accuracy_*, post_gain_*
    * - Sample path: every front-end sample enters the ring once and in order
-     - ``make formal`` (see ``dv/formal/README.rst``)
+     - ``make formal-ci`` (see ``dv/formal/README.rst``)
 
 Cover points
 ------------
