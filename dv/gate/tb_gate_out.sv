@@ -28,6 +28,7 @@ module tb_gate_out
   reg fire = 1'b0;
   reg saturated = 1'b0;
   reg [NumLanes-1:0] oow = '0;
+  reg lag_error = 1'b0;
   reg axis_tready = 1'b1;
 
   wire out_seq_line_done_q;
@@ -48,6 +49,7 @@ module tb_gate_out
       .post_out_sample_q   (sample),
       .afe_out_event_q     (afe_event),
       .echo_out_oow_q      (oow),
+      .delay_out_lag_error_q(lag_error),
       .post_out_saturated_q(saturated),
       .out_seq_line_done_q (out_seq_line_done_q),
       .out_regs_event_q    (out_regs_event_q),
@@ -155,9 +157,11 @@ module tb_gate_out
           sample.i = IqW'(k * 4099 + m * 257 + b * 31);
           sample.q = IqW'(-(k * 3001) + m * 113 - b * 7);
           saturated = (k * 13 + m) % 29 == 0;
+          lag_error = m == 1 && b == 0 && k % 5 == 2;
           @(negedge clk);
           sample = '0;
           saturated = 1'b0;
+          lag_error = 1'b0;
           repeat (TokenSpacing - 1) @(negedge clk);
         end
       end
