@@ -27,9 +27,10 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
 - Eight receive lanes of sixteen time-multiplexed channels on one fixed
   schedule with no stalls: a 16-cycle slot per frame, a 64-cycle round per
   output sample of every beam.
-- Per-lane asynchronous FIFOs with a two-way reset handshake, alignment by
-  frame index, slip, missing and lost-lane handling, channel map and
-  dead-element mask.
+- Per-lane asynchronous FIFOs with a two-way reset handshake and a count of
+  every refused frame, alignment by frame index, slip, missing and lost-lane
+  handling, a lost lane that rejoins only after a run of in-sequence frames,
+  channel map and dead-element mask.
 - Demodulation with DC removal, gain trim, NCO mixing and two SciPy-designed
   half-band decimators.
 - Echo ring of 256 complex samples per channel in 128 single-port 256x32
@@ -40,6 +41,10 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
   from the remainder), resynchronized at each line start from a shared
   pipelined square-root unit, and unbiased window positions in 1/512 of a
   baseband sample.
+- A read lag per line from upper and lower bounds on the delay excess of
+  every pair that can carry weight (F-number aperture, array ends, MLA beams,
+  transmit reach), with a sticky error, the interrupt and a trailer flag for
+  a line whose spread does not fit the ring.
 - Dynamic aperture from an F-number and a directivity limit, rectangular,
   Hann and Tukey windows, renormalization around dead and out-of-window
   elements.
@@ -49,11 +54,12 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
 - Post filter with decimation by 1, 2, 4 or 8, each output centred on its own
   baseband sample, and output gain.
 - Line packets with header and trailer, truncation and whole-line drop that
-  are always reported.
+  are always reported, and out-of-window flags on the line whose pairs missed.
 - Focused, plane-wave and diverging-wave transmit with per-element delays at
   one-cycle resolution and three-level pulse patterns on 128 pulser pairs.
 - APB4 registers with shadow scan registers, a shadowed 1,024-entry firing
-  list that swaps at a frame boundary, sticky errors and an interrupt.
+  list that swaps at a frame boundary with a copy-back of at most 264
+  cycles, sticky errors and an interrupt.
 
 The specification is doc/interface.rst, the test plan doc/test_plan.rst and
 the design review table doc/design_review.rst. The software header is
@@ -61,25 +67,29 @@ sw/jbf_regs.h.
 
 ## Running
 
-The tests need Verilator, slang, Yosys, SymbiYosys and Python 3 with NumPy
-and SciPy.
+The tests need Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with
+NumPy and SciPy. ccache is used when it is installed.
 
 ```
 make lint       # Verilator -Wall and slang on the full, two-lane and formal builds
 make elab       # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test       # unit and top-level tests, closing with "N passed, N failed"
-make coverage   # the same tests with coverage builds, against 90% of lines, branches and cover points
+make coverage   # make test COVERAGE=1, then the coverage against 90% of lines, branches and cover points
 make mutants    # the 30 deliberate test bugs of dv/mutants/table.rst against their tests
-make formal-ci  # the proofs that fit CI, and the simulation of every property
-make formal     # every proof of the sample path, about 45 minutes
+make formal-ci  # every proof of the sample path, and the simulation of every property
+make formal     # the same set as formal-ci
 make test-long  # long top-level runs outside CI (dv/tb/long*.txt)
 make synth      # ASAP7 synthesis of the full build, unit netlists stitched and timed whole
-make pnr        # ASAP7 layout of the two-lane build, unit by unit
+make pnr        # ASAP7 layout of the two-lane build, block by block (PNR_UNITS=seq for one)
+make gate       # unit netlists against their RTL in Icarus, from unknown flops
 ```
 
-CI runs `bash .ci/run`, which installs what it needs and calls
-`make lint elab formal-ci mutants coverage test`. The test command is
-`make test`.
+`JOBS=N` sets the cores of test, coverage and mutants, which otherwise use
+every core the process may run on. The test command is `make test`. CI runs
+`bash .ci/run`, which installs what it needs, starts `make formal-ci` in the
+background and runs `make lint`, `make elab`, `make mutants`,
+`make test COVERAGE=1` (the whole suite in coverage builds, with the same
+checks and known failures) and `make coverage-report`.
 
 ## Measured results
 
@@ -91,134 +101,177 @@ echo levels are those of doc/spec/beamform.rst, Accuracy.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1, top level, against the double-precision model (worst line) | 73.6 dB (points, one beam), 71.5 dB (points, four beams), 70.7 dB (speckle, four beams), 71.5 dB (TREADY 60%) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
+| Use case 1, top level, against the double-precision model (worst line) | 73.9 dB (points, one beam), 71.4 dB (points, four beams), 70.7 dB (speckle, four beams), 71.6 dB (short frame) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
-| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 69.7 dB on the worst line (25 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
-| Use case 2, phased array to +-45 degrees, four MLA beams | worst delay 1.23 fine units (0.0096 RF sample) over 5.5 million delays to 30 cm, every sample bit-exact; SNR 67.9 dB (depth 400), 69.4 dB (30 cm, before the demodulator was widened) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector`, `make test-long UNIT=tb TEST=usecase_sector_30cm` |
-| Use case 3, plane and diverging waves | worst delay 1.30 fine units; every pulser pin matches the transmit model; SNR 61.6 dB (plane), 63.4 dB (diverging) | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
-| Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back) | next frame | `make test UNIT=tb TEST=stream_swap` |
+| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 69.7 dB on the worst line (25 minutes, before the read-lag bound was changed) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 2, phased array to +-45 degrees, four MLA beams | worst delay 1.23 fine units (0.0096 RF sample), every sample bit-exact; SNR 67.8 dB (depth 400), 69.4 dB at 30 cm (earlier build) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector`, `make test-long UNIT=tb TEST=usecase_sector_30cm` |
+| Use case 3, plane and diverging waves | worst delay 1.30 fine units; every pulser pin matches the transmit model; SNR 62.4 dB (plane), 64.0 dB (diverging) | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
+| Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame) | next frame | `make test UNIT=tb TEST='stream_swap*'` |
+| Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
+| Read lag against the weighted aperture, 10,000 random legal lines | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 4,072 lines reported as not fitting, 2,997 of which lose pairs | no weighted pair lost unreported | `make test UNIT=lag` |
+| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends and lag_wide_mla; weighted taps on ring indices R (170 pairs) and R + 1 (3 pairs) bit-exact and checked by the retire checker | no pair lost | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps` |
+| System offset calibration at 0, +-20 and +-45 degrees, linear and phased | calibrated minus predicted -11 to +38 fine units | 51.2 fine units | `make test UNIT=tb TEST='calibrate*'` |
 | Worst delay error against exact geometry, unit sweeps | 0.018 RF sample from range zero, 0.016 from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees and 30 cm | 1/16 RF sample | `make test UNIT=delay` |
 | Beamforming sum against its double-precision model | 80.3 dB on point targets, 78.9 dB on speckle (84.5 and 81.6 dB with every element live) | 70 dB | `make test UNIT=sum` |
 | Demodulator response, 1 to 10 MHz | passband within 0.0030 dB, rejection at least 74.0 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 192.03, 96.01, 48.00 and 24.00 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
-| Coverage of the RTL over the whole suite | 98.4% of lines, 97.8% of branches, 46 of 46 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
-| Mutants (deliberate test bugs) | 28 caught by their unit tests, M23 proved equivalent by eqy, M17 waived (known issue 22) | every one caught, at most two waived | `make mutants` |
-| Sample path: FIFO (depth 4, both clock domains) | proved, unbounded (abc pdr) | proof | `make formal-ci` |
-| Sample path: frames through the receive front | proved, unbounded (abc pdr, 22 minutes) | proof | `make formal` |
-| Sample path: ring writes land once, in place, and reads return them, no macro read and written at once | proved to 52 cycles (abc bmc3) at pair latencies 3 (in CI) and 9 | proof | `make formal-ci`, `make formal` |
-| CI run | passed in 37 minutes on 8 cores with an empty HOME: lint and elaboration 2 minutes, the CI proofs and the mutants 19, coverage 11, tests 6; 223 tests pass and 8 listed failures fail as expected | half an hour | `bash .ci/run` |
+| Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a recovering lane rejoins at the model's release | every refused frame counted | `make test UNIT=tb TEST='receive_*'` |
+| Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
+| Coverage of the RTL over the whole suite | 98.5% of lines, 97.6% of branches, 51 of 51 cover points (checker modules not counted, no exclusions; the delay and sqrt unit runs are not counted, see known issues) | 90% | `make coverage` |
+| Mutants (deliberate test bugs) | 29 caught by their unit tests, M23 proved equivalent by eqy, none waived | every one caught, at most two waived | `make mutants` |
+| Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
+| Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
+| Sample path: ring writes land once, in place, and reads return them, no macro read and written at once | proved unbounded (k-induction) on a ring narrowed to 8 samples and a 4-bit index, past every wrap, at pair latencies 3, 9 and 36; demodulator write timing proved unbounded | proof | `make formal-ci` |
+| CI run on two cores | passed in 43 minutes (79 minutes of processor time) on a clean clone with an empty HOME, under `taskset -c 0,1` with other runs held to the other six cores; 267 tests pass and 19 listed failures fail as expected, 29 mutants caught and one proved equivalent, every proof passes | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on eight cores | passed in 46 minutes on an earlier commit, before this build's new tests, on a machine at load 15 to 38 | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0-7 bash .ci/run` |
 
-Synthesis of the full build (8 lanes, 16 channels, 4 beams) by `make synth`:
-each unit is synthesized to its own netlist, three at a time, the netlists
-are stitched under jbf_top, and OpenSTA times the whole netlist with the one
-SDC, setup at the slow corner (WC) and hold at the fast corner (BC), with
-ideal clocks before placement. The run took 49 minutes on a loaded 8-core
-machine. The figures below are from the RTL before the demodulator's extra
-fraction bit (known issue 12) and the last receive-front fixes.
+## Synthesis
+
+`make synth` synthesizes each unit of the full build (8 lanes, 16 channels, 4
+beams) to its own netlist, three at a time, stitches the netlists under
+jbf_top, and times the whole netlist in OpenSTA with the one SDC, setup at the
+slow corner (WC) and hold at the fast corner (BC), with ideal clocks before
+placement. The run below took 29 minutes on six cores shared with other runs.
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
-| Storage held in flops | 319,018 bits, no latches | reported |
-| Cells and area | 2,313,464 cells, 358,391 um^2 | reported |
-| Worst setup, clk at 600 MHz (WC) | +225.8 ps, from `apb_paddr` to the shadow pattern registers in jbf_regs | no negative slack |
-| Worst setup, frame clocks at 37.5 MHz (WC) | +1,414 ps, the reset crossing inside each front-end FIFO | no negative slack |
+| Storage held in flops | 329,742 bits, no latches | reported |
+| Cells and area | 2,376,718 cells, 367,202 um^2 | reported |
+| Worst setup, clk at 600 MHz (WC) | +213.2 ps, from `apb_paddr` to the shadow pattern registers in jbf_regs | no negative slack |
+| Worst setup, frame clocks at 37.5 MHz (WC) | +1,382 ps, the reset crossing inside each front-end FIFO | no negative slack |
 | Worst hold (BC) | +20.9 ps, echo read address to the macro | no negative slack |
 | Failing endpoints | none, setup or hold | none |
+| Demodulator filter multipliers (17 x 15), one-lane synthesis at WC | +635.4 ps (HB2), +757.3 ps (HB1), +658.9 ps (gain trim), +640.8 ps (mixer) | no negative slack |
 
 | Unit | Cells | Area (um^2) | Flop bits | Macro bits |
 | --- | --- | --- | --- | --- |
-| jbf_demod | 516,360 | 86,609 | 134,822 | 0 |
+| jbf_demod | 533,580 | 90,442 | 143,094 | 0 |
 | jbf_sum | 532,021 | 59,971 | 19,607 | 0 |
+| jbf_delay | 460,057 | 59,067 | 55,891 | 0 |
 | jbf_echo | 88,258 | 55,717 | 13,073 | 1,048,576 |
-| jbf_delay | 419,298 | 54,492 | 53,613 | 0 |
 | jbf_apod | 281,961 | 34,566 | 27,174 | 0 |
-| jbf_tx | 168,937 | 19,794 | 12,452 | 0 |
-| jbf_regs | 95,231 | 16,023 | 18,996 | 65,536 |
-| jbf_post | 111,329 | 15,752 | 18,690 | 0 |
-| jbf_afe | 84,451 | 13,228 | 17,703 | 0 |
-| jbf_out | 11,747 | 1,766 | 2,461 | 0 |
-| jbf_seq | 3,862 | 471 | 423 | 0 |
+| jbf_tx | 168,882 | 19,922 | 12,452 | 0 |
+| jbf_post | 115,034 | 16,079 | 18,690 | 0 |
+| jbf_regs | 95,916 | 16,078 | 18,998 | 65,536 |
+| jbf_afe | 84,864 | 13,065 | 17,797 | 0 |
+| jbf_out | 11,836 | 1,766 | 2,475 | 0 |
+| jbf_seq | 4,300 | 528 | 487 | 0 |
+
+The demodulator multiplier figures come from
+`make synth SYNTH_UNIT=jbf_demod JBF_LANES=1`.
+
+## Layout and gate level
+
+`make pnr` lays out the two-lane build block by block with the stock flow,
+one config.mk and one SDC: the shared units whole and the per-lane units as
+one-lane slices. `syn/pnr_report.py` reads every block's reports and fails on
+a missing one. Assembling the top level from block abstracts is not set up.
+No block has been completed yet (known issues).
+
+| Block | Stage reached | Worst setup at that stage | Area, utilization | Wall time |
+| --- | --- | --- | --- | --- |
+| jbf_seq | global route; detailed route stopped at 13.3 GB, 20% of the first pass, 0 violations so far | +1.2 ps | 870 um^2, 1% | 50 minutes |
+| jbf_out | global route; detailed route stopped at 16.7 GB, 20% of the first pass, 0 violations so far | +210.7 ps | 2,329 um^2, 4% | 69 minutes |
+| jbf_afe | floorplan; pin placement failed, 10,120 pins need 972 um of perimeter and the die has 378 um | | | 12 minutes |
+
+`make gate` synthesizes jbf_regs, jbf_seq, jbf_out and jbf_afe of the
+two-lane build and simulates each netlist beside its RTL in Icarus, with the
+ASAP7 cell models and every flop starting unknown, comparing every output
+that the RTL drives to a known value.
+
+| Bench | Cycles compared | Differences from the RTL | Unknown outputs after reset |
+| --- | --- | --- | --- |
+| jbf_seq netlist | 4,794, 10 fires | 0 | none |
+| jbf_regs and jbf_seq netlists together | 4,794, 10 fires | 0 | none |
+| jbf_out netlist | 13,168, 24 packets | 0 | none |
+| jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
+
+The jbf_out row comes from its bench run alone (`dv/gate/run.py --bench out`)
+after the bench was given the lag-range input; the other rows come from one
+`make gate` run. These benches compare each netlist with its own RTL. The top-level test of the
+synthesized whole design has not been run.
 
 ## Known issues
 
 Each line is one open item, with its reason. Failing tests listed here are
 also in dv/known_failures.txt, so they run in CI without failing it.
 
-1. `tb/usecase_sector` reaches 67.9 dB against the double-precision model,
-   below 70 dB, and its steered calibration line gives a `SYS_OFFSET` of 574
-   against the 656 that the receive-front timing predicts. Every delay is
-   within bound and every sample bit-exact. The cause is not found yet.
-2. Plane and diverging firings reach 61.6 and 63.4 dB (`tb/usecase_plane`,
-   `tb/usecase_diverging`; 62.1 and 63.7 dB over 16 angles in the long runs),
-   below 70 dB. The error budget was measured for use case 1 only.
-3. `tb/lag_wide_mla` (58.5 dB) and `tb/aperture_entry` (63.5 dB) are below
-   70 dB with every sample bit-exact and no pair lost. Not analysed yet.
-4. The read lag takes the whole array's extent from the line's origin, so
-   off-centre lines at shallow depth read near elements more than 255 rounds
-   late and lose weighted pairs (`tb/usecase_curved`, `tb/lag_linear_ends`,
-   and the long runs `lag_linear_ends_30cm` and `lag_wide_mla_deep`). The
-   specification's limits rule these scans out, although the requirements
-   call for curved arrays and steering to +-45 degrees. An aperture-aware
-   bound is needed.
-5. `tb/random_window_tukey` fails in the testbench: it expects a trailer's
-   out-of-window flag from the line's own pairs only, while the specification
-   also marks a line fired right behind a line whose last pairs were out of
-   window. The samples are bit-exact.
-6. The short use-case-1 tests pass with little margin (70.7 dB on speckle). The largest
-   remaining terms are the delay and phase geometry and the 16-bit output
-   rounding, and the demodulator term falls with the echo level.
-7. The 64-line frame of use case 1 (`bmode_frame64`, a long run of 25
-   minutes) reaches 69.7 dB on its worst line, 0.3 dB short of 70 dB, with
-   every sample bit-exact. Its shorter CI version, `bmode_frame_short`,
-   passes at 71.5 dB.
-8. The synthesis figures above come from the RTL before the demodulator's
-   extra fraction bit and the last receive-front fixes. `make synth` takes
-   about 50 minutes and was not run again.
-9. `make pnr` has not completed a unit. jbf_seq of the two-lane build
-   finished global placement in 55 minutes and was stopped. The small units
-   of the two-lane build are bound by their pins, and only seq and out have a
-   die sized for them.
-10. The gate-level test of the synthesized netlist in Icarus has not been run.
-11. Storage held in flops is far above the plan's estimate of about 90 kbit,
-    mostly the demodulator's filter histories (about 143 kbit, 89% of which
-    the specified filters need) and the pair state of jbf_delay (about
-    56 kbit).
-12. After the demodulator was widened by one fraction bit, its filter
-    multipliers are 17 x 15 bits (one operand past the 16 x 16 rule). Their
-    timing at 600 MHz has not been measured.
-13. The FIFO is proved at a depth of 4 only (8 and 16 did not converge), the
-    ring proof is bounded at 52 cycles and reaches no index wrap, and the
-    unbounded front proof (22 minutes) and the late ring runs are in
-    `make formal` only, not in CI. The FIFO's overflow pulse can merge two
-    overflows that arrive close together.
-14. No top-level test places a weighted tap on the newest ring indices (R
-    and R + 1 of the read round); only the unit echo tests reach them.
-15. The receive-front text leaves some points open: whether the acquisition
-    timeout count restarts when the search returns to the wait, whether the
-    search rules apply in the timeout cycle, what a left-out lane keeps in its
-    FIFO before the match, what REACQUIRE does in the cycle after it during a
-    wait or search, and the write count of a channel whose last index before
-    a re-acquisition was 65,535. The model's choices agree with the design
-    in every test run.
-16. The unit receive-front bench has no scenario with disagreeing frame
-    indices, so the search timeout is tested at the top level only, and the
-    two-channel unit runs (dv/unit/afe/run.sh) are not in CI.
-17. A lane stuck on one frame index rejoins for one slot every 256 frames and
-    then raises LOST again, as the specification states.
-18. The random-configuration tests use weak echoes (peaks of 100 to 2,600),
-    no seed truncates a packet, and their scoreboard finds round 0 by trying
-    nine alignments on the first line.
-19. Two identical firings giving identical output, and two swap requests in
-    one frame, are tested at unit level only.
-20. The duration of the firing-table copy-back is not specified (about 260
-    cycles are observed).
-21. rtl/jbf_tx_prep.sv (685 lines without comments and blank lines),
-    jbf_delay.sv (643), jbf_delay_setup.sv (618) and jbf_delay_beam.sv (607)
-    are at or past the guide of about 600 lines and are not split.
-22. Mutant M17 survives and is waived (dv/mutants/waivers.txt): it moves the
-    read-lag bound by one fine unit, which the unit sweeps do not expose.
-23. CI takes about 37 minutes on 8 cores, past the aim of half an hour,
-    mostly the mutants (each rebuilds its unit) and the coverage builds. On
-    a 2-core machine it would take far longer.
+1. Steered scans miss 70 dB against the double-precision model with every
+   sample bit-exact: `tb/usecase_sector` 67.8 dB, `tb/usecase_plane`
+   62.4 dB, `tb/usecase_diverging` 64.0 dB and `tb/aperture_entry` 64.8 dB.
+   The error budgets put the cause in the delay error shared by the
+   aperture: the point-rounding correction is projected on the beam
+   direction rather than on the direction from the aperture centre to the
+   point (design review row 27). The RTL is not changed yet.
+2. The scan budgets (`make test-long UNIT=tb TEST='budget_*'`) miss 70 dB in
+   the bit-exact model: sector 67.0 and 67.8 dB (points and speckle), plane
+   61.5 and 61.3, diverging 62.2 and 61.1, wide MLA 59.9 and 67.0, aperture
+   entry 67.8 (speckle), curved 68.1 and 69.3.
+3. `tb/usecase_curved` (58.1 dB), `tb/lag_linear_ends` (43.7 dB) and
+   `tb/lag_wide_mla` (59.3 dB) lose no weighted pair and are bit-exact, but
+   miss 70 dB. The long run `lag_linear_ends_30cm` reaches 61.3 dB. Only
+   lag_wide_mla is analysed (output rounding and the demodulator on the weak
+   outer beams).
+4. The use-case tests set the output gain from the calibration peak, so the
+   16-bit output rounding alone costs them 63 to 70 dB on some beams.
+5. Four MLA beams at spacing 255 with a 150 mm focus to 30 cm do not fit the
+   ring and are reported (`lag_wide_mla_deep`, a long run: 1,456 pairs lost,
+   60.4 dB), as the specification states, although the requirements call
+   for four MLA beams at 30 cm. The bound leaves out the directivity limit
+   and the line's last depth and counts a curved array's arc depth in both
+   bounds, so it reports more lines than strictly needed (4,072 of 10,000
+   random lines, of which 2,997 lose pairs).
+6. A read lag held at its limit of 4,095 rounds by a large `SYS_OFFSET`
+   loses pairs without a lag-range report (113 pairs in
+   `tb/ring_newest_taps`). The specification is silent on this case.
+7. 11 of the 12 random-configuration tests miss 70 dB (18.5 to 64.3 dB) with
+   every sample bit-exact. Two saturate because the testbench sets the
+   output gain from a model-only frame that underestimates the peak, three
+   are limited by the 16-bit output rounding at the chosen gain, and the
+   rest are not analysed. The testbench's `jbf::beam_geometry`, which places
+   their scatterers, multiplies a signed by an unsigned value, which gives
+   wrong angles for negative MLA offsets on phased and curved arrays.
+8. `tb/calibrate_model_phased` fails: the power-centroid estimator takes in a
+   second lobe at +-20 degrees on the 2.5 MHz phased probe, in the model
+   alone. The steered calibration tests through jbf_top pass.
+9. The 64-line frame of use case 1 (`bmode_frame64`, a long run of 25
+   minutes) reached 69.7 dB on its worst line, 0.3 dB short of 70 dB, with
+   every sample bit-exact. It was not run again on this build. Its shorter
+   CI version, `bmode_frame_short`, passes at 71.6 dB.
+10. The synthesis figures are before placement, with ideal clocks. No
+    top-level test has been run on the synthesized whole design.
+11. `make pnr` has not completed a block. Detailed routing of jbf_seq and
+    jbf_out on their 260 um dies needed more than 13 GB by 20% of the first
+    pass and was stopped, jbf_afe needs a die sized by its 10,120 pins, and
+    jbf_regs, jbf_post, jbf_tx and the five lane slices were not started.
+    The pin-bound units take the whole configuration bus as ports.
+12. `dv/tb/tb_afe_link.cpp` repeats most of `dv/unit/afe/afe_model.cpp`.
+    The top level and the unit bench each keep their own receive-front model,
+    and the two were updated separately to the same text.
+13. Storage held in flops (327 kbit) is far above the plan's estimate of
+    about 90 kbit, mostly the demodulator's filter histories and the pair
+    state of jbf_delay.
+14. The ring is proved on a narrowed ring (8 samples, 4-bit index), not at
+    full width. The FIFO's overflow count is proved only while the core
+    clock is at least as fast as the frame clock, and no proof checks that a
+    tap that should be held is flagged as held.
+15. A lost lane stuck on one frame index never rejoins, but its FIFO still
+    refuses frames at each index wrap while heads wait, which sets
+    `LANE_ERR.OVERFLOW` and `ERR.LANE` and marks later lines. The Rejoin text
+    says such a lane marks no line, while the steady-state text makes every
+    overflow a line-marking event. The specification contradicts itself.
+16. The latency of a swap requested while the sequencer is idle is not
+    specified (4 cycles observed).
+17. The lost-lane rejoin run has no concurrent assertion; only the unit
+    model checks it.
+18. The unit out bench gives out-of-window events only to the older of two
+    open lines, never to the younger.
+19. rtl/jbf_delay.sv has 625 lines of logic, past the guide of about 600.
+20. The delay and sqrt unit testbenches do not call `final()`, so their runs
+    write no coverage counts and are left out of the coverage figure.
+    `make coverage` names them in a warning.
+21. The eight-core CI figure was measured on an earlier commit on a loaded
+    machine, before this build's new tests. The two-core figure is of this
+    build.
