@@ -124,7 +124,7 @@ echo levels are those of doc/spec/beamform.rst, Accuracy.
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them, no macro read and written at once | proved unbounded (k-induction) on a ring narrowed to 8 samples and a 4-bit index, past every wrap, at pair latencies 3, 9 and 36; demodulator write timing proved unbounded | proof | `make formal-ci` |
 | CI run on two cores | passed in 43 minutes (79 minutes of processor time) on a clean clone with an empty HOME, under `taskset -c 0,1` with other runs held to the other six cores; 267 tests pass and 19 listed failures fail as expected, 29 mutants caught and one proved equivalent, every proof passes | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
-| CI run on eight cores | passed in 46 minutes on an earlier commit, before this build's new tests, on a machine at load 15 to 38 | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0-7 bash .ci/run` |
+| CI run on eight cores | passed in 14 minutes (87 minutes of processor time) on a clean clone with an empty HOME, on an otherwise idle machine, with the same results | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0-7 bash .ci/run` |
 
 ## Synthesis
 
@@ -272,6 +272,3 @@ also in dv/known_failures.txt, so they run in CI without failing it.
 20. The delay and sqrt unit testbenches do not call `final()`, so their runs
     write no coverage counts and are left out of the coverage figure.
     `make coverage` names them in a warning.
-21. The eight-core CI figure was measured on an earlier commit on a loaded
-    machine, before this build's new tests. The two-core figure is of this
-    build.
