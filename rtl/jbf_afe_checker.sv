@@ -20,8 +20,15 @@ module jbf_afe_checker
     input logic                          run_q,
     input logic                          match,
     input logic                          acq_start,
-    input logic        [FrameIndexW-1:0] expected_q
+    input logic                          idle_q,
+    input logic        [FrameIndexW-1:0] expected_q,
+    input logic        [      Lanes-1:0] lane_ctl_acq,
+    input logic        [      Lanes-1:0] lane_ctl_up
 );
+
+  // In-sequence releases a lost lane drops before it rejoins
+  localparam int unsigned RejoinRun = 3;
+  localparam int unsigned RunW = $clog2(RejoinRun + 1);
 
   logic slot_start;
   logic [NumLanes-1:0] lane_events;
@@ -146,6 +153,62 @@ module jbf_afe_checker
 
   a_match_not_running :
   assert property (@(posedge clk) disable iff (!rst_n) match |-> !run_q);
+
+  // Rejoin of a lost lane. The run is counted again here from the heads that
+  // the lane's FIFO showed at each release, so a lane that comes up without
+  // the run fails even when its own counter agrees with it.
+  for (genvar lane = 0; lane < int'(Lanes); lane++) begin : g_rejoin
+    logic            head_valid;
+    logic            head_pop;
+    logic            head_fifo_up;
+    logic            head_expected;
+    logic [RunW-1:0] run_count_q;
+    logic            ready_q;
+    logic            lane_down_q;
+    logic            rejoin;
+
+    assign head_valid = jbf_afe.g_lane[lane].u_lane.fifo_valid;
+    assign head_pop = jbf_afe.g_lane[lane].u_lane.fifo_pop;
+    assign head_fifo_up = jbf_afe.g_lane[lane].u_lane.fifo_up;
+    assign head_expected = head_valid && (jbf_afe.g_lane[lane].u_lane.fifo_head.index == expected_q);
+
+    // Count releases that find the expected head, restarting on any other head or a drop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_count_q <= '0;
+      end else if (lane_ctl_up[lane] || lane_ctl_acq[lane] || acq_start || !head_fifo_up) begin
+        run_count_q <= '0;
+      end else if (decide_q) begin
+        if (!head_expected) begin
+          run_count_q <= '0;
+        end else if (run_count_q != RunW'(RejoinRun)) begin
+          run_count_q <= run_count_q + RunW'(1);
+        end
+      end else if (head_pop) begin
+        run_count_q <= '0;
+      end
+    end
+
+    // Note a release that may bring the lane back, and whether the lane was lost
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_q     <= 1'b0;
+        lane_down_q <= 1'b0;
+      end else begin
+        ready_q <= decide_q && idle_q && head_expected && (run_count_q == RunW'(RejoinRun)) &&
+            !lane_ctl_up[lane] && !lane_ctl_acq[lane] && !acq_start;
+        lane_down_q <= !lane_ctl_up[lane] && !lane_ctl_acq[lane];
+      end
+    end
+
+    assign rejoin = lane_ctl_up[lane] && lane_down_q;
+
+    a_rejoin_after_run :
+    assert property (@(posedge clk) disable iff (!rst_n) rejoin |-> ready_q);
+
+    c_rejoin :
+    cover property (@(posedge clk) disable iff (!rst_n) rejoin);
+  end
 
   // Events seen
   c_slip :
