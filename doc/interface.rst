@@ -312,9 +312,10 @@ Rejoin
   delivers the rejoining frame.
 
   A frame that arrives while the FIFO is full is discarded and raises
-  ``LANE_ERR.OVERFLOW`` on every enabled lane, up or not. With two frames of
-  skew between front ends, plus any phase difference of less than a frame, no
-  frame is refused.
+  ``LANE_ERR.OVERFLOW`` on every enabled lane, up or not, also during an
+  acquisition (see the acquisition steps below). Once the cadence runs, with
+  two frames of skew between front ends plus any phase difference of less
+  than a frame, no frame is refused.
 
   Every ``SLIP``, ``MISSING`` and ``LOST`` event marks the line in flight
   (the trailer's lane-event flag), and so does an overflow of a lane that is
@@ -489,13 +490,26 @@ Timing of the receive front
      timeout cycle itself the search rules still apply to the drops (a head
      behind T is dropped), but T does not move, and a match in that cycle
      takes precedence over the timeout. The time of 4C + 16 cycles covers
-     two frames of skew between front ends with margin, and a lane that
-     holds its head at T keeps at most seven frames (fourteen with C = 2)
-     meanwhile, so no frame is refused.
+     two frames of skew between front ends with margin.
   #. Left-out lanes. Up to and including the match cycle, a lane that has
      been left out drops its head in every cycle, so its FIFO keeps no frame
      for longer than a cycle. From the next cycle it follows the rules of a
      lost lane and keeps a head from d = 0 to 8.
+
+  A FIFO can refuse a frame during an acquisition. A lane that holds its head
+  at T, or more than 8 frames ahead of it, keeps every frame it receives
+  during a search of up to 4C + 16 cycles. The drops that
+  follow in the next wait, or when the lane is left out, reach the write side
+  only two frame clock edges later (see the timing table), so the next frame
+  can find the FIFO full. Such a frame is refused like any other. It gives
+  its own ``event.overflow`` pulse and sets ``LANE_ERR.OVERFLOW`` for the
+  lane and ``ERR.LANE``, and it raises ``irq`` if ``IRQ_EN.LANE`` is set.
+  Whether it marks a line follows the ``event.mark`` rule, which needs the
+  lane's ``lane_up`` bit high in the cycle before the pulse. Every
+  ``lane_up`` bit is low during an acquisition until the first sample of
+  round 0 (from cycle n+4 after a ``REACQUIRE`` in cycle n), so an overflow
+  pulse from cycle n+5 up to and including that sample marks no line. A
+  refusal neither leaves a lane out nor loses it.
 
 
 .. include:: spec/demod.rst

@@ -697,8 +697,23 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     if (tb.lane_up_rise[wrong] < 300 * kSlotCycles) {
       return std::string("the disagreeing lane came up before its index agreed");
     }
-    if (total(tb.seen_lost) + total(tb.seen_overflow) != 0) {
-      return std::string("unexpected lost lane or overflow");
+    if (total(tb.seen_lost) != 0) return std::string("unexpected lost lane");
+
+    // Compare refused frames with the model, each one counted and marking no line
+    const Stats &s = tb.model.stats;
+    for (int i = 0; i < kLanes; i++) {
+      if (s.refused[i] == 0 && tb.seen_overflow[i] == 0) continue;
+      printf("[afe] lane %d: %d frames refused during the acquisition, %d overflow pulses, %d marks\n",
+             i, s.refused[i], tb.seen_overflow[i], tb.seen_mark[i]);
+      if (tb.seen_overflow[i] != s.refused[i]) {
+        return std::string("overflow pulses differ from the frames the model refused");
+      }
+      if (s.overflow_down[i] != s.refused[i] || tb.seen_mark[i] != 0) {
+        return std::string("a frame refused during the acquisition marked a line");
+      }
+      if (tb.overflow_cycle[i] > tb.last_acquired_cycle) {
+        return std::string("a frame refused after the acquisition");
+      }
     }
     return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
   };
