@@ -97,6 +97,10 @@ struct Profile {
   int ready_mode = 0;  // 0 always, 1 random, 2 long stalls, 3 two beats per line
   bool race = false;
   bool reset_mid = false;
+  // Largest lead of a fire over the close of the line before it
+  int overlap = 60;
+  bool oow_only = false;
+  bool split = false;  // both lines of an open pair must get out-of-window events
 };
 
 Profile profile_for(const std::string& test) {
@@ -143,6 +147,14 @@ Profile profile_for(const std::string& test) {
     p.ready_mode = 3;
     p.dense = true;
     p.race = true;
+  } else if (test == "oow_split") {
+    // A line fires up to 1,500 cycles before the previous one closes, so out-of-window events
+    // fall in both halves of the 512-cycle split
+    p.lines = 60;
+    p.overlap = 1500;
+    p.oow_only = true;
+    p.split = true;
+    p.sat_percent = 0;
   } else if (test == "mixed") {
     p.lines = 300;
     p.max_depth = 100;
@@ -208,7 +220,10 @@ class Bench {
         earliest_fire = std::max(earliest_fire, orphan + 4);
         prev_close = orphan;
       }
-      uint64_t fire = prev_close > 60 ? prev_close - static_cast<uint64_t>(uniform(0, 60)) : 1;
+      uint64_t fire = 1;
+      if (prev_close > static_cast<uint64_t>(p_.overlap)) {
+        fire = prev_close - static_cast<uint64_t>(uniform(0, p_.overlap));
+      }
       fire = std::max(fire, earliest_fire);
       if (final_line) {
         // Let the stream drain so that the last header reports every drop
@@ -272,6 +287,18 @@ class Bench {
     }
     end_ = prev_close + 3000;
 
+    // Put single out-of-window events where two lines are open, so that each flag shows where
+    // its event went
+    for (size_t k = 1; k < lines_.size() && p_.oow_only; k++) {
+      const uint64_t from = lines_[k].fire + 3;
+      const uint64_t to = lines_[k - 1].close;
+      if (to < from + 8 || uniform(0, 99) >= 70) continue;
+      Event ev;
+      ev.oow = true;
+      ev.oow_lane = uniform(0, 7);
+      events_[from + static_cast<uint64_t>(uniform(0, static_cast<int>(to - from - 4)))] = ev;
+    }
+
     // Sparse events, and the flag windows they imply
     for (uint64_t c = 1; c < end_ && p_.event_per_mille > 0; c++) {
       if (uniform(0, 999) >= p_.event_per_mille) continue;
@@ -291,6 +318,7 @@ class Bench {
       events_[c] = ev;
     }
     for (Line& line : lines_) {
+      bool oow_inside = false;
       for (const auto& [c, ev] : events_) {
         Flag* flag = nullptr;
         if (ev.lane_kind >= 1 && ev.lane_kind <= 4) flag = &line.lane;
@@ -299,6 +327,7 @@ class Bench {
         if (ev.lag) flag = &line.lag;
         const bool inside = c >= line.fire + 1 && c + 1 <= line.close;
         if (ev.lane_kind == 6 && inside) ++line.unmarked;
+        if (ev.oow && inside) oow_inside = true;
         if (flag == nullptr) continue;
         const bool outside = c + 1 < line.fire || c > line.close + 5;
         if (ev.lag && inside) {
@@ -350,6 +379,7 @@ class Bench {
         if (inside && *flag != Flag::kEither) *flag = Flag::kSet;
         if (!inside && !outside) *flag = Flag::kEither;
       }
+      if (oow_inside && line.oow == Flag::kClear) ++passed_over_;
     }
 
     for (const Line& line : lines_)
@@ -612,7 +642,13 @@ class Bench {
     std::printf("tb_out: %d lines open during an overflow of a lane that is down and no marking "
                 "event\n",
                 quiet_overflow_lines_);
-    if (p_.event_per_mille >= 4) {
+    std::printf("tb_out: %d lines open during an out-of-window event that went to the other line\n",
+                passed_over_);
+    if (p_.split) {
+      check(split_older_ > 0 && split_younger_ > 0 && passed_over_ > 0,
+            "out-of-window events did not reach both the older and the younger open line");
+    }
+    if (p_.event_per_mille >= 4 && !p_.oow_only) {
       check(quiet_overflow_lines_ > 0, "no line saw only an overflow of a lane that is down");
     }
     std::printf("tb_out: %d packets, %d truncated, %d dropped whole, %d orphan aborts\n",
@@ -629,6 +665,7 @@ class Bench {
   int split_older_ = 0;
   int split_younger_ = 0;
   int quiet_overflow_lines_ = 0;
+  int passed_over_ = 0;
   uint64_t reset_at_ = 0;
   uint64_t calm_from_ = 0;
   std::set<uint64_t> race_ready_;
