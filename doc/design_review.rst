@@ -271,3 +271,42 @@ Findings in verification
        build)
      - ``make pnr``; every unit and top-level test unchanged
 
+   * - 32
+     - In the search-timeout scenario a lane whose head the search held (at
+       T, or more than 8 frames ahead of it) refused a frame during the
+       acquisition on some seeds, on the lane that disagreed and on two-lane
+       seeds also on the lane that agreed. The specification said that no
+       frame is refused and did not say what such a refusal raises
+     - minor
+     - The specification allows a refusal during an acquisition and treats it
+       like any other: ``event.overflow``, ``LANE_ERR.OVERFLOW``,
+       ``ERR.LANE`` and the interrupt, and no line marked while ``lane_up``
+       is low. Design and model already behaved so
+     - ``unit/afe`` afe_search_timeout_5, _11, _15, _17 and _26; ``unit/afe_narrow`` afe_narrow_search_timeout_12, _13, _16, _20 to _23 and _27 (each overflow pulse against the model's refused frames, none marked)
+   * - 33
+     - The rejoin run of a lost lane was checked only against the unit model
+       and had no concurrent assertion
+     - minor
+     - ``jbf_afe_checker`` counts the run again from the FIFO head at each
+       release and asserts that a lost lane comes up only at a release with
+       the expected head, ``seq_afe_idle_q`` high and three in-sequence
+       releases before it
+     - every ``unit/afe``, ``unit/afe_narrow`` and top-level test; a copy of the RTL with the run test removed from the rejoin condition fails afe_lost_1 and _2, afe_fe_reset_1 and _2 and afe_stuck_1 and _2 on the assertion
+   * - 34
+     - The latency of a swap requested while the scan is idle was given as
+       "at once", and four cycles were seen
+     - minor
+     - The specification numbers the cycles from the write's completion: the
+       swap is applied in cycle 3, a read set up in cycle 4 shows
+       ``SWAP_PENDING`` low and ``COPY_BUSY`` high, and the copy-back ends
+       after cycle 261
+     - ``tb`` stream_swap_idle
+   * - 35
+     - No out-of-window event reached the younger of two open lines in the
+       ``jbf_out`` bench, so a fault that never marked the younger line
+       passed every ``unit/out`` test
+     - minor
+     - The bench fires lines up to 1,500 cycles before the previous one
+       closes and places single events where two lines are open. The design
+       follows the specification
+     - ``unit/out`` out_oow_split_1, out_oow_split_2 (a copy of ``jbf_out`` that never marks the younger line fails both)

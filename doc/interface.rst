@@ -498,18 +498,18 @@ Timing of the receive front
 
   A FIFO can refuse a frame during an acquisition. A lane that holds its head
   at T, or more than 8 frames ahead of it, keeps every frame it receives
-  during a search of up to 4C + 16 cycles. The drops that
-  follow in the next wait, or when the lane is left out, reach the write side
-  only two frame clock edges later (see the timing table), so the next frame
-  can find the FIFO full. Such a frame is refused like any other. It gives
-  its own ``event.overflow`` pulse and sets ``LANE_ERR.OVERFLOW`` for the
-  lane and ``ERR.LANE``, and it raises ``irq`` if ``IRQ_EN.LANE`` is set.
-  Whether it marks a line follows the ``event.mark`` rule, which needs the
-  lane's ``lane_up`` bit high in the cycle before the pulse. Every
-  ``lane_up`` bit is low during an acquisition until the first sample of
-  round 0 (from cycle n+4 after a ``REACQUIRE`` in cycle n), so an overflow
-  pulse from cycle n+5 up to and including that sample marks no line. A
-  refusal neither leaves a lane out nor loses it.
+  during a search of up to 4C + 16 cycles. The drops that follow in the next
+  wait, or when the lane is left out, reach the write side only two frame
+  clock edges later (see the timing table), so the next frame can find the
+  FIFO full. Such a frame is refused like any other. It gives its own
+  ``event.overflow`` pulse and sets ``LANE_ERR.OVERFLOW`` for the lane and
+  ``ERR.LANE``, and it raises ``irq`` if the ``LANE`` bit of ``IRQ_EN`` is
+  set. Whether it marks a line follows the ``event.mark`` rule, which needs
+  the lane's ``lane_up`` bit high in the cycle before the pulse. Every
+  ``lane_up`` bit is low during an acquisition until the first sample of round
+  0 (from cycle n+4 after a ``REACQUIRE`` in cycle n), so an overflow pulse
+  from cycle n+5 up to and including that sample marks no line. A refusal
+  neither leaves a lane out nor loses it.
 
 
 .. include:: spec/demod.rst

@@ -55,7 +55,10 @@ Test names are the directory and the name in its list, for example
      - ``tb``: usecase_plane, usecase_diverging, stream_swap, stream_swap_twice,
        stream_swap_twice_gap (two requests in one frame make one swap),
        stream_copyback (every register and table access during the copy-back,
-       and its length against the specified bound), ctl_abort_swap;
+       and its length against the specified bound), stream_swap_idle (a swap
+       while idle, with ``STATUS`` and firing-table reads set up in the cycles
+       before and at which the specification shows it, and at the end of its
+       copy-back), ctl_abort_swap;
        usecase_plane_16, usecase_diverging_16, stream_swap_long (long runs);
        ``unit/seq`` seq_swap, seq_swap_freeze, seq_swap_drop
    * - Curved arrays
@@ -97,10 +100,15 @@ Test names are the directory and the name in its list, for example
        ``LANE_ERR.OVERFLOW``, ``ERR.LANE`` and the interrupt but marks no
        line, while the other lanes stay bit-exact), receive_recover (a
        recovered lane rejoins after the specified run);
-       ``unit/afe`` (43 tests against a model of the receive front, overflow
+       ``unit/afe`` (48 tests against a model of the receive front, overflow
        bursts, stuck lanes and disagreeing indices among them, with the
-       ``event.mark`` pulse of every lane compared cycle by cycle) and
-       ``unit/afe_narrow`` (the same bench on two lanes of two channels)
+       ``event.mark`` pulse of every lane compared cycle by cycle; the
+       search_timeout seeds 5, 11, 15, 17 and 26 refuse a frame during the
+       acquisition, which must raise an overflow pulse and mark no line) and
+       ``unit/afe_narrow`` (the same bench on two lanes of two channels, with
+       search_timeout seeds 12, 13, 16, 20 to 23 and 27 refusing a frame
+       during the acquisition). The rejoin run is also asserted in
+       ``jbf_afe_checker`` in every test
    * - Resets of each domain alone, in mid-traffic, and an access in the first
        cycle after each
      - ``tb``: reset_core, reset_lane, reset_lane_0, reset_lane_7, regs_reset;
@@ -117,7 +125,9 @@ Test names are the directory and the name in its list, for example
    * - Output stream: truncation, dropped lines, ready held low past the FIFO
      - ``tb``: stream_backpressure, stream_backpressure_long (long run);
        ``unit/out`` (out_flags also drives overflows of lanes that are down,
-       which must mark no line)
+       which must mark no line; out_oow_split_1 and out_oow_split_2 give
+       out-of-window events to both the older and the younger of two open
+       lines, on either side of the 512-cycle split)
    * - Random legal configurations, channel map and dead elements, windows,
        directivity, gain saturation
      - ``tb``: random_seed_1 to random_seed_4, random_map_dead,

@@ -52,8 +52,50 @@ Frame boundary and swap
   hardware copies the new active bank into the new shadow bank (1,024 words,
   ``STATUS.COPY_BUSY``), so that the shadow again reads as the active list.
   Two swap requests in one frame make one swap. A request written in the
-  cycle in which a swap is applied stays pending for the next frame. A swap requested while the
-  scan is idle takes effect at once.
+  cycle in which a swap is applied stays pending for the next frame.
+
+Swap while idle
+  The scan is idle when no frame is in progress (``RUN`` is clear and no
+  ``SINGLE`` frame runs), every fired line has left ``jbf_out`` and no
+  copy-back runs. An idle scan rests at a frame boundary, so a swap requested
+  then is applied after a fixed delay. Number the cycles from the completion of the
+  ``CMD.SWAP`` write, so that cycle 1 is the cycle after the one in which
+  ``apb_psel``, ``apb_penable`` and ``apb_pready`` are high. The swap is
+  applied in cycle 3 (the command register, the pending flag and the
+  sequencer each take one cycle). The new active copy drives the datapath
+  from cycle 4, and the copy-back runs from cycle 4 to cycle 261 (258 cycles,
+  because the idle sequencer reads nothing). An APB read returns the state of
+  the cycle of its setup phase, so the first read that shows the swap done is
+  one whose setup phase is in cycle 4.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 18 18 42
+
+     * - Setup phase of the read
+       - ``SWAP_PENDING``
+       - ``COPY_BUSY``
+       - Firing-table read
+     * - cycle 1 to 2
+       - 1
+       - 0
+       - completes after its one wait state
+     * - cycle 3
+       - 1
+       - 0
+       - waits until ``COPY_BUSY`` has fallen
+     * - cycle 4 to 261
+       - 0
+       - 1
+       - waits until ``COPY_BUSY`` has fallen
+     * - cycle 262 on
+       - 0
+       - 0
+       - completes after its one wait state
+
+  Because the active scan registers and tables have no read path, the
+  active copy is seen at the ports through these flags and through the
+  next firing, which uses the new list.
 
 Copy-back
   The copy-back reads the four macros of the active bank at one address per

@@ -564,7 +564,95 @@ void test_stream_copyback(Env& env, const Args& args) {
              static_cast<long long>(briefest), static_cast<long long>(longest), static_cast<long long>(bound));
 }
 
+namespace {
+
+// Cycles of an idle swap, counted from the completion of the CMD.SWAP write (Scan control,
+// Swap while idle): shown to reads set up from cycle 4, copy-back up to cycle 261
+constexpr uint64_t kIdleSwapShown = 4;
+constexpr uint64_t kIdleCopyLast = 261;
+
+// Request a swap and read with the setup phase in the given cycle after the write
+uint32_t read_after_swap(Env& env, uint64_t setup_cycle, uint32_t address, unsigned* waits = nullptr) {
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  env.cycle(setup_cycle - 1);
+  return env.read(address, nullptr, waits);
+}
+
+}  // namespace
+
+void test_stream_swap_idle(Env& env, const Args&) {
+  jbf::Config list_a = control_list(3, 40, 0);
+  jbf::Config list_b = control_list(2, 48, 1);
+  list_b.scan[0].beams = 3;
+  set_pri(list_b, 6);
+  ScanCheck scan(env);
+  scan.lists = {list_a, list_b};
+  scan.start(list_a, 3000, 200);
+  wait_swap_done(scan);
+  const uint32_t flags = JBF_STATUS_SWAP_PENDING_MASK | JBF_STATUS_COPY_BUSY_MASK;
+  int active = 0;
+
+  // Read STATUS around the cycle the swap shows and the end of its copy-back
+  struct Probe {
+    uint64_t cycle;
+    uint32_t expected;
+  };
+  const Probe probes[] = {
+      {kIdleSwapShown - 1, JBF_STATUS_SWAP_PENDING_MASK},
+      {kIdleSwapShown, JBF_STATUS_COPY_BUSY_MASK},
+      {kIdleCopyLast, JBF_STATUS_COPY_BUSY_MASK},
+      {kIdleCopyLast + 1, 0},
+  };
+  for (const Probe& probe : probes) {
+    int other = 1 - active;
+    load_tables(env, scan.lists[other]);
+    uint32_t status = read_after_swap(env, probe.cycle, JBF_STATUS) & flags;
+    std::printf("stream_swap_idle: STATUS set up in cycle %llu after CMD.SWAP: SWAP_PENDING %d COPY_BUSY %d\n",
+                static_cast<unsigned long long>(probe.cycle), (status & JBF_STATUS_SWAP_PENDING_MASK) != 0,
+                (status & JBF_STATUS_COPY_BUSY_MASK) != 0);
+    env.expect(status == probe.expected, "STATUS flags 0x%X in cycle %llu after CMD.SWAP, expected 0x%X", status,
+               static_cast<unsigned long long>(probe.cycle), probe.expected);
+    wait_swap_done(scan);
+    active = other;
+  }
+
+  // Read the firing table in the cycle before the swap and in the cycle it is applied
+  for (uint64_t cycle : {kIdleSwapShown - 2, kIdleSwapShown - 1}) {
+    int other = 1 - active;
+    load_tables(env, scan.lists[other]);
+    unsigned waits = 0;
+    uint64_t written = env.cycle_count;
+    uint32_t entry = read_after_swap(env, cycle, JBF_FIRING(1), &waits);
+    uint64_t done = env.cycle_count - written;
+    uint32_t expected = firing_word(scan.lists[other].firing[1]);
+    std::printf("stream_swap_idle: firing-table read set up in cycle %llu: 0x%08X after %u wait states\n",
+                static_cast<unsigned long long>(cycle), entry, waits);
+    env.expect(entry == expected, "firing entry 1 read 0x%08X, expected 0x%08X", entry, expected);
+    if (cycle < kIdleSwapShown - 1) {
+      env.expect(waits == 1, "%u wait states on a firing-table read before the swap, expected 1", waits);
+    } else {
+      env.expect(done > kIdleCopyLast + 1, "a firing-table read set up in the swap cycle done %llu cycles after it",
+                 static_cast<unsigned long long>(done));
+    }
+    wait_swap_done(scan);
+    active = other;
+  }
+
+  // Scan one frame, which must come from the list now active
+  std::printf("stream_swap_idle: CMD.SINGLE on list %d\n", active);
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  scan.wait_packets(scan.lists[active].firing_count, 400000);
+  scan.wait_idle(40000);
+  finish(scan);
+  env.expect(scan.records.size() == scan.lists[active].firing_count, "%zu packets after one frame of %u",
+             scan.records.size(), scan.lists[active].firing_count);
+  for (const PacketRecord& record : scan.records)
+    env.expect(record.matches == (1u << active), "line %u.%u matches lists 0x%X, expected list %d", record.frame,
+               record.firing, record.matches, active);
+}
+
 static Registration swap("stream_swap", test_stream_swap);
+static Registration swap_idle("stream_swap_idle", test_stream_swap_idle);
 static Registration copyback("stream_copyback", test_stream_copyback);
 static Registration swap_twice("stream_swap_twice", test_stream_swap_twice);
 static Registration backpressure("stream_backpressure", test_stream_backpressure);
