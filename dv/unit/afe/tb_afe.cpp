@@ -673,7 +673,9 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
 
   // One lane's index disagrees with the others by 20 at acquisition. With
   // eight lanes the first target comes from that lane, so the first search
-  // times out without a majority and the second leaves the lane out.
+  // times out without a majority and the second leaves the lane out. A lane
+  // that a search holds can refuse a frame on some seeds, which counts as an
+  // overflow that marks no line.
   Scenario search;
   search.name = "search_timeout";
   search.cycles = 9000;
