@@ -92,15 +92,35 @@ for {set lane 0} {$lane < $lanes} {incr lane} {
   set_false_path -hold -from [get_clocks clk] -to [get_clocks frame_clk_$lane]
 }
 
-# Drop the checks of each reset into the other domain. The front-end reset and
-# the core reset meet the other clock only at the asynchronous reset of the
-# FIFO's reset synchronizers, which release it two edges later. Without this
-# the crossing bound above also took the 8 ns input delay of afe_rst_n and
-# failed by 6.3 ns at the read-side synchronizer.
+# Drop the checks of each reset into the other domain at the asynchronous
+# reset pins of the FIFOs' reset synchronizers, where the front-end reset and
+# the core reset meet the other clock. The synchronizers release two edges
+# later. Any other path from either reset stays timed. Without this the
+# crossing bound above also took the 8 ns input delay of afe_rst_n and failed
+# by 6.3 ns at the read-side synchronizer.
+proc sync_reset_pins {pattern} {
+  set pins {}
+  foreach cell [get_cells -quiet -hierarchical $pattern] {
+    foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
+      if {[regexp {/(RESETN|SETN)$} [get_full_name $pin]]} {
+        lappend pins $pin
+      }
+    }
+  }
+  return $pins
+}
+
 set front_resets [bus_bits afe_rst_n]
 if {[llength $front_resets] > 0} {
-  set_false_path -from $front_resets -to [get_clocks clk]
-  for {set lane 0} {$lane < $lanes} {incr lane} {
-    set_false_path -from [get_ports rst_n] -to [get_clocks frame_clk_$lane]
+  set read_sync_pins [sync_reset_pins *u_rd_rst_sync*]
+  set write_sync_pins [sync_reset_pins *u_wr_rst_sync*]
+  # Leave the crossings timed where the synchronizers are not in this netlist
+  # (the top-level glue, with the units as black boxes)
+  if {[llength $read_sync_pins] > 0} {
+    set_false_path -from $front_resets -to $read_sync_pins
   }
+  if {[llength $write_sync_pins] > 0} {
+    set_false_path -from [get_ports rst_n] -to $write_sync_pins
+  }
+  puts "reset crossings: [llength $read_sync_pins] read-side and [llength $write_sync_pins] write-side synchronizer pins"
 }
