@@ -45,6 +45,8 @@ enum Stage : unsigned {
 struct LineResult {
   std::vector<int16_t> i;  // bit-exact, beam-interleaved as in the packet
   std::vector<int16_t> q;
+  std::vector<double> unrounded_i;  // bit-exact before the output rounding and clamp, same scale
+  std::vector<double> unrounded_q;
   std::vector<double> ideal_i;  // double precision with exact geometry, same scale
   std::vector<double> ideal_q;
   std::vector<double> reference_i;  // double precision with the delays of the Geometry section unquantized

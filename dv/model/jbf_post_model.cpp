@@ -102,9 +102,11 @@ PostOutput post_component(const std::vector<int64_t>& x, const std::vector<doubl
   }
   size_t kept = kept_outputs(x.size(), decim_log2);
   out.exact.resize(kept);
+  out.unrounded.resize(kept);
   out.ideal.resize(kept);
   for (size_t m = 0; m < kept; m++) {
     out.exact[m] = int16_t(apply_gain(u[m], gain, &out.saturated));
+    out.unrounded[m] = double(u[m]) * double(gain) / 1048576.0;
     out.ideal[m] = w[m] * gain / 256.0 / 4096.0;
   }
   return out;

@@ -348,6 +348,8 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
     for (unsigned b = 0; b < beams; b++) {
       result.i.push_back(out_i[b].exact[m]);
       result.q.push_back(out_q[b].exact[m]);
+      result.unrounded_i.push_back(out_i[b].unrounded[m]);
+      result.unrounded_q.push_back(out_q[b].unrounded[m]);
       result.ideal_i.push_back(out_i[b].ideal[m]);
       result.ideal_q.push_back(out_q[b].ideal[m]);
       result.reference_i.push_back(ref_i[b].ideal[m]);

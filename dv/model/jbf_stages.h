@@ -20,7 +20,8 @@ constexpr int kPhaseBits = 16;
 
 struct PostOutput {
   std::vector<int16_t> exact;
-  std::vector<double> ideal;  // output LSB, no rounding or saturation
+  std::vector<double> unrounded;  // bit-exact up to the gain product, before its rounding and clamp, output LSB
+  std::vector<double> ideal;      // output LSB, no rounding or saturation
   bool saturated = false;
 };
 
