@@ -87,6 +87,7 @@ Bench::Bench(Env& env_in) : env(env_in), frames(env_in.frontends), model(frames)
     env.afe_inputs.idle = idle;
   };
   env.pulse_quiet_close = 300;
+  env.on_firing_open = [this](const Firing& firing) { on_firing_open(firing); };
   env.on_firing = [this](const Firing& firing) { on_firing(firing); };
   env.on_packet = [this](const jbf::Packet& packet) { on_packet(packet); };
 }
@@ -181,6 +182,21 @@ unsigned longest_line(const jbf::Config& config) {
   return longest;
 }
 
+double edge_centroid(const jbf::Pattern& pattern) {
+  unsigned length = std::min(pattern.length, 32u);
+  unsigned first_on = 0;
+  while (first_on < length && (pattern.level[first_on] == 0 || pattern.level[first_on] == 3)) first_on++;
+  double half_cycle = pattern.half_cycle ? pattern.half_cycle : 1024;
+  return double(pattern.centroid) - double(first_on) * half_cycle;
+}
+
+void open_line_echoes(Env& env, const jbf::Config& config, const jbf::Line& line) {
+  jbf::TxPlan plan = jbf::transmit_plan(config, line);
+  int fired = 0;
+  for (int e = 0; e < kElements; e++) fired += plan.delay[e] >= 0;
+  env.frontends.open_echoes(fired, edge_centroid(config.pattern[line.scan.pattern]));
+}
+
 void Bench::apply(const jbf::Config& next) {
   program_config(env, next);
   swap_now(env);
@@ -243,6 +259,15 @@ int64_t Bench::frame0_for(const Firing& firing, const jbf::Line& line) {
                 line.firing_index, static_cast<long long>(fire_cycle), static_cast<long long>(round),
                 static_cast<long long>(offset));
   return acquired_frame - first_release_slot + 4 * round;
+}
+
+// Echoes start with the firing's first edge, each element's from its own
+void Bench::on_firing_open(const Firing&) {
+  if (ignore_firings) return;
+  size_t index = firings_seen;
+  if (index >= lines.size() && continuous) expect_frame(config.firing_count);
+  if (index >= lines.size()) return;
+  open_line_echoes(env, config, lines[index]);
 }
 
 void Bench::on_firing(const Firing& firing) {
@@ -308,15 +333,9 @@ void Bench::on_firing(const Firing& firing) {
   jbf::LineGeometry geometry(config, line, plan.t0, fire_round);
   int64_t fire_cycle = round0_cycle + 64 * fire_round + std::max<int64_t>(fire_offset, 0);
   flights.push_back({fire_cycle, round0_cycle + 64 * (fire_round + geometry.read_lag() + line.scan.depth)});
-  std::vector<int> sign(kElements, pattern.level[0] == 2 ? -1 : 1);
-  for (unsigned h = 0; h < pattern.length; h++)
-    if (pattern.level[h] == 1 || pattern.level[h] == 2) {
-      std::fill(sign.begin(), sign.end(), pattern.level[h] == 2 ? -1 : 1);
-      break;
-    }
-  int64_t first = env.frontends.scene.add_firing(firing.edge_cycle, sign, pattern.centroid);
-  env.expect(first > env.frontends.presented_max, "echo reaches frame %lld, already presented up to %lld",
-             static_cast<long long>(first), static_cast<long long>(env.frontends.presented_max));
+  env.expect(!firing.echo.late, "line %u.%u echo reaches frame %lld, already presented up to %lld (%.2f LSB lost)",
+             line.frame_index, line.firing_index, static_cast<long long>(firing.echo.first_frame),
+             static_cast<long long>(firing.echo.presented), firing.echo.lost_peak);
 }
 
 void Bench::on_packet(const jbf::Packet& packet) {
@@ -378,8 +397,7 @@ void Bench::on_packet(const jbf::Packet& packet) {
   size_t count = std::min(packet.i.size(), result.i.size());
   env.expect(packet.i.size() == result.i.size(), "packet %zu has %zu samples, model %zu", index, packet.i.size(),
              result.i.size());
-  LineReport report{unsigned(index), 0, 0.0, 0.0, std::vector<double>(line.scan.beams, 0.0),
-                    std::vector<double>(line.scan.beams, 0.0)};
+  LineReport report{unsigned(index), 0, 0.0, 0.0, beam_errors(result, line.scan.beams, packet.i, packet.q, count)};
   for (size_t k = 0; k < count; k++) {
     if (std::abs(packet.i[k] - result.i[k]) > tolerance_lsb || std::abs(packet.q[k] - result.q[k]) > tolerance_lsb) {
       if (report.mismatches < 3)
@@ -394,11 +412,6 @@ void Bench::on_packet(const jbf::Packet& packet) {
     error_i = packet.i[k] - result.ideal_i[k];
     error_q = packet.q[k] - result.ideal_q[k];
     exact_geometry_noise += error_i * error_i + error_q * error_q;
-    if (line.scan.beams > 0) {
-      size_t beam = k % line.scan.beams;
-      report.beam_signal[beam] += result.ideal_i[k] * result.ideal_i[k] + result.ideal_q[k] * result.ideal_q[k];
-      report.beam_noise[beam] += error_i * error_i + error_q * error_q;
-    }
     error_i = result.i[k] - result.reference_i[k];
     error_q = result.q[k] - result.reference_q[k];
     model_noise += error_i * error_i + error_q * error_q;

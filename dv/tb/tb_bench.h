@@ -6,6 +6,7 @@
 
 #include "../model/jbf_model.h"
 #include "tb_env.h"
+#include "tb_judge.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -22,6 +23,10 @@ struct UseCase {
 
 jbf::Config use_case_config(const UseCase& use_case);
 unsigned longest_line(const jbf::Config& config);
+// Acoustic centre of a pattern after its first edge, in core cycles
+double edge_centroid(const jbf::Pattern& pattern);
+// Open the echoes of a line on the front ends, shared over the elements that its plan fires
+void open_line_echoes(Env& env, const jbf::Config& config, const jbf::Line& line);
 void setup_scene(Env& env, const jbf::Config& config, const std::string& kind, double speckle);
 
 class FrameAdapter : public jbf::FrameSource {
@@ -46,8 +51,7 @@ struct LineReport {
   uint64_t mismatches;
   double signal;
   double noise;
-  std::vector<double> beam_signal;  // per beam, against the double-precision model with exact geometry
-  std::vector<double> beam_noise;
+  std::vector<BeamError> beams;
 };
 
 class Bench {
@@ -120,6 +124,7 @@ class Bench {
   bool lane_events_from_model = false;
 
  private:
+  void on_firing_open(const Firing& firing);
   void on_firing(const Firing& firing);
   void on_packet(const jbf::Packet& packet);
   int64_t frame0_for(const Firing& firing, const jbf::Line& line);

@@ -55,7 +55,7 @@ Probe probe_scene(const jbf::Config& config, const EchoScene& model, const std::
   std::vector<int64_t> edges;
   std::vector<int> sign;
   line_edges(config, line_of(config, config.firing_count / 2), 0, &edges, &sign);
-  scene.add_firing(edges, sign, config.pattern[config.scan[0].pattern].centroid);
+  scene.add_firing(edges, sign, edge_centroid(config.pattern[config.scan[0].pattern]));
   int64_t first = int64_t(2.0 * near_mm * kFinePerMm / 128.0);
   int64_t last = int64_t(2.0 * far_mm * kFinePerMm / 128.0);
   Probe probe;
@@ -257,7 +257,7 @@ ModelFrame::ModelFrame(const jbf::Config& config, const EchoScene& scene, uint64
     std::vector<int64_t> edges;
     std::vector<int> sign;
     line_edges(config_, line, 64 * round + fire_delay, &edges, &sign);
-    frontends_.scene.add_firing(edges, sign, config_.pattern[line.scan.pattern].centroid);
+    frontends_.scene.add_firing(edges, sign, edge_centroid(config_.pattern[line.scan.pattern]));
     lines.push_back(line);
     frame0_.push_back(4 * round);
   }

@@ -349,6 +349,7 @@ void Env::sample_pulsers() {
     firing.edge_cycle.assign(kElements, -1);
     firing.events.resize(kElements);
     firing_open_ = true;
+    if (on_firing_open) on_firing_open(firing);
   }
   Firing& firing = firings.back();
   firing.last_change_cycle = cycle_count;
@@ -361,7 +362,10 @@ void Env::sample_pulsers() {
     int level = (p & mask) ? 1 : (n & mask) ? 2 : 0;
     if (level == old_level) continue;
     firing.events[element].push_back({cycle_count, level});
-    if (firing.edge_cycle[element] < 0 && level != 0) firing.edge_cycle[element] = int64_t(cycle_count);
+    if (firing.edge_cycle[element] < 0 && level != 0) {
+      firing.edge_cycle[element] = int64_t(cycle_count);
+      frontends.scene.element_fired(element, int64_t(cycle_count), level == 2 ? -1 : 1);
+    }
   }
   for (int word = 0; word < 4; word++) {
     pulse_p_[word] = top->tx_pulse_p[word];
@@ -372,6 +376,7 @@ void Env::sample_pulsers() {
 void Env::close_firing() {
   firing_open_ = false;
   firings.back().closed = true;
+  firings.back().echo = frontends.close_echoes();
   if (on_firing) on_firing(firings.back());
 }
 

@@ -48,6 +48,7 @@ struct Firing {
   std::vector<int64_t> edge_cycle;  // first non-off cycle per element, -1 if silent
   std::vector<std::vector<PulseEvent>> events;
   bool closed = false;
+  EchoTiming echo;  // when the front ends received its echoes
 };
 
 class Env {
@@ -99,6 +100,8 @@ class Env {
   std::vector<std::string> pulse_errors;
   uint64_t pulse_quiet_close = 3000;
   std::function<void(const Firing&)> on_firing;
+  // Called at a firing's first edge, before its elements fire into the scene
+  std::function<void(const Firing&)> on_firing_open;
   bool pulses_active() const;
 
   // Receive front predicted from its specification, fed with the same pins and edges

@@ -129,6 +129,7 @@ void check_firing(Env& env, const jbf::Config& config, const jbf::Line& line, co
 
 ScanCheck::ScanCheck(Env& env_in) : env(env_in), bench(env_in) {
   env.on_packet = nullptr;
+  env.on_firing_open = nullptr;
   env.on_firing = nullptr;
   env.pulse_quiet_close = 300;
   bench.verbose = false;
@@ -162,11 +163,16 @@ void ScanCheck::add_echoes(const jbf::Config& config, const std::vector<Scattere
   scene.amplitude_scale = scale;
   scene.scatterers = points;
 
-  // Frames already presented keep their samples, so a late echo only weakens the scene
+  // Take each firing as the next entry of the list; a frame already built keeps its samples, so a late echo
+  // only weakens the scene
+  env.on_firing_open = [this, config](const Firing&) {
+    unsigned index = unsigned((env.firings.size() - 1) % std::max(config.firing_count, 1u));
+    open_line_echoes(env, config, make_line(config, 0, index));
+  };
   env.on_firing = [this](const Firing& firing) {
-    std::vector<int> sign(kElements, 1);
-    int64_t first = env.frontends.scene.add_firing(firing.edge_cycle, sign, 0.0);
-    if (first <= env.frontends.presented_max) late_echoes++;
+    if (!firing.echo.late) return;
+    late_echoes++;
+    late_peak = std::max(late_peak, firing.echo.lost_peak);
   };
 }
 

@@ -43,8 +43,9 @@ class ScanCheck {
   size_t dropped_seen = 0;      // lines reported dropped by headers
   uint64_t samples_compared = 0;
   size_t unmatched = 0;         // packets that match no list
-  size_t uncertain = 0;
-  size_t late_echoes = 0;       // firings whose echoes began before they were added to the scene         // lines with a weighted tap where the ring timing is unspecified
+  size_t uncertain = 0;         // lines with a weighted tap where the ring timing is unspecified
+  size_t late_echoes = 0;       // firings with an echo that reached a frame already built
+  double late_peak = 0.0;       // largest echo sample those frames lost, LSB
   bool check_pulses = true;
   bool verbose = true;
   // Search nine alignments of round 0 on the first line, or take it from the receive-front model

@@ -492,30 +492,13 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
   env.expect(bench.exact_mismatches == 0, "%llu samples differ from the bit-exact model",
              static_cast<unsigned long long>(bench.exact_mismatches));
 
-  // Judge each line and beam against the double-precision model with exact geometry
-  double snr = 999.0;
-  std::string worst_where = "none";
-  size_t snr_beams = 0;
-  for (size_t k = first_report; k < bench.reports.size(); k++) {
-    const LineReport& report = bench.reports[k];
-    for (size_t b = 0; b < report.beam_signal.size(); b++) {
-      if (report.beam_signal[b] <= 0.0) continue;
-      snr_beams++;
-      double noise = report.beam_noise[b];
-      double db = noise > 0.0 ? 10.0 * std::log10(report.beam_signal[b] / noise) : 999.0;
-      if (db >= snr) continue;
-      snr = db;
-      worst_where = "packet " + std::to_string(report.packet) + " beam " + std::to_string(b);
-    }
-  }
-  std::printf("%s: SNR %.1f dB on the worst line and beam (%s, %zu beams) against the double-precision model; over "
-              "the frame %.1f dB against it and %.1f dB against the unquantized delays of the Geometry section\n",
-              scenario.name.c_str(), snr, worst_where.c_str(), snr_beams, bench.exact_geometry_snr_db(),
-              bench.snr_db());
-  if (scenario.snr_check) {
-    env.expect(snr_beams > 0, "no line and beam to measure the SNR on");
-    env.expect(snr >= 70.0, "SNR %.1f dB on %s, below 70 dB", snr, worst_where.c_str());
-  }
+  // Judge the whole output and every line and beam against the double-precision model with exact geometry
+  SceneJudge judge(scenario.name);
+  for (size_t k = first_report; k < bench.reports.size(); k++)
+    judge.add("line " + std::to_string(bench.lines[bench.reports[k].packet].firing_index), bench.reports[k].beams);
+  std::printf("%s: over the frame %.1f dB against the unquantized delays of the Geometry section\n",
+              scenario.name.c_str(), bench.snr_db());
+  judge.judge(env, scenario.snr_check);
 
   // Delays used against the exact geometry, from the bound checker
   const jbf_checker::DelaySummary& delays = jbf_checker::delay_summary();

@@ -113,6 +113,7 @@ void test_bmode(Env& env, const Args& args) {
   env.ready_probability = ready;
   env.ready_burst_low = ready < 1.0 ? 8 : 0;
   uint64_t budget = uint64_t(use_case.lines) * (config.scan[0].pri + 64) * 64 + 200000;
+  size_t first_report = bench.reports.size();
   bench.run_single_frame(budget);
   env.ready_probability = 1.0;
   env.cycle(200);
@@ -138,35 +139,13 @@ void test_bmode(Env& env, const Args& args) {
   env.expect(bench.exact_mismatches == 0, "%llu samples differ from the bit-exact model",
              static_cast<unsigned long long>(bench.exact_mismatches));
 
-  // Worst line and beam against the double-precision model
-  jbf::ReceiveModel model(bench.frames);
-  model.acquired(bench.acquired_frame - bench.first_release_slot);
-  double worst = 999.0;
-  double worst_model = 999.0;
-  std::string worst_where;
-  for (size_t k = first; k < env.parser.packets.size() && k < bench.line_frame0.size(); k++) {
-    const jbf::Packet& packet = env.parser.packets[k];
-    jbf::LineResult result = model.line(config, bench.lines[k], bench.line_frame0[k]);
-    std::vector<double> i(packet.i.begin(), packet.i.end());
-    std::vector<double> q(packet.q.begin(), packet.q.end());
-    std::vector<double> model_i(result.i.begin(), result.i.end());
-    std::vector<double> model_q(result.q.begin(), result.q.end());
-    std::vector<LineSnr> design = beam_line_snr(result, use_case.beams, i, q);
-    std::vector<LineSnr> exact = beam_line_snr(result, use_case.beams, model_i, model_q);
-    for (unsigned b = 0; b < use_case.beams; b++) {
-      if (design[b].db() < worst) {
-        worst = design[b].db();
-        worst_where = "line " + std::to_string(k - first) + " beam " + std::to_string(b);
-      }
-      worst_model = std::min(worst_model, exact[b].db());
-    }
-  }
-  std::printf("bmode: SNR %.1f dB on the worst line (%s) against the double-precision model\n", worst,
-              worst_where.c_str());
-  std::printf("bmode: bit-exact model alone reaches %.1f dB on its worst line\n", worst_model);
+  // Whole output and every line and beam against the double-precision model
+  SceneJudge judge("bmode");
+  for (size_t k = first_report; k < bench.reports.size(); k++)
+    judge.add("line " + std::to_string(bench.lines[bench.reports[k].packet].firing_index), bench.reports[k].beams);
   std::printf("bmode: %.1f dB over the frame against the unquantized integer delays, for information\n",
               bench.snr_db());
-  if (snr_check) env.expect(worst >= 70.0, "SNR %.1f dB on %s, below 70 dB", worst, worst_where.c_str());
+  judge.judge(env, snr_check);
   if (bench.acquire_residue >= 0) {
     env.expect((bench.acquired_frame & 3) == bench.acquire_residue, "acquired at residue %lld, asked for %d",
                static_cast<long long>(bench.acquired_frame & 3), bench.acquire_residue);

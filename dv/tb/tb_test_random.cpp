@@ -223,21 +223,6 @@ void test_random_config(Env& env, const Args& args) {
   count = unsigned(points.size());
   scan.add_echoes(config, points, 1.0);
 
-  // Fire the echoes with each pattern's first sign and centroid, as the model frame below does
-  env.on_firing = [&env, &scan, config](const Firing& firing) {
-    const jbf::FiringEntry& entry = config.firing[(env.firings.size() - 1) % config.firing_count];
-    const jbf::Pattern& pattern = config.pattern[config.scan[entry.scan_index].pattern];
-    int level = 1;
-    for (unsigned h = 0; h < pattern.length; h++)
-      if (pattern.level[h] == 1 || pattern.level[h] == 2) {
-        level = pattern.level[h];
-        break;
-      }
-    std::vector<int> sign(kElements, level == 2 ? -1 : 1);
-    int64_t first = env.frontends.scene.add_firing(firing.edge_cycle, sign, pattern.centroid);
-    if (first <= env.frontends.presented_max) scan.late_echoes++;
-  };
-
   // Scale the points to peak at the use-case level, or to a forced peak, and add speckle below them
   EchoScene& scene = env.frontends.scene;
   FieldLevel point_level = field_level(config, scene, points);
@@ -316,9 +301,7 @@ void test_random_config(Env& env, const Args& args) {
 
   // Judge every packet against the double-precision model, per line and beam
   size_t saturated = 0, truncated = 0;
-  double worst_snr = 999.0;
-  std::string worst_where = "none";
-  size_t snr_lines = 0;
+  SceneJudge judge("random");
   jbf::ReceiveModel model(scan.bench.frames);
   model.acquired(env.afe_acquired_frame);
   for (const PacketRecord& record : scan.records) {
@@ -330,24 +313,8 @@ void test_random_config(Env& env, const Args& args) {
     if (record.list < 0 || record.fire_round < 0 || packet.i.empty()) continue;
     jbf::Line line = make_line(config, record.frame, record.firing);
     jbf::LineResult result = model.line(config, line, scan.bench.acquired_frame + 4 * record.fire_round);
-    std::vector<double> i(packet.i.begin(), packet.i.end());
-    std::vector<double> q(packet.q.begin(), packet.q.end());
-    std::vector<LineSnr> beams = beam_line_snr(result, line.scan.beams, i, q);
-    snr_lines++;
-    for (size_t b = 0; b < beams.size(); b++) {
-      if (beams[b].signal <= 0.0) continue;
-      if (beams[b].db() < worst_snr) {
-        // Give the beam's level and the SNR that the output rounding alone would leave
-        size_t count = (i.size() + beams.size() - 1 - b) / beams.size();
-        double rms = std::sqrt(beams[b].signal / double(std::max<size_t>(count, 1)));
-        double rounding = 10.0 * std::log10(beams[b].signal / (double(count) * 2.0 / 12.0));
-        worst_snr = beams[b].db();
-        char text[160];
-        std::snprintf(text, sizeof(text), "line %u.%u beam %zu, RMS %.0f LSB, output rounding alone %.1f dB",
-                      record.frame, record.firing, b, rms, rounding);
-        worst_where = text;
-      }
-    }
+    judge.add("line " + std::to_string(record.frame) + "." + std::to_string(record.firing),
+              beam_errors(result, line.scan.beams, packet.i, packet.q, packet.i.size()));
   }
   int peak = 0;
   size_t zero = 0, total = 0;
@@ -358,16 +325,15 @@ void test_random_config(Env& env, const Args& args) {
       total++;
     }
   }
-  std::printf("random: peak sample %d, %zu of %zu samples zero, %zu firings with late echoes\n", peak, zero, total,
-              scan.late_echoes);
+  std::printf("random: peak sample %d, %zu of %zu samples zero, %zu firings with late echoes (largest lost echo "
+              "sample %.2f LSB)\n",
+              peak, zero, total, scan.late_echoes, scan.late_peak);
   uint32_t err = env.read(JBF_ERR);
   uint32_t trunc_count = env.read(JBF_TRUNC_COUNT);
   std::printf("random: %zu packets, %zu truncated (TRUNC_COUNT %u), %u dropped, %zu saturated, %llu samples "
               "bit-exact, %zu lines where the ring timing is unspecified, ERR 0x%03X\n",
               scan.records.size(), truncated, trunc_count, drop_count, saturated,
               static_cast<unsigned long long>(scan.samples_compared), scan.uncertain, err);
-  std::printf("random: SNR against the double-precision model %.1f dB on the worst line and beam (%s, %zu lines)\n",
-              worst_snr, worst_where.c_str(), snr_lines);
   env.expect(scan.unmatched == 0, "%zu packets differ from the model", scan.unmatched);
   env.expect(scan.samples_compared > 0, "no samples compared");
 
@@ -388,11 +354,7 @@ void test_random_config(Env& env, const Args& args) {
   else
     env.expect(saturated == 0 && !flag, "%zu packets saturated, ERR.SATURATED %d, at the gain of the model", saturated,
                flag);
-  double target = double(args.number("snr", 70));
-  if (args.number("snr_check", 1)) {
-    env.expect(snr_lines > 0, "no line to measure the SNR on");
-    env.expect(worst_snr >= target, "SNR %.1f dB on %s, below %.0f dB", worst_snr, worst_where.c_str(), target);
-  }
+  judge.judge(env, args.number("snr_check", 1) != 0);
 }
 
 static Registration random_config_test("random_config", test_random_config);

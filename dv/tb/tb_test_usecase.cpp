@@ -82,10 +82,7 @@ void test_diverging(Env& env, const Args& args) {
   }
   config.firing_count = angles;
   add_polar_points(scenario.scatterers, 0.0, {-30.0, 0.0, 30.0}, {13.0, 15.0, 40.0, 90.0}, depth);
-
-  // Start the reflectors on the beams at 10 mm, because the bench places the echoes of a firing once its last
-  // element has fired, and a shallower echo of a 45 degree wave would start before that
-  add_beam_points(scenario.scatterers, config, 10.0);
+  add_beam_points(scenario.scatterers, config, 5.0);
   run_scenario(env, args, scenario);
 }
 
@@ -104,6 +101,7 @@ void test_wide_mla(Env& env, const Args& args) {
   config.read_lag = unsigned(args.number("read_lag", 0));
   add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 60.0, 95.0, 105.0, 140.0,
                    160.0, 250.0}, depth);
+  add_beam_points(scenario.scatterers, config, 5.0);
   run_scenario(env, args, scenario);
 }
 
@@ -192,6 +190,7 @@ void test_aperture_entry(Env& env, const Args& args) {
   scenario.tone = 600.0;
   scenario.min_entered = 100;
   add_polar_points(scenario.scatterers, 0.0, {0.0, 5.0}, {6.0, 12.0, 18.0}, depth);
+  add_beam_points(scenario.scatterers, config, 5.0);
   run_scenario(env, args, scenario);
 }
 

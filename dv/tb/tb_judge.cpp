@@ -1,0 +1,95 @@
+// Scene accuracy against the double-precision model
+
+#include "tb_judge.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+namespace tb {
+
+namespace {
+
+double ratio_db(double signal, double noise) { return noise > 0.0 ? 10.0 * std::log10(signal / noise) : 999.0; }
+
+}  // namespace
+
+double BeamError::word_db() const { return ratio_db(signal, word); }
+
+double BeamError::unrounded_db() const { return ratio_db(signal, unrounded); }
+
+double BeamError::rms() const { return samples ? std::sqrt(signal / double(samples)) : 0.0; }
+
+std::vector<BeamError> beam_errors(const jbf::LineResult& result, unsigned beams, const std::vector<int16_t>& i,
+                                   const std::vector<int16_t>& q, size_t count) {
+  std::vector<BeamError> out(beams);
+  if (beams == 0) return out;
+  count = std::min({count, i.size(), q.size(), result.ideal_i.size(), result.unrounded_i.size()});
+  for (size_t k = 0; k < count; k++) {
+    BeamError& beam = out[k % beams];
+    double ideal_i = result.ideal_i[k];
+    double ideal_q = result.ideal_q[k];
+    beam.signal += ideal_i * ideal_i + ideal_q * ideal_q;
+    beam.word += (i[k] - ideal_i) * (i[k] - ideal_i) + (q[k] - ideal_q) * (q[k] - ideal_q);
+    double error_i = result.unrounded_i[k] - ideal_i;
+    double error_q = result.unrounded_q[k] - ideal_q;
+    beam.unrounded += error_i * error_i + error_q * error_q;
+    beam.samples++;
+  }
+  return out;
+}
+
+void SceneJudge::add(const std::string& where, const std::vector<BeamError>& beams) {
+  for (size_t b = 0; b < beams.size(); b++) {
+    if (beams[b].signal <= 0.0) continue;
+    entries_.push_back({where + " beam " + std::to_string(b), beams[b]});
+  }
+}
+
+double SceneJudge::whole_db() const {
+  double signal = 0.0, word = 0.0;
+  for (const Entry& entry : entries_) {
+    signal += entry.error.signal;
+    word += entry.error.word;
+  }
+  return ratio_db(signal, word);
+}
+
+void SceneJudge::judge(Env& env, bool check) const {
+  const char* name = name_.c_str();
+  const Entry* worst_unrounded = nullptr;
+  const Entry* worst_word = nullptr;
+  for (const Entry& entry : entries_) {
+    if (!worst_unrounded || entry.error.unrounded_db() < worst_unrounded->error.unrounded_db()) worst_unrounded = &entry;
+    if (!worst_word || entry.error.word_db() < worst_word->error.word_db()) worst_word = &entry;
+  }
+  double whole = whole_db();
+  std::printf("%s: SNR against the double-precision model %.1f dB over the whole output (%zu lines and beams)\n", name,
+              whole, entries_.size());
+  if (worst_unrounded)
+    std::printf("%s: worst line and beam %.1f dB before the output word (%s), %.1f dB with it (%s)\n", name,
+                worst_unrounded->error.unrounded_db(), worst_unrounded->where.c_str(), worst_word->error.word_db(),
+                worst_word->where.c_str());
+
+  // Name the lines that only the 16-bit output word keeps below the figure, with their level
+  for (const Entry& entry : entries_) {
+    if (entry.error.unrounded_db() < kSceneSnrDb || entry.error.word_db() >= kSceneSnrDb) continue;
+    std::printf("%s: %s %.1f dB with the output word, %.1f dB before it, at %.0f LSB RMS\n", name,
+                entry.where.c_str(), entry.error.word_db(), entry.error.unrounded_db(), entry.error.rms());
+  }
+  std::fflush(stdout);
+  if (!check) return;
+
+  env.expect(!entries_.empty(), "no line and beam to measure the SNR on");
+  env.expect(whole >= kSceneSnrDb, "SNR %.1f dB over the whole output, below %.0f dB", whole, kSceneSnrDb);
+  unsigned failed = 0;
+  for (const Entry& entry : entries_) {
+    if (entry.error.unrounded_db() >= kSceneSnrDb) continue;
+    if (failed++ < 8)
+      env.expect(false, "%s: SNR %.1f dB before the output word, below %.0f dB (%.0f LSB RMS)", entry.where.c_str(),
+                 entry.error.unrounded_db(), kSceneSnrDb, entry.error.rms());
+  }
+  if (failed > 8) env.expect(false, "%u lines and beams below %.0f dB before the output word", failed, kSceneSnrDb);
+}
+
+}  // namespace tb

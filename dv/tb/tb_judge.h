@@ -1,0 +1,51 @@
+// Scene accuracy against the double-precision model
+
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "../model/jbf_model.h"
+#include "tb_env.h"
+
+namespace tb {
+
+// Figure of the requirement
+constexpr double kSceneSnrDb = 70.0;
+
+// One line and beam against the double-precision model with exact geometry
+struct BeamError {
+  double signal = 0.0;     // power of the double-precision model
+  double word = 0.0;       // error power of the 16-bit output word
+  double unrounded = 0.0;  // error power of the bit-exact model before the output rounding
+  size_t samples = 0;
+  double word_db() const;
+  double unrounded_db() const;
+  double rms() const;  // LSB
+};
+
+// Errors per beam of a packet's first count samples, beam-interleaved
+std::vector<BeamError> beam_errors(const jbf::LineResult& result, unsigned beams, const std::vector<int16_t>& i,
+                                   const std::vector<int16_t>& q, size_t count);
+
+// Whole-output SNR and the worst line and beam of a scene test, with and without the output word
+class SceneJudge {
+ public:
+  explicit SceneJudge(std::string name) : name_(std::move(name)) {}
+  void add(const std::string& where, const std::vector<BeamError>& beams);
+  // Print the figures; with check, require 70 dB over the whole output and on every line and beam
+  // before the output word
+  void judge(Env& env, bool check) const;
+  double whole_db() const;
+  size_t measured() const { return entries_.size(); }
+
+ private:
+  struct Entry {
+    std::string where;
+    BeamError error;
+  };
+  std::string name_;
+  std::vector<Entry> entries_;
+};
+
+}  // namespace tb
