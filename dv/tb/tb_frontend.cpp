@@ -42,13 +42,11 @@ int64_t EchoScene::add_firing(const std::vector<int64_t>& edge_cycle, const std:
   std::vector<Emitter> emitters;
   for (size_t e = 0; e < edge_cycle.size(); e++)
     if (edge_cycle[e] >= 0) emitters.push_back({int(e), edge_cycle[e], first_sign[e]});
-  bool was_open = open_;
   int was_fired = fired_;
   double was_centroid = centroid_;
   fired_ = fired;
   centroid_ = centroid_cycles;
   int64_t first = add_emitters(emitters, INT64_MIN, nullptr);
-  open_ = was_open;
   fired_ = was_fired;
   centroid_ = was_centroid;
   return first;

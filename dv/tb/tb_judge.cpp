@@ -40,10 +40,8 @@ std::vector<BeamError> beam_errors(const jbf::LineResult& result, unsigned beams
 }
 
 void SceneJudge::add(const std::string& where, const std::vector<BeamError>& beams) {
-  for (size_t b = 0; b < beams.size(); b++) {
-    if (beams[b].signal <= 0.0) continue;
-    entries_.push_back({where + " beam " + std::to_string(b), beams[b]});
-  }
+  for (size_t b = 0; b < beams.size(); b++)
+    if (beams[b].samples > 0) entries_.push_back({where + " beam " + std::to_string(b), beams[b]});
 }
 
 double SceneJudge::whole_db() const {
@@ -59,13 +57,17 @@ void SceneJudge::judge(Env& env, bool check) const {
   const char* name = name_.c_str();
   const Entry* worst_unrounded = nullptr;
   const Entry* worst_word = nullptr;
+  size_t measured = 0;
   for (const Entry& entry : entries_) {
+    if (entry.error.signal <= 0.0) continue;
+    measured++;
     if (!worst_unrounded || entry.error.unrounded_db() < worst_unrounded->error.unrounded_db()) worst_unrounded = &entry;
     if (!worst_word || entry.error.word_db() < worst_word->error.word_db()) worst_word = &entry;
   }
   double whole = whole_db();
-  std::printf("%s: SNR against the double-precision model %.1f dB over the whole output (%zu lines and beams)\n", name,
-              whole, entries_.size());
+  std::printf("%s: SNR against the double-precision model %.1f dB over the whole output (%zu lines and beams, %zu "
+              "with no signal)\n",
+              name, whole, entries_.size(), entries_.size() - measured);
   if (worst_unrounded)
     std::printf("%s: worst line and beam %.1f dB before the output word (%s), %.1f dB with it (%s)\n", name,
                 worst_unrounded->error.unrounded_db(), worst_unrounded->where.c_str(), worst_word->error.word_db(),
@@ -73,6 +75,7 @@ void SceneJudge::judge(Env& env, bool check) const {
 
   // Name the lines that only the 16-bit output word keeps below the figure, with their level
   for (const Entry& entry : entries_) {
+    if (entry.error.signal <= 0.0) continue;
     if (entry.error.unrounded_db() < kSceneSnrDb || entry.error.word_db() >= kSceneSnrDb) continue;
     std::printf("%s: %s %.1f dB with the output word, %.1f dB before it, at %.0f LSB RMS\n", name,
                 entry.where.c_str(), entry.error.word_db(), entry.error.unrounded_db(), entry.error.rms());
@@ -80,11 +83,11 @@ void SceneJudge::judge(Env& env, bool check) const {
   std::fflush(stdout);
   if (!check) return;
 
-  env.expect(!entries_.empty(), "no line and beam to measure the SNR on");
+  env.expect(measured > 0, "no line and beam to measure the SNR on");
   env.expect(whole >= kSceneSnrDb, "SNR %.1f dB over the whole output, below %.0f dB", whole, kSceneSnrDb);
   unsigned failed = 0;
   for (const Entry& entry : entries_) {
-    if (entry.error.unrounded_db() >= kSceneSnrDb) continue;
+    if (entry.error.signal <= 0.0 || entry.error.unrounded_db() >= kSceneSnrDb) continue;
     if (failed++ < 8)
       env.expect(false, "%s: SNR %.1f dB before the output word, below %.0f dB (%.0f LSB RMS)", entry.where.c_str(),
                  entry.error.unrounded_db(), kSceneSnrDb, entry.error.rms());

@@ -37,7 +37,6 @@ class SceneJudge {
   // before the output word
   void judge(Env& env, bool check) const;
   double whole_db() const;
-  size_t measured() const { return entries_.size(); }
 
  private:
   struct Entry {
