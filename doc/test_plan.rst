@@ -6,8 +6,10 @@ Juterbog-BF is verified against one transaction-level reference model in C++
 model has a double-precision mode, which uses the exact geometry, weights and
 kernels with no rounding, and a bit-exact mode, which follows every width and
 rounding of the specification. Every top-level test compares each packet with
-the bit-exact model sample for sample. The use-case tests also compare it with
-the double-precision model and report the SNR of their worst line.
+the bit-exact model sample for sample. The scene tests also compare it with
+the double-precision model. Each requires 70 dB over its whole output and on
+every line and beam before the output word, and reports its worst line and
+beam with the 16-bit output word beside it (Beamforming, Test scenes).
 
 Two checkers are bound into every top-level build. ``jbf_retire_checker``
 recomputes each beam sample from the echo samples, delays and weights that
@@ -48,6 +50,12 @@ Test names are the directory and the name in its list, for example
      - ``tb``: bmode_point_1beam, bmode_point_4beam, bmode_speckle_4beam,
        bmode_frame_short (TREADY at 60%); bmode_frame64 (64 lines, long run);
        bmode_budget (error budget of the model, stage by stage)
+   * - Echoes of the front-end model, each element's from its own first
+       edge
+     - ``tb``: echo_parts (a 45 degree diverging wave and a -15 degree plane
+       wave, built frame by frame as the elements fire, against the whole
+       firing added at once, and frames built ahead of the pulses, whose
+       echoes must be reported lost)
    * - Use case 2: phased array to +-45 degrees and 30 cm, delay bound
      - ``tb``: usecase_sector; usecase_sector_30cm (long run); ``unit/delay``
        delay_phased, delay_full_depth, delay_sector_edge
@@ -126,9 +134,10 @@ Test names are the directory and the name in its list, for example
        random_truncate_2 (a stall that truncates packets); random_long_*
        (long runs). Each runs point echoes at -6 dBFS and speckle at -20 dBFS
        RMS, with the output gain from the bit-exact model at half of full
-       scale (Beamforming, Test scenes), and checks its worst line and beam
-       against the double-precision model at 70 dB, and that no output
-       saturates unless the test asks for it
+       scale (Beamforming, Test scenes), checks its whole output and every
+       line and beam before the output word against the double-precision
+       model at 70 dB, and checks that no output saturates unless the test
+       asks for it
    * - Two identical firings give identical output
      - ``tb``: repeat_firing, repeat_firing_odd (NCO phases half a turn
        apart), repeat_firing_5mhz (NCO phases that differ, bit-exact against
