@@ -1019,8 +1019,9 @@ Dominant terms
 
 The scene tests are measured through ``jbf_top`` by ``make test UNIT=tb
 TEST=<test>``. The table gives the figures of the rule above. Two of them
-pass, ``aperture_entry`` and ``random_seed_4``, with 0.7 and 6.3 dB to spare
-over the whole output.
+pass. ``aperture_entry`` has 0.1 dB to spare on its worst line before the
+output word and 0.7 dB over the whole output, and ``random_seed_4`` has 1.0
+and 6.3 dB.
 
 .. list-table::
    :header-rows: 1
