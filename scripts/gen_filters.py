@@ -17,16 +17,18 @@ REJECTION_LIMIT_DB = 70.0
 
 COEFF_W = 16
 COEFF_FRAC_W = 15
-ACC_LIMIT = 2**31
-DATA_LIMIT = 2**14
+ACC_LIMIT = 2**35
+DATA_LIMIT = 2**19
+ROUND_LIMIT = 2**17
 
 HB1_TAPS = 11
 HB2_TAPS = 31
 
-NCO_ENTRIES = 1024
-NCO_AMPLITUDE = 32767
+NCO_ENTRIES = 2048
+NCO_AMPLITUDE = 7 * 2**14
+NCO_W = 18
 NCO_PHASE_W = 16
-NCO_SLOPE_FRAC_W = 23
+NCO_SLOPE_FRAC_W = 24
 
 GRID_POINTS = 16384
 
@@ -58,13 +60,13 @@ def check_stage(name, coeff, input_rate):
     stopband = response_db(coeff, input_rate, stop_edge, input_rate / 2)
     ripple = max(abs(passband.max()), abs(passband.min()))
     rejection = -stopband.max()
-    bound = np.sum(np.abs(coeff)) * DATA_LIMIT + 2**COEFF_FRAC_W
+    bound = np.sum(np.abs(coeff)) * DATA_LIMIT + ROUND_LIMIT
     symmetric = all(coeff[k] == coeff[-1 - k] for k in range(len(coeff)))
     in_range = all(-(2**(COEFF_W - 1)) <= c < 2**(COEFF_W - 1) for c in coeff)
     print(f"{name}: {len(coeff)} taps, passband ripple {ripple:.4f} dB to "
           f"{PASS_EDGE_MHZ} MHz, rejection {rejection:.1f} dB from "
           f"{stop_edge:.3f} to {input_rate / 2:.3f} MHz at {input_rate} MS/s, "
-          f"accumulator bound {bound / ACC_LIMIT:.3f} of 2^31")
+          f"accumulator bound {bound / ACC_LIMIT:.3f} of 2^35")
     failures = []
     if ripple >= RIPPLE_LIMIT_DB:
         failures.append(f"{name} ripple {ripple:.4f} dB")
@@ -132,6 +134,7 @@ package jbf_filter_pkg;
   // NCO sine, first quarter of a {NCO_ENTRIES}-entry cycle
   localparam int unsigned NcoEntries = {NCO_ENTRIES};
   localparam int unsigned NcoQuarter = NcoEntries / 4;
+  localparam int unsigned NcoW = {NCO_W};
   localparam int NcoAmplitude = {NCO_AMPLITUDE};
   localparam int NcoSlope = {slope};
   localparam int unsigned NcoSlopeFracW = {NCO_SLOPE_FRAC_W};
@@ -169,6 +172,9 @@ def main():
         return 1
 
     sine = sine_quarter()
+    if sine.max() != NCO_AMPLITUDE or NCO_AMPLITUDE >= 2**(NCO_W - 1):
+        print(f"FAIL NCO table does not fit {NCO_W} bits")
+        return 1
     if not args.check_only:
         write_package(Path(args.out), hb1, hb2, sine)
         formatter = shutil.which("verible-verilog-format")
