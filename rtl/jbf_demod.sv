@@ -101,8 +101,8 @@ module jbf_demod
   logic [PhaseW-1:0] fire_step_q;
   logic [PhaseW-1:0] frame_d0;
   logic fire_pending_q;
-  logic signed [IqW-1:0] nco_lane_cos_q6;
-  logic signed [IqW-1:0] nco_lane_nsin_q6;
+  logic signed [NcoW-1:0] nco_lane_cos_q6;
+  logic signed [NcoW-1:0] nco_lane_nsin_q6;
   logic signed [IqW-1:0] lane_echo_i_q[Lanes];
   logic signed [IqW-1:0] lane_echo_q_q[Lanes];
 

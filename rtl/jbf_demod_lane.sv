@@ -23,8 +23,8 @@ module jbf_demod_lane
     input  logic                                         ctrl_lane_other_q9,
     input  logic        [    SameTaps-1:0]               ctrl_lane_same_valid_q9,
     input  logic                                         ctrl_lane_centre_valid_q9,
-    input  logic signed [         IqW-1:0]               nco_lane_cos_q6,
-    input  logic signed [         IqW-1:0]               nco_lane_nsin_q6,
+    input  logic signed [        NcoW-1:0]               nco_lane_cos_q6,
+    input  logic signed [        NcoW-1:0]               nco_lane_nsin_q6,
     input  logic                                         ctrl_lane_b_push_q14,
     input  logic                                         ctrl_lane_a_push_q,
     input  logic        [  RetimeSelW-1:0]               ctrl_lane_a_select_q,
@@ -44,24 +44,34 @@ module jbf_demod_lane
   localparam int unsigned MeanFracW = 16;
   localparam int unsigned MeanW = SampleW + MeanFracW;
   localparam int unsigned ErrorW = MeanW + 1;
-  localparam int unsigned DcW = SampleW + 1;
+  localparam int unsigned DcFracW = 4;
+  localparam int unsigned DcShift = MeanFracW - DcFracW;
+  localparam int unsigned MeanRoundW = MeanW - DcShift;
+  localparam int unsigned DcW = SampleW + 1 + DcFracW;
   localparam int unsigned ProductW = DcW + GainW + 1;
   localparam int unsigned GainFracW = 10;
   // Products keep only the bits from the rounding position up
   localparam int unsigned TrimHighW = ProductW - GainFracW + 1;
-  localparam int unsigned TrimW = IqW;
-  localparam int unsigned MixW = 2 * IqW;
-  localparam int unsigned MixFracW = 14;
-  localparam int unsigned MixHighW = MixW - MixFracW + 1;
-  localparam int unsigned HbW = 16;
+  localparam int unsigned TrimW = DcW;
+  // The mixer splits the NCO word into a signed high part and an unsigned
+  // low part, so that each product stays within one multiplier stage
+  localparam int unsigned MixSplitW = 9;
+  localparam int unsigned MixHighW = TrimW + NcoW - MixSplitW;
+  localparam int unsigned MixLowW = TrimW + MixSplitW + 1;
+  localparam int unsigned MixLowKeepW = MixLowW - MixSplitW;
+  localparam int unsigned MixFracW = 16;
+  localparam int unsigned MixShift = MixFracW - MixSplitW;
+  localparam int unsigned HbW = 20;
   localparam int unsigned PreW = HbW + 1;
   // Every tap but the centre is below one half, so its coefficient fits one
   // bit less than the stored word. The pre-added pair takes that bit, which
-  // keeps the multiplier at 17 x 15.
+  // keeps the multiplier at 21 x 15.
   localparam int unsigned TapCoeffW = HbCoeffW - 1;
   localparam int unsigned HbProdW = PreW + TapCoeffW;
-  localparam int unsigned AccW = 32;
-  localparam int unsigned OutShift = HbFracW - 1;
+  localparam int unsigned AccW = 36;
+  // HB2 rounds away the 3 fraction bits below the ring LSB as well
+  localparam int unsigned RingFracW = 3;
+  localparam int unsigned OutShift = HbFracW + RingFracW;
   localparam int unsigned Components = 2;
 
   // Filter geometry
@@ -82,6 +92,9 @@ module jbf_demod_lane
   localparam logic signed [HbW-1:0] HbMin = {1'b1, {(HbW - 1) {1'b0}}};
   localparam logic signed [IqW-1:0] IqMax = {1'b0, {(IqW - 1) {1'b1}}};
   localparam logic signed [IqW-1:0] IqMin = {1'b1, {(IqW - 1) {1'b0}}};
+  localparam logic signed [TrimW-1:0] TrimMax = {1'b0, {(TrimW - 1) {1'b1}}};
+  localparam logic signed [TrimW-1:0] TrimMin = {1'b1, {(TrimW - 1) {1'b0}}};
+  localparam logic signed [PreW-1:0] Hb2Round = PreW'(1) <<< (OutShift - 1 - (HbFracW - 1));
 
   // Check the narrowed tap coefficients
   function automatic bit tap_coeffs_fit();
@@ -118,10 +131,16 @@ module jbf_demod_lane
     return IqW'(value);
   endfunction
 
+  function automatic logic signed [TrimW-1:0] clip_trim(input logic signed [AccW-1:0] value);
+    if (value > AccW'(TrimMax)) return TrimMax;
+    if (value < AccW'(TrimMin)) return TrimMin;
+    return TrimW'(value);
+  endfunction
+
   logic signed [SampleW-1:0] sample_q1;
   logic signed [MeanW-1:0] mean_q1;
   logic signed [ErrorW-1:0] error_q2;
-  logic signed [SampleW-1:0] mean_round_q2;
+  logic signed [MeanRoundW-1:0] mean_round_q2;
   logic signed [SampleW-1:0] sample_q2;
   logic signed [MeanW-1:0] mean_q2;
   logic signed [MeanW-1:0] mean_next_d2;
@@ -137,8 +156,8 @@ module jbf_demod_lane
   logic signed [TrimW-1:0] trim_q5;
   logic signed [TrimW-1:0] trim_q6;
   logic signed [TrimW-1:0] trim_q7;
-  logic signed [IqW-1:0] cos_q7;
-  logic signed [IqW-1:0] nsin_q7;
+  logic signed [NcoW-1:0] cos_q7;
+  logic signed [NcoW-1:0] nsin_q7;
   logic signed [MeanW-1:0] mean_used_q1;
 
   always_ff @(posedge clk) begin
@@ -152,7 +171,7 @@ module jbf_demod_lane
   // Remove the running mean
   always_ff @(posedge clk) begin
     error_q2 <= {sample_q1[SampleW-1], sample_q1, MeanFracW'(0)} - ErrorW'(mean_used_q1);
-    mean_round_q2 <= SampleW'((mean_used_q1 + MeanW'(1 << (MeanFracW - 1))) >>> MeanFracW);
+    mean_round_q2 <= MeanRoundW'((mean_used_q1 + MeanW'(1 << (DcShift - 1))) >>> DcShift);
     sample_q2 <= sample_q1;
     mean_q2 <= mean_used_q1;
   end
@@ -165,7 +184,7 @@ module jbf_demod_lane
     end else begin
       mean_q3 <= mean_next_d2;
     end
-    dc_out_q3 <= DcW'(sample_q2) - DcW'(mean_round_q2);
+    dc_out_q3 <= DcW'(signed'({sample_q2, DcFracW'(0)})) - DcW'(mean_round_q2);
     gain_q3   <= regs_lane_gain_trim[ctrl_lane_channel_q2];
   end
 
@@ -192,7 +211,7 @@ module jbf_demod_lane
 
   always_ff @(posedge clk) begin
     trim_product_q4 <= trim_product_d3[ProductW-1:GainFracW-1];
-    trim_q5 <= clip_iq(trim_round_d4);
+    trim_q5 <= clip_trim(trim_round_d4);
     trim_q6 <= trim_q5;
     trim_q7 <= trim_q6;
   end
@@ -204,11 +223,15 @@ module jbf_demod_lane
   end
 
   for (genvar comp = 0; comp < Components; comp++) begin : g_comp
-    logic signed [IqW-1:0] lo_q7;
+    logic signed [NcoW-1:0] lo_q7;
+    logic signed [MixHighW-1:0] mix_high_d7;
+    // The low bits of the low product cannot carry into the rounded result
     /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [MixW-1:0] mix_d7;
+    logic signed [MixLowW-1:0] mix_low_d7;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic signed [MixHighW-1:0] mix_q8;
+    logic signed [MixHighW-1:0] mix_high_q8;
+    logic signed [MixLowKeepW-1:0] mix_low_q8;
+    logic signed [AccW-1:0] mix_sum_d8;
     logic signed [HbW-1:0] base_q9;
     logic signed [HbW-1:0] hb1_same_q[SameTaps][Channels];
     logic signed [HbW-1:0] hb1_other_q[OtherTaps][Channels];
@@ -228,7 +251,7 @@ module jbf_demod_lane
     logic signed [HbW-1:0] centre_d14;
     logic signed [HbW-1:0] centre_retime_q[RetimeDepth];
     logic signed [HbW-1:0] push_centre_d;
-    logic signed [HbW-1:0] hb2_centre_q;
+    logic signed [PreW-1:0] hb2_centre_q;
     logic signed [HbW-1:0] hb2_tap_a_d[PairsPerStep];
     logic signed [HbW-1:0] hb2_tap_b_d[PairsPerStep];
     logic signed [PreW-1:0] hb2_pre_h2[PairsPerStep];
@@ -238,14 +261,19 @@ module jbf_demod_lane
     logic signed [AccW-1:0] hb2_centre_term_d;
     logic signed [IqW-1:0] baseband_q;
 
-    assign lo_q7  = (comp == 0) ? cos_q7 : nsin_q7;
+    assign lo_q7 = (comp == 0) ? cos_q7 : nsin_q7;
 
-    // Mix down with the shared NCO
-    assign mix_d7 = trim_q7 * lo_q7;
+    // Mix down with the shared NCO, in two partial products
+    assign mix_high_d7 = trim_q7 * signed'(lo_q7[NcoW-1:MixSplitW]);
+    assign mix_low_d7 = trim_q7 * signed'({1'b0, lo_q7[MixSplitW-1:0]});
+
+    // Add the rounding half of the 15-bit shift at the split position
+    assign mix_sum_d8 = AccW'(mix_high_q8) + AccW'(mix_low_q8) + AccW'(1 << (MixShift - 1));
 
     always_ff @(posedge clk) begin
-      mix_q8  <= mix_d7[MixW-1:MixFracW-1];
-      base_q9 <= clip_hb((AccW'(mix_q8) + AccW'(1)) >>> 1);
+      mix_high_q8 <= mix_high_d7;
+      mix_low_q8  <= mix_low_d7[MixLowW-1:MixSplitW];
+      base_q9     <= clip_hb(mix_sum_d8 >>> MixShift);
     end
 
     // Rotate the HB1 history, one entry per channel in each register, so that
@@ -359,10 +387,12 @@ module jbf_demod_lane
       end
     end
 
-    // HB2 even-phase history, and the centre tap of the push
+    // HB2 even-phase history, and the centre tap of the push. The centre tap
+    // is one half, so adding 8 to its sample adds the 2^17 that rounds the
+    // 18-bit output shift to nearest.
     always_ff @(posedge clk) begin
       if (ctrl_lane_a_push_q) begin
-        hb2_centre_q <= ctrl_lane_hb2_centre_valid_q ? push_centre_d : '0;
+        hb2_centre_q <= (ctrl_lane_hb2_centre_valid_q ? PreW'(push_centre_d) : '0) + Hb2Round;
       end
     end
 
@@ -406,7 +436,7 @@ module jbf_demod_lane
       hb2_sum_h4 <= AccW'(hb2_prod_h3[0]) + AccW'(hb2_prod_h3[1]);
     end
 
-    assign hb2_centre_term_d = AccW'(signed'({hb2_centre_q, 1'b1, (HbFracW - 2)'(0)}));
+    assign hb2_centre_term_d = AccW'(signed'({hb2_centre_q, (HbFracW - 1)'(0)}));
 
     // HB2 accumulate, rounding folded into the centre tap
     always_ff @(posedge clk) begin

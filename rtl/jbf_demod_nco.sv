@@ -8,47 +8,48 @@ module jbf_demod_nco
     input  logic                     rst_n,
     input  logic        [PhaseW-1:0] regs_demod_nco_step,
     input  logic        [PhaseW-1:0] ctrl_nco_frame_d0,
-    output logic signed [   IqW-1:0] nco_lane_cos_q6,
-    output logic signed [   IqW-1:0] nco_lane_nsin_q6
+    output logic signed [  NcoW-1:0] nco_lane_cos_q6,
+    output logic signed [  NcoW-1:0] nco_lane_nsin_q6
 );
 
   localparam int unsigned TableIdxW = $clog2(NcoEntries);
   localparam int unsigned QuarterIdxW = TableIdxW - 2;
   localparam int unsigned FineW = PhaseW - TableIdxW;
-  localparam int unsigned ProductW = 2 * IqW;
+  localparam int unsigned SlopeW = 16;
+  localparam int unsigned ProductW = NcoW + SlopeW;
   localparam int unsigned AdjustW = ProductW - NcoSlopeFracW + 1;
   localparam logic signed [ProductW-1:0] SlopeRound = ProductW'(1) <<< (NcoSlopeFracW - 1);
-  localparam logic signed [IqW:0] AmplitudeMax = (IqW + 1)'(NcoAmplitude);
-  localparam logic signed [IqW:0] AmplitudeMin = -(IqW + 1)'(NcoAmplitude);
+  localparam logic signed [NcoW:0] AmplitudeMax = (NcoW + 1)'(NcoAmplitude);
+  localparam logic signed [NcoW:0] AmplitudeMin = -(NcoW + 1)'(NcoAmplitude);
 
   logic [PhaseW-1:0] phase_q1;
   logic [TableIdxW-1:0] index_q2;
   logic signed [FineW-1:0] fine_q2;
   logic [TableIdxW-1:0] cos_index_d2;
-  logic signed [IqW-1:0] sine_q3;
-  logic signed [IqW-1:0] cosine_q3;
-  logic signed [IqW-1:0] slope_q3;
+  logic signed [NcoW-1:0] sine_q3;
+  logic signed [NcoW-1:0] cosine_q3;
+  logic signed [SlopeW-1:0] slope_q3;
   logic signed [ProductW-1:0] sine_slope_q4;
   logic signed [ProductW-1:0] cosine_slope_q4;
-  logic signed [IqW-1:0] sine_q4;
-  logic signed [IqW-1:0] cosine_q4;
+  logic signed [NcoW-1:0] sine_q4;
+  logic signed [NcoW-1:0] cosine_q4;
   logic signed [AdjustW-1:0] sine_adjust_q5;
   logic signed [AdjustW-1:0] cosine_adjust_q5;
-  logic signed [IqW:0] neg_sine_q5;
-  logic signed [IqW:0] cosine_q5;
-  logic signed [IqW:0] cos_d5;
-  logic signed [IqW:0] nsin_d5;
+  logic signed [NcoW:0] neg_sine_q5;
+  logic signed [NcoW:0] cosine_q5;
+  logic signed [NcoW:0] cos_d5;
+  logic signed [NcoW:0] nsin_d5;
 
   // Read one entry of the full sine cycle from the quarter table
-  function automatic logic signed [IqW-1:0] table_sine(input logic [TableIdxW-1:0] index);
+  function automatic logic signed [NcoW-1:0] table_sine(input logic [TableIdxW-1:0] index);
     logic [QuarterIdxW:0] offset;
-    logic signed [IqW-1:0] magnitude;
+    logic signed [NcoW-1:0] magnitude;
     if (index[TableIdxW-2]) begin
       offset = (QuarterIdxW + 1)'(NcoQuarter) - {1'b0, index[QuarterIdxW-1:0]};
     end else begin
       offset = {1'b0, index[QuarterIdxW-1:0]};
     end
-    magnitude = IqW'(NcoSine[offset]);
+    magnitude = NcoW'(NcoSine[offset]);
     return index[TableIdxW-1] ? -magnitude : magnitude;
   endfunction
 
@@ -69,7 +70,7 @@ module jbf_demod_nco
   always_ff @(posedge clk) begin
     sine_q3   <= table_sine(index_q2);
     cosine_q3 <= table_sine(cos_index_d2);
-    slope_q3  <= IqW'(fine_q2 * IqW'(NcoSlope));
+    slope_q3  <= SlopeW'(fine_q2 * SlopeW'(NcoSlope));
   end
 
   // Scale the first-order correction
@@ -84,23 +85,23 @@ module jbf_demod_nco
   always_ff @(posedge clk) begin
     sine_adjust_q5   <= AdjustW'((sine_slope_q4 + SlopeRound) >>> NcoSlopeFracW);
     cosine_adjust_q5 <= AdjustW'((cosine_slope_q4 + SlopeRound) >>> NcoSlopeFracW);
-    neg_sine_q5      <= -(IqW + 1)'(sine_q4);
-    cosine_q5        <= (IqW + 1)'(cosine_q4);
+    neg_sine_q5      <= -(NcoW + 1)'(sine_q4);
+    cosine_q5        <= (NcoW + 1)'(cosine_q4);
   end
 
   // Apply the correction and clip to the table amplitude
-  assign cos_d5  = cosine_q5 - (IqW + 1)'(sine_adjust_q5);
-  assign nsin_d5 = neg_sine_q5 - (IqW + 1)'(cosine_adjust_q5);
+  assign cos_d5  = cosine_q5 - (NcoW + 1)'(sine_adjust_q5);
+  assign nsin_d5 = neg_sine_q5 - (NcoW + 1)'(cosine_adjust_q5);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_lane_cos_q6  <= '0;
       nco_lane_nsin_q6 <= '0;
     end else begin
-      nco_lane_cos_q6 <= (cos_d5 > AmplitudeMax) ? IqW'(AmplitudeMax) :
-          (cos_d5 < AmplitudeMin) ? IqW'(AmplitudeMin) : IqW'(cos_d5);
-      nco_lane_nsin_q6 <= (nsin_d5 > AmplitudeMax) ? IqW'(AmplitudeMax) :
-          (nsin_d5 < AmplitudeMin) ? IqW'(AmplitudeMin) : IqW'(nsin_d5);
+      nco_lane_cos_q6 <= (cos_d5 > AmplitudeMax) ? NcoW'(AmplitudeMax) :
+          (cos_d5 < AmplitudeMin) ? NcoW'(AmplitudeMin) : NcoW'(cos_d5);
+      nco_lane_nsin_q6 <= (nsin_d5 > AmplitudeMax) ? NcoW'(AmplitudeMax) :
+          (nsin_d5 < AmplitudeMin) ? NcoW'(AmplitudeMin) : NcoW'(nsin_d5);
     end
   end
 
