@@ -12,7 +12,8 @@ module jbf_demod_lane
     localparam int unsigned StepW        = 2,
     localparam int unsigned SameTaps     = (jbf_filter_pkg::Hb1Taps - 1) / 2,
     localparam int unsigned PairsPerStep = 2,
-    localparam int unsigned HbCoeffW     = jbf_filter_pkg::HbCoeffW
+    localparam int unsigned HbCoeffW     = jbf_filter_pkg::HbCoeffW,
+    localparam int unsigned NcoW         = jbf_filter_pkg::NcoW
 ) (
     input  logic                                         clk,
     input  logic                                         afe_lane_valid,
@@ -25,8 +26,8 @@ module jbf_demod_lane
     input  logic                                         ctrl_lane_other_q9,
     input  logic        [    SameTaps-1:0]               ctrl_lane_same_valid_q9,
     input  logic                                         ctrl_lane_centre_valid_q9,
-    input  logic signed [         IqW-1:0]               nco_lane_cos_q6,
-    input  logic signed [         IqW-1:0]               nco_lane_nsin_q6,
+    input  logic signed [        NcoW-1:0]               nco_lane_cos_q6,
+    input  logic signed [        NcoW-1:0]               nco_lane_nsin_q6,
     input  logic                                         ctrl_lane_b_push_q14,
     input  logic                                         ctrl_lane_a_push_q,
     input  logic        [  RetimeSelW-1:0]               ctrl_lane_a_select_q,
