@@ -56,7 +56,7 @@ package jbf_filter_pkg;
   localparam int NcoAmplitude = 131071;
   localparam int NcoSlope = 1608;
   localparam int unsigned NcoSlopeFracW = 24;
-  localparam int NcoSine[NcoQuarter+1] = '{
+  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter+1] = '{
       0,
       402,
       804,

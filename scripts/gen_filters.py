@@ -138,7 +138,7 @@ package jbf_filter_pkg;
   localparam int NcoAmplitude = {NCO_AMPLITUDE};
   localparam int NcoSlope = {slope};
   localparam int unsigned NcoSlopeFracW = {NCO_SLOPE_FRAC_W};
-  localparam int NcoSine[NcoQuarter+1] = '{{
+  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter+1] = '{{
 {format_list(list(sine), 12)}
   }};
 
