@@ -40,9 +40,9 @@ module jbf_demod_nco
   logic signed [NcoW:0] cos_d5;
   logic signed [NcoW:0] nsin_d5;
 
-  // Read one entry of the full sine cycle from the quarter table. The peak
-  // entry is taken outside the table, which keeps the ROM at 512 rows and
-  // under the flow's array limit.
+  // Read one entry of the full sine cycle from the quarter table. The peak is
+  // not in the table, which keeps the ROM at 512 rows and under the flow's
+  // array limit.
   function automatic logic signed [NcoW-1:0] table_sine(input logic [TableIdxW-1:0] index);
     logic [QuarterIdxW-1:0] offset;
     logic signed [NcoW-1:0] magnitude;
@@ -52,9 +52,9 @@ module jbf_demod_nco
       offset = index[QuarterIdxW-1:0];
     end
     if (index[TableIdxW-2] && index[QuarterIdxW-1:0] == '0) begin
-      magnitude = NcoSine[NcoQuarter];
+      magnitude = NcoW'(NcoAmplitude);
     end else begin
-      magnitude = NcoSine[{1'b0, offset}];
+      magnitude = NcoSine[offset];
     end
     return index[TableIdxW-1] ? -magnitude : magnitude;
   endfunction

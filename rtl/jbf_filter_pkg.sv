@@ -49,14 +49,15 @@ package jbf_filter_pkg;
       -14
   };
 
-  // NCO sine, first quarter of a 2048-entry cycle
+  // NCO sine, first quarter of a 2048-entry cycle up to its peak, which
+  // is the amplitude
   localparam int unsigned NcoEntries = 2048;
   localparam int unsigned NcoQuarter = NcoEntries / 4;
   localparam int unsigned NcoW = 18;
   localparam int NcoAmplitude = 131071;
   localparam int NcoSlope = 1608;
   localparam int unsigned NcoSlopeFracW = 24;
-  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter+1] = '{
+  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter] = '{
       0,
       402,
       804,
@@ -568,8 +569,7 @@ package jbf_filter_pkg;
       131061,
       131065,
       131069,
-      131070,
-      131071
+      131070
   };
 
   // Content delay of a baseband sample, 1/128 RF sample

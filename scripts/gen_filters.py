@@ -93,7 +93,8 @@ def check_cascade(hb1, hb2):
 
 
 def sine_quarter():
-    angles = 2 * np.pi * np.arange(NCO_ENTRIES // 4 + 1) / NCO_ENTRIES
+    """First quarter of the sine, without its peak, which is the amplitude."""
+    angles = 2 * np.pi * np.arange(NCO_ENTRIES // 4) / NCO_ENTRIES
     return np.round(NCO_AMPLITUDE * np.sin(angles)).astype(int)
 
 
@@ -131,14 +132,15 @@ package jbf_filter_pkg;
 {format_list(list(hb2), 8)}
   }};
 
-  // NCO sine, first quarter of a {NCO_ENTRIES}-entry cycle
+  // NCO sine, first quarter of a {NCO_ENTRIES}-entry cycle up to its peak, which
+  // is the amplitude
   localparam int unsigned NcoEntries = {NCO_ENTRIES};
   localparam int unsigned NcoQuarter = NcoEntries / 4;
   localparam int unsigned NcoW = {NCO_W};
   localparam int NcoAmplitude = {NCO_AMPLITUDE};
   localparam int NcoSlope = {slope};
   localparam int unsigned NcoSlopeFracW = {NCO_SLOPE_FRAC_W};
-  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter+1] = '{{
+  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter] = '{{
 {format_list(list(sine), 12)}
   }};
 
@@ -172,7 +174,7 @@ def main():
         return 1
 
     sine = sine_quarter()
-    if sine.max() != NCO_AMPLITUDE or NCO_AMPLITUDE >= 2**(NCO_W - 1):
+    if sine.max() >= NCO_AMPLITUDE or NCO_AMPLITUDE >= 2**(NCO_W - 1):
         print(f"FAIL NCO table does not fit {NCO_W} bits")
         return 1
     if not args.check_only:
