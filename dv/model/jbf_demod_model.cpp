@@ -13,6 +13,9 @@ namespace {
 const int kHb1Half[6] = {283, 0, -1832, 0, 9743, 16384};
 const int kHb2Half[16] = {-14, 0, 58, 0, -163, 0, 376, 0, -770, 0, 1501, 0, -3093, 0, 10297, 16384};
 
+// NCO amplitude, 7 x 2^14, which carries the gain of the datapath into the ring
+constexpr int64_t kNcoAmplitude = 114688;
+
 int64_t round_shift(int64_t a, int n) { return (a + (int64_t{1} << (n - 1))) >> n; }
 
 int64_t saturate(int64_t a, int width) {
@@ -21,15 +24,15 @@ int64_t saturate(int64_t a, int width) {
 }
 
 int nco_table(int i) {
-  static int quarter[257];
+  static int quarter[513];
   static bool ready = false;
   if (!ready) {
-    for (int j = 0; j <= 256; j++) quarter[j] = int(std::lround(32767.0 * std::sin(2.0 * M_PI * j / 1024.0)));
+    for (int j = 0; j <= 512; j++) quarter[j] = int(std::lround(114688.0 * std::sin(2.0 * M_PI * j / 2048.0)));
     ready = true;
   }
-  i &= 1023;
-  if (i >= 512) return -nco_table(i - 512);
-  if (i >= 256) return quarter[512 - i];
+  i &= 2047;
+  if (i >= 1024) return -nco_table(i - 1024);
+  if (i >= 512) return quarter[1024 - i];
   return quarter[i];
 }
 
@@ -51,14 +54,14 @@ const std::vector<int>& hb2_coefficients() {
 
 void nco(unsigned step, int64_t frame, int* cosine, int* negative_sine) {
   unsigned p = unsigned((uint64_t(step) * uint64_t(frame & 0xFFFF)) & 0xFFFF);
-  int i = int(((p >> 6) + ((p >> 5) & 1)) & 1023);
-  int d = int(p & 63);
-  if (d >= 32) d -= 64;
-  int64_t r = 804 * int64_t(d);
+  int i = int(((p >> 5) + ((p >> 4) & 1)) & 2047);
+  int d = int(p & 31);
+  if (d >= 16) d -= 32;
+  int64_t r = 1608 * int64_t(d);
   int64_t t_i = nco_table(i);
-  int64_t t_c = nco_table(i + 256);
-  *cosine = int(std::clamp<int64_t>(t_c - round_shift(t_i * r, 23), -32767, 32767));
-  *negative_sine = int(std::clamp<int64_t>(-t_i - round_shift(t_c * r, 23), -32767, 32767));
+  int64_t t_c = nco_table(i + 512);
+  *cosine = int(std::clamp<int64_t>(t_c - round_shift(t_i * r, 24), -kNcoAmplitude, kNcoAmplitude));
+  *negative_sine = int(std::clamp<int64_t>(-t_i - round_shift(t_c * r, 24), -kNcoAmplitude, kNcoAmplitude));
 }
 
 void Demodulator::reset(int64_t acquired_frame) {
@@ -90,21 +93,21 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
       int64_t x = config.dead[element] ? 0 : samples[slot];
       double ideal_x = double(x);
 
-      // DC removal and gain trim
+      // DC removal and gain trim, 4 bits below the input LSB
       int k = int(config.dc_shift & 15);
-      int64_t y = x - round_shift(state.mean, 16);
+      int64_t y = x * 16 - round_shift(state.mean, 12);
       state.mean = k == 0 ? 0 : state.mean + ((x * 65536 - state.mean) >> k);
       double ideal_y = ideal_x - state.ideal_mean;
       state.ideal_mean = k == 0 ? 0.0 : state.ideal_mean + (ideal_x - state.ideal_mean) / double(1 << k);
       int64_t g = config.gain_trim[slot] & 0xFFF;
-      int64_t z = saturate(round_shift(y * g, 10), 16);
+      int64_t z = saturate(round_shift(y * g, 10), 19);
       double ideal_z = ideal_y * g / 1024.0;
 
-      // Mixing
-      int64_t v_i = saturate(round_shift(z * cosine, 14), 16);
-      int64_t v_q = saturate(round_shift(z * negative_sine, 14), 16);
+      // Mixing, 3 bits below the ring LSB; the ideal values are in ring LSB
+      int64_t v_i = saturate(round_shift(z * cosine, 15), 20);
+      int64_t v_q = saturate(round_shift(z * negative_sine, 15), 20);
       state.v[f % 11] = {v_i, v_q};
-      state.ideal_v[f % 11] = {2.0 * ideal_z * ideal_cos, 2.0 * ideal_z * ideal_nsin};
+      state.ideal_v[f % 11] = {7.0 * ideal_z * ideal_cos, 7.0 * ideal_z * ideal_nsin};
 
       // HB1 on frames of the channel's parity
       if ((f & 1) == (c & 1)) {
@@ -116,7 +119,7 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           sum_q += h1[j] * state.v[(f - j) % 11].imag();
           ideal_sum += double(h1[j]) * state.ideal_v[(f - j) % 11];
         }
-        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 14)) >> 15, 16), saturate((sum_q + (1 << 14)) >> 15, 16)};
+        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 14)) >> 15, 20), saturate((sum_q + (1 << 14)) >> 15, 20)};
         state.ideal_u[(f / 2) % 31] = ideal_sum / 32768.0;
       }
 
@@ -132,9 +135,9 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           ideal_sum += double(h2[j]) * state.ideal_u[(source / 2) % 31];
         }
         Sample out;
-        out.exact = {int(saturate((sum_i + (1 << 13)) >> 14, 16)), int(saturate((sum_q + (1 << 13)) >> 14, 16))};
-        out.unrounded = {double(sum_i) / 16384.0, double(sum_q) / 16384.0};
-        out.ideal = ideal_sum / 16384.0;
+        out.exact = {int(saturate((sum_i + (1 << 17)) >> 18, 16)), int(saturate((sum_q + (1 << 17)) >> 18, 16))};
+        out.unrounded = {double(sum_i) / 262144.0, double(sum_q) / 262144.0};
+        out.ideal = ideal_sum / 32768.0;
         baseband_[slot].push_back(out);
       }
     }

@@ -1,5 +1,6 @@
 // Self-checks of the model: bit-exact stages against their double-precision forms
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -86,6 +87,21 @@ void check_rotation() {
   expect(in_range, "rotation stays within 32767", in_range);
 }
 
+void check_nco() {
+  double worst = 0.0;
+  bool in_range = true;
+  for (unsigned p = 0; p < 65536; p++) {
+    int cosine = 0, negative_sine = 0;
+    nco(p, 1, &cosine, &negative_sine);
+    double angle = 2.0 * M_PI * p / 65536.0;
+    worst = std::max({worst, std::fabs(cosine - 114688.0 * std::cos(angle)),
+                      std::fabs(negative_sine + 114688.0 * std::sin(angle))});
+    in_range = in_range && std::abs(cosine) <= 114688 && std::abs(negative_sine) <= 114688;
+  }
+  expect(worst <= 1.1, "NCO error against 114688 exp(-j phi), LSB", worst);
+  expect(in_range, "NCO stays within 114688", in_range);
+}
+
 void check_demod() {
   Config config;
   config.nco_step = 8738;
@@ -94,18 +110,21 @@ void check_demod() {
   Demodulator demod;
   demod.reset(1000);
   demod.run_to_round(config, frames, 600);
-  double signal = 0, noise = 0;
+  double signal = 0, noise = 0, unrounded_noise = 0;
   for (int slot = 0; slot < 128; slot += 5)
     for (int64_t round = 300; round <= 600; round++) {
       const Demodulator::Sample* sample = demod.sample(slot, round);
       std::complex<double> exact(sample->exact.real(), sample->exact.imag());
       signal += std::norm(sample->ideal);
       noise += std::norm(exact - sample->ideal);
+      unrounded_noise += std::norm(sample->unrounded - sample->ideal);
     }
   expect(snr(signal, noise) > 70.0, "demodulator exact against double, dB", snr(signal, noise));
+  expect(snr(signal, unrounded_noise) > 80.0, "demodulator before the ring rounding against double, dB",
+         snr(signal, unrounded_noise));
   const Demodulator::Sample* sample = demod.sample(0, 600);
   double magnitude = std::abs(sample->ideal);
-  expect(std::fabs(magnitude / (2.0 * frames.amplitude) - 1.0) < 0.01, "baseband amplitude is 2A at 5 MHz",
+  expect(std::fabs(magnitude / (3.5 * frames.amplitude) - 1.0) < 0.01, "baseband amplitude is 3.5 A at 5 MHz",
          magnitude / frames.amplitude);
 }
 
@@ -429,6 +448,7 @@ int model_selftest() {
   check_reciprocal();
   check_kernel();
   check_rotation();
+  check_nco();
   check_demod();
   check_post();
   check_pair();
