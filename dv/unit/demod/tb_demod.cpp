@@ -28,6 +28,8 @@ constexpr double kOutRate = kRfRate / 4;
 constexpr double kPassEdge = 3.3;
 constexpr double kRippleLimitDb = 0.05;
 constexpr double kRejectionLimitDb = 70.0;
+// Baseband magnitude per unit of input tone amplitude at unity gain trim
+constexpr double kBasebandGain = 3.5;
 
 // Coefficients in units of 2^-15, from the specification
 const int kHb1[11] = {283, 0, -1832, 0, 9743, 16384, 9743, 0, -1832, 0, 283};
@@ -58,28 +60,30 @@ int64_t clip_bits(int64_t value, int bits) {
 }
 
 // NCO as the specification defines it
+constexpr int64_t kNcoAmplitude = 114688;
+
 struct Nco {
-  int quarter[257];
+  int quarter[513];
   Nco() {
-    for (int j = 0; j <= 256; ++j) {
-      quarter[j] = int(std::lround(32767.0 * std::sin(2.0 * M_PI * j / 1024.0)));
+    for (int j = 0; j <= 512; ++j) {
+      quarter[j] = int(std::lround(double(kNcoAmplitude) * std::sin(2.0 * M_PI * j / 2048.0)));
     }
   }
   int table(int index) const {
-    int offset = index & 255;
-    int magnitude = (index & 256) ? quarter[256 - offset] : quarter[offset];
-    return (index & 512) ? -magnitude : magnitude;
+    int offset = index & 511;
+    int magnitude = (index & 512) ? quarter[512 - offset] : quarter[offset];
+    return (index & 1024) ? -magnitude : magnitude;
   }
   void lookup(uint32_t step, uint32_t frame, int& cosine, int& nsine) const {
     uint32_t phase = (step * frame) & 0xffff;
-    int index = ((phase >> 6) + ((phase >> 5) & 1)) & 1023;
-    int fine = int(phase & 63);
-    if (fine >= 32) fine -= 64;
+    int index = ((phase >> 5) + ((phase >> 4) & 1)) & 2047;
+    int fine = int(phase & 31);
+    if (fine >= 16) fine -= 32;
     int64_t sine = table(index);
-    int64_t cos_coarse = table((index + 256) & 1023);
-    int64_t slope = fine * 804;
-    cosine = int(clip(cos_coarse - round_shift(sine * slope, 23), -32767, 32767));
-    nsine = int(clip(-sine - round_shift(cos_coarse * slope, 23), -32767, 32767));
+    int64_t cos_coarse = table((index + 512) & 2047);
+    int64_t slope = fine * 1608;
+    cosine = int(clip(cos_coarse - round_shift(sine * slope, 24), -kNcoAmplitude, kNcoAmplitude));
+    nsine = int(clip(-sine - round_shift(cos_coarse * slope, 24), -kNcoAmplitude, kNcoAmplitude));
   }
 };
 
@@ -103,19 +107,19 @@ struct ChannelModel {
   // Returns true with the baseband sample when the frame completes one
   bool step(int sample, int gain, int dc_shift, uint32_t step_value, uint32_t frame,
             int slot, int channel, int64_t& out_i, int64_t& out_q) {
-    int64_t y = sample - round_shift(mean, 16);
+    int64_t y = int64_t(sample) * 16 - round_shift(mean, 12);
     if (dc_shift == 0) {
       mean = 0;
     } else {
       mean = mean + ((int64_t(sample) * 65536 - mean) >> dc_shift);
     }
-    int64_t z = clip_bits(round_shift(y * gain, 10), 16);
+    int64_t z = clip_bits(round_shift(y * gain, 10), 19);
     int cosine, nsine;
     g_nco.lookup(step_value, frame, cosine, nsine);
     int64_t lo[2] = {cosine, nsine};
     int64_t k = int64_t(base[0].size());
     for (int comp = 0; comp < 2; ++comp) {
-      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 14), 16));
+      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 15), 20));
       half[comp].push_back(0);
     }
     if ((slot & 1) != (channel & 1)) return false;
@@ -123,15 +127,15 @@ struct ChannelModel {
       const auto& v = base[comp];
       int64_t acc = at(v, k - 5) * 16384 + 16384;
       for (int p = 0; p < 3; ++p) acc += kHb1[2 * p] * (at(v, k - 2 * p) + at(v, k - 10 + 2 * p));
-      half[comp][size_t(k)] = clip_bits(acc >> 15, 16);
+      half[comp][size_t(k)] = clip_bits(acc >> 15, 20);
     }
     if (slot != (channel & 3)) return false;
     int64_t out[2];
     for (int comp = 0; comp < 2; ++comp) {
       const auto& u = half[comp];
-      int64_t acc = at(u, k - 30) * 16384 + 8192;
+      int64_t acc = at(u, k - 30) * 16384 + 131072;
       for (int p = 0; p < 8; ++p) acc += kHb2[2 * p] * (at(u, k - 4 * p) + at(u, k - 60 + 4 * p));
-      out[comp] = clip_bits(acc >> 14, 16);
+      out[comp] = clip_bits(acc >> 18, 16);
     }
     out_i = out[0];
     out_q = out[1];
@@ -598,7 +602,7 @@ void test_response(Harness& h) {
       auto data = h.captured_[int(slot)];
       if (data.size() < size_t(measure_rounds)) fail("short capture");
       data.resize(measure_rounds);
-      double gain = measure(data, alias(wanted[slot])) / (2 * amplitude);
+      double gain = measure(data, alias(wanted[slot])) / (kBasebandGain * amplitude);
       double gain_db = 20 * std::log10(std::max(gain, 1e-12));
       if (passband[slot]) {
         centre_ripple = std::max(centre_ripple, std::fabs(gain_db));
