@@ -13,8 +13,8 @@ namespace {
 const int kHb1Half[6] = {283, 0, -1832, 0, 9743, 16384};
 const int kHb2Half[16] = {-14, 0, 58, 0, -163, 0, 376, 0, -770, 0, 1501, 0, -3093, 0, 10297, 16384};
 
-// NCO amplitude, 7 x 2^14, which carries the gain of the datapath into the ring
-constexpr int64_t kNcoAmplitude = 114688;
+// NCO amplitude, the full 18-bit range
+constexpr int64_t kNcoAmplitude = 131071;
 
 int64_t round_shift(int64_t a, int n) { return (a + (int64_t{1} << (n - 1))) >> n; }
 
@@ -27,7 +27,8 @@ int nco_table(int i) {
   static int quarter[513];
   static bool ready = false;
   if (!ready) {
-    for (int j = 0; j <= 512; j++) quarter[j] = int(std::lround(114688.0 * std::sin(2.0 * M_PI * j / 2048.0)));
+    for (int j = 0; j <= 512; j++)
+      quarter[j] = int(std::lround(double(kNcoAmplitude) * std::sin(2.0 * M_PI * j / 2048.0)));
     ready = true;
   }
   i &= 2047;
@@ -93,7 +94,7 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
       int64_t x = config.dead[element] ? 0 : samples[slot];
       double ideal_x = double(x);
 
-      // DC removal and gain trim, 4 bits below the input LSB
+      // Remove DC and trim the gain, 4 bits below the input LSB
       int k = int(config.dc_shift & 15);
       int64_t y = x * 16 - round_shift(state.mean, 12);
       state.mean = k == 0 ? 0 : state.mean + ((x * 65536 - state.mean) >> k);
@@ -103,11 +104,11 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
       int64_t z = saturate(round_shift(y * g, 10), 19);
       double ideal_z = ideal_y * g / 1024.0;
 
-      // Mixing, 3 bits below the ring LSB; the ideal values are in ring LSB
-      int64_t v_i = saturate(round_shift(z * cosine, 15), 20);
-      int64_t v_q = saturate(round_shift(z * negative_sine, 15), 20);
+      // Mix to 3 bits below the ring LSB, and the ideal value to ring LSB
+      int64_t v_i = saturate(round_shift(z * cosine, 16), 20);
+      int64_t v_q = saturate(round_shift(z * negative_sine, 16), 20);
       state.v[f % 11] = {v_i, v_q};
-      state.ideal_v[f % 11] = {7.0 * ideal_z * ideal_cos, 7.0 * ideal_z * ideal_nsin};
+      state.ideal_v[f % 11] = {4.0 * ideal_z * ideal_cos, 4.0 * ideal_z * ideal_nsin};
 
       // HB1 on frames of the channel's parity
       if ((f & 1) == (c & 1)) {

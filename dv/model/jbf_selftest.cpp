@@ -94,12 +94,12 @@ void check_nco() {
     int cosine = 0, negative_sine = 0;
     nco(p, 1, &cosine, &negative_sine);
     double angle = 2.0 * M_PI * p / 65536.0;
-    worst = std::max({worst, std::fabs(cosine - 114688.0 * std::cos(angle)),
-                      std::fabs(negative_sine + 114688.0 * std::sin(angle))});
-    in_range = in_range && std::abs(cosine) <= 114688 && std::abs(negative_sine) <= 114688;
+    worst = std::max({worst, std::fabs(cosine - 131071.0 * std::cos(angle)),
+                      std::fabs(negative_sine + 131071.0 * std::sin(angle))});
+    in_range = in_range && std::abs(cosine) <= 131071 && std::abs(negative_sine) <= 131071;
   }
-  expect(worst <= 1.1, "NCO error against 114688 exp(-j phi), LSB", worst);
-  expect(in_range, "NCO stays within 114688", in_range);
+  expect(worst <= 1.1, "NCO error against 131071 exp(-j phi), LSB", worst);
+  expect(in_range, "NCO stays within 131071", in_range);
 }
 
 void check_demod() {
@@ -124,7 +124,7 @@ void check_demod() {
          snr(signal, unrounded_noise));
   const Demodulator::Sample* sample = demod.sample(0, 600);
   double magnitude = std::abs(sample->ideal);
-  expect(std::fabs(magnitude / (3.5 * frames.amplitude) - 1.0) < 0.01, "baseband amplitude is 3.5 A at 5 MHz",
+  expect(std::fabs(magnitude / (2.0 * frames.amplitude) - 1.0) < 0.01, "baseband amplitude is 2A at 5 MHz",
          magnitude / frames.amplitude);
 }
 

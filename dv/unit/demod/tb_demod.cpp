@@ -28,8 +28,8 @@ constexpr double kOutRate = kRfRate / 4;
 constexpr double kPassEdge = 3.3;
 constexpr double kRippleLimitDb = 0.05;
 constexpr double kRejectionLimitDb = 70.0;
-// Baseband magnitude per unit of input tone amplitude at unity gain trim
-constexpr double kBasebandGain = 3.5;
+// Baseband magnitude of one image per unit of input tone amplitude at unity gain trim
+constexpr double kBasebandGain = 2.0;
 
 // Coefficients in units of 2^-15, from the specification
 const int kHb1[11] = {283, 0, -1832, 0, 9743, 16384, 9743, 0, -1832, 0, 283};
@@ -60,7 +60,7 @@ int64_t clip_bits(int64_t value, int bits) {
 }
 
 // NCO as the specification defines it
-constexpr int64_t kNcoAmplitude = 114688;
+constexpr int64_t kNcoAmplitude = 131071;
 
 struct Nco {
   int quarter[513];
@@ -119,7 +119,7 @@ struct ChannelModel {
     int64_t lo[2] = {cosine, nsine};
     int64_t k = int64_t(base[0].size());
     for (int comp = 0; comp < 2; ++comp) {
-      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 15), 20));
+      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 16), 20));
       half[comp].push_back(0);
     }
     if ((slot & 1) != (channel & 1)) return false;
