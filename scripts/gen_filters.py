@@ -25,7 +25,7 @@ HB1_TAPS = 11
 HB2_TAPS = 31
 
 NCO_ENTRIES = 2048
-NCO_AMPLITUDE = 7 * 2**14
+NCO_AMPLITUDE = 2**17 - 1
 NCO_W = 18
 NCO_PHASE_W = 16
 NCO_SLOPE_FRAC_W = 24
@@ -138,7 +138,7 @@ package jbf_filter_pkg;
   localparam int NcoAmplitude = {NCO_AMPLITUDE};
   localparam int NcoSlope = {slope};
   localparam int unsigned NcoSlopeFracW = {NCO_SLOPE_FRAC_W};
-  localparam int NcoSine[NcoQuarter+1] = '{{
+  localparam logic signed [NcoW-1:0] NcoSine[NcoQuarter+1] = '{{
 {format_list(list(sine), 12)}
   }};
 
