@@ -84,6 +84,10 @@ module jbf_demod_lane
   localparam int unsigned Hb2ATaps = (Hb2Taps + 1) / 2;
   localparam int unsigned Hb2Pairs = Hb2ATaps / 2;
   localparam int unsigned Hb2ALen = (Hb2ATaps - 1) * Channels + 1;
+  // The line is held as two arrays, the taps of the first pair members and
+  // those of the second, to keep every array within 4,096 bits
+  localparam int unsigned Hb2AHeadLen = Hb2Pairs * Channels;
+  localparam int unsigned Hb2ATailLen = Hb2ALen - Hb2AHeadLen;
   // Pushes are retimed to every fourth cycle, which leaves the centre-phase
   // sample of every channel at the same depth of the B line.
   localparam int unsigned Hb2BTaps = (Hb2Taps + 1) / 4;
@@ -246,7 +250,8 @@ module jbf_demod_lane
     logic signed [HbW-1:0] half_q14;
     logic signed [HbW-1:0] retime_q[RetimeDepth];
     logic signed [HbW-1:0] push_value_d;
-    logic signed [HbW-1:0] hb2_a_line_q[Hb2ALen];
+    logic signed [HbW-1:0] hb2_a_head_q[Hb2AHeadLen];
+    logic signed [HbW-1:0] hb2_a_tail_q[Hb2ATailLen];
     logic signed [HbW-1:0] hb2_b_q[Hb2BTaps][Channels];
     logic signed [HbW-1:0] centre_d14;
     logic signed [HbW-1:0] centre_retime_q[RetimeDepth];
@@ -398,9 +403,13 @@ module jbf_demod_lane
 
     always_ff @(posedge clk) begin
       if (ctrl_lane_a_push_q) begin
-        hb2_a_line_q[0] <= push_value_d;
-        for (int k = 1; k < Hb2ALen; k++) begin
-          hb2_a_line_q[k] <= hb2_a_line_q[k-1];
+        hb2_a_head_q[0] <= push_value_d;
+        for (int k = 1; k < Hb2AHeadLen; k++) begin
+          hb2_a_head_q[k] <= hb2_a_head_q[k-1];
+        end
+        hb2_a_tail_q[0] <= hb2_a_head_q[Hb2AHeadLen-1];
+        for (int k = 1; k < Hb2ATailLen; k++) begin
+          hb2_a_tail_q[k] <= hb2_a_tail_q[k-1];
         end
       end
     end
@@ -412,10 +421,10 @@ module jbf_demod_lane
         hb2_tap_b_d[s] = '0;
         for (int k = 0; k < Hb2Pairs / PairsPerStep; k++) begin
           if (ctrl_lane_step_q == StepW'(k) && ctrl_lane_hb2_a_valid_q[s]) begin
-            hb2_tap_a_d[s] = hb2_a_line_q[(PairsPerStep*k+s)*Channels];
+            hb2_tap_a_d[s] = hb2_a_head_q[(PairsPerStep*k+s)*Channels];
           end
           if (ctrl_lane_step_q == StepW'(k) && ctrl_lane_hb2_b_valid_q[s]) begin
-            hb2_tap_b_d[s] = hb2_a_line_q[(Hb2ATaps-1-PairsPerStep*k-s)*Channels];
+            hb2_tap_b_d[s] = hb2_a_tail_q[(Hb2Pairs-1-PairsPerStep*k-s)*Channels];
           end
         end
       end
