@@ -272,7 +272,7 @@ module jbf_demod_lane
     assign mix_high_d7 = trim_q7 * signed'(lo_q7[NcoW-1:MixSplitW]);
     assign mix_low_d7 = trim_q7 * signed'({1'b0, lo_q7[MixSplitW-1:0]});
 
-    // Add the rounding half of the 15-bit shift at the split position
+    // Add the rounding half of the 16-bit shift at the split position
     assign mix_sum_d8 = AccW'(mix_high_q8) + AccW'(mix_low_q8) + AccW'(1 << (MixShift - 1));
 
     always_ff @(posedge clk) begin
