@@ -85,7 +85,7 @@ void program_config(Env& env, const jbf::Config& config) {
   }
 }
 
-// Swap while idle takes effect at once, then the copy-back runs
+// Swap while idle and wait for the copy-back
 void swap_now(Env& env) {
   env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
   env.run_until(
