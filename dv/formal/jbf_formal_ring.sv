@@ -10,16 +10,20 @@ module jbf_formal_ring
     // Narrowed ring, so that the index and the addresses wrap within reach
     parameter  int unsigned RingSamples = 8,
     parameter  int unsigned IndexW      = 4,
+    // Sample bits carried in I and in Q, the rest are zero
+    parameter  int unsigned DataW       = 2,
     localparam int unsigned Banks       = TapCount,
     localparam int unsigned Groups      = Channels,
     localparam int unsigned AddrW       = 8,
-    localparam int unsigned RowW        = $clog2(RingSamples) - $clog2(Banks)
+    localparam int unsigned BankW       = $clog2(Banks),
+    localparam int unsigned RowW        = $clog2(RingSamples) - BankW
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   run,
-    input logic       [Lanes-1:0][       IqW-1:0] write_i,
-    input logic       [Lanes-1:0][       IqW-1:0] write_q,
+    input logic       [Lanes-1:0][     DataW-1:0] write_i,
+    input logic       [Lanes-1:0][     DataW-1:0] write_q,
+    input logic       [     IndexW-1:0]           start_index,
     input pair_kind_e [Lanes-1:0]                 pair_kind,
     input logic       [Lanes-1:0][RingIndexW-1:0] pair_window_index,
     input logic       [Lanes-1:0][  TapCount-1:0] pair_before_start,
@@ -78,6 +82,19 @@ module jbf_formal_ring
   logic [    History:1]             last1_q;
   logic [WriteDelay1:1][IndexW-1:0] last_round_q;
 
+  // Start every cadence at a free ring index. The schedule itself starts at
+  // round zero, and another start only shifts the indices, so the proof keeps
+  // that case and reaches the end of the ring without 256 rounds of warm-up.
+  logic [IndexW-1:0] index_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_base_q <= '0;
+    end else if (!sched.run) begin
+      index_base_q <= start_index;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last0_q      <= '0;
@@ -86,15 +103,15 @@ module jbf_formal_ring
     end else begin
       last0_q <= {last0_q[History-1:1], sched.run && sched.cycle == '0};
       last1_q <= {last1_q[History-1:1], sched.run && sched.cycle == RoundCycleW'(LastCycle1)};
-      last_round_q <= {last_round_q[WriteDelay1-1:1], sched.round[IndexW-1:0]};
+      last_round_q <= {last_round_q[WriteDelay1-1:1], sched.round[IndexW-1:0] + index_base_q};
     end
   end
 
   always_comb begin
     demod_echo_write_q = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      demod_echo_write_q[lane].i = write_i[lane];
-      demod_echo_write_q[lane].q = write_q[lane];
+      demod_echo_write_q[lane].i = IqW'(write_i[lane]);
+      demod_echo_write_q[lane].q = IqW'(write_q[lane]);
       if (last0_q[WriteDelay0]) begin
         demod_echo_write_q[lane].valid = 1'b1;
         demod_echo_write_q[lane].index = RingIndexW'(last_round_q[WriteDelay0]);
@@ -207,6 +224,15 @@ module jbf_formal_ring
     end
   end
 
+  logic [Groups-1:0] macro_write_group;
+
+  always_comb begin
+    macro_write_group = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      macro_write_group |= macro_write[bank];
+    end
+  end
+
   // Never read and write one macro in the same cycle
   logic [Lanes-1:0][Banks-1:0][Groups-1:0] lane_macro_read;
   logic [Lanes-1:0][Banks-1:0][Groups-1:0] lane_macro_write;
@@ -298,12 +324,14 @@ module jbf_formal_ring
   logic           [   Lanes-1:0]               lane_read;
   logic           [   Lanes-1:0][TapCount-1:0] lane_held;
   iq_t            [   Lanes-1:0][TapCount-1:0] lane_taps;
+  logic           [   Lanes-1:0]               lane_flag;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_read
     assign lane_pair[lane] = u_echo.g_lane[lane].u_lane.pair_q4;
     assign lane_read[lane] = u_echo.g_lane[lane].u_lane.read_q4;
     assign lane_held[lane] = u_echo.g_lane[lane].u_lane.held_q4;
     assign lane_taps[lane] = u_echo.g_lane[lane].u_lane.out_d4.taps;
+    assign lane_flag[lane] = u_echo.g_lane[lane].u_lane.out_d4.out_of_window;
   end
 
   assign read_pair  = lane_pair[track_lane_q];
@@ -319,6 +347,124 @@ module jbf_formal_ring
         a_read_returns_write : assert (stored_d_q[1] && read_taps[tap] == stored_word_d_q[1]);
         c_read_checked : cover (stored_d_q[1]);
       end
+    end
+  end
+
+  // Follow the tracked channel's write history at the macro pins. The tracked
+  // index must be held from its own store until a write breaks the run of
+  // consecutive indices, or until RingSamples later writes have followed it.
+  localparam int unsigned DistanceW = $clog2(RingSamples);
+
+  logic                 channel_arrive;
+  logic                 channel_land;
+  logic                 channel_follows;
+  logic                 pending_q;
+  logic [   IndexW-1:0] pending_index_q;
+  logic                 history_q;
+  logic [   IndexW-1:0] newest_q;
+  logic                 due_q;
+  logic [DistanceW-1:0] distance_q;
+  logic                 moved_q;
+  logic [          1:0] due_d_q;
+  logic [          1:0] moved_d_q;
+
+  assign channel_arrive = write.valid && write.channel == ChannelW'(track_channel_q);
+  assign channel_land = |macro_write_group[track_channel_q];
+  assign channel_follows = history_q && pending_index_q == newest_q + IndexW'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q       <= 1'b0;
+      pending_index_q <= '0;
+    end else if (channel_arrive) begin
+      pending_q       <= 1'b1;
+      pending_index_q <= write.index[IndexW-1:0];
+    end else if (channel_land) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q  <= 1'b0;
+      newest_q   <= '0;
+      due_q      <= 1'b0;
+      distance_q <= '0;
+      moved_q    <= 1'b0;
+    end else if (channel_land) begin
+      history_q <= 1'b1;
+      newest_q  <= pending_index_q;
+      if (pending_index_q == track_index_q) begin
+        due_q      <= 1'b1;
+        distance_q <= '0;
+        moved_q    <= 1'b0;
+      end else if (due_q && channel_follows && distance_q != DistanceW'(RingSamples - 1)) begin
+        distance_q <= distance_q + DistanceW'(1);
+      end else begin
+        due_q <= 1'b0;
+        if (stored_q && pending_index_q[BankW+:RowW] == track_index_q[BankW+:RowW] &&
+            pending_index_q[BankW-1:0] == track_bank) begin
+          moved_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Classify the read against the history of the cycle its macro read left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_d_q   <= '0;
+      moved_d_q <= '0;
+    end else begin
+      due_d_q   <= {due_d_q[0], due_q};
+      moved_d_q <= {moved_d_q[0], moved_q};
+    end
+  end
+
+  // A tap of the tracked index is held exactly when it must be, reads zero
+  // otherwise, and a weighted pair flags it
+  logic                read_weighted;
+  logic                read_flag;
+  logic [TapCount-1:0] tap_hit;
+  logic [TapCount-1:0] tap_across_end;
+
+  assign read_weighted = read_pair.in_aperture && !read_pair.dead && read_pair.weight != '0;
+  assign read_flag = lane_flag[track_lane_q];
+
+  for (genvar tap = 0; tap < TapCount; tap++) begin : g_held
+    assign tap_hit[tap] = read_valid && read_pair.pair.channel == ChannelW'(track_channel_q) &&
+        read_pair.pair.window_index[IndexW-1:0] + IndexW'(tap) == track_index_q;
+    assign tap_across_end[tap] =
+        int'(read_pair.pair.window_index[BankW+RowW-1:0]) + tap >= RingSamples;
+
+    always_ff @(posedge clk) begin
+      if (rst_n && tap_hit[tap]) begin
+        a_held_when_due : assert (read_held[tap] == due_d_q[1]);
+      end
+      if (rst_n && tap_hit[tap] && (!due_d_q[1] || read_pair.pair.tap_before_start[tap])) begin
+        a_unheld_reads_zero : assert (read_taps[tap] == '0);
+      end
+      if (rst_n && tap_hit[tap] && !due_d_q[1] && !read_pair.pair.tap_before_start[tap] &&
+          read_weighted) begin
+        a_unheld_flagged : assert (read_flag);
+      end
+    end
+  end
+
+  // Reach a held read across the end of the ring, and unheld reads before the
+  // first store and after the address was written again
+  logic tap_checked;
+  logic tap_across;
+
+  assign tap_checked = |(tap_hit & ~read_pair.pair.tap_before_start);
+  assign tap_across = |(tap_hit & tap_across_end & ~read_pair.pair.tap_before_start);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_held_across_end : cover (tap_across && due_d_q[1]);
+      c_unheld_unwritten : cover (tap_checked && !stored_d_q[1] && read_weighted && read_flag);
+      c_unheld_moved :
+      cover (tap_checked && !due_d_q[1] && moved_d_q[1] && read_weighted && read_flag);
     end
   end
 
@@ -526,6 +672,34 @@ module jbf_formal_ring
     l_count_bound : assert (lane_count <= (IndexW + 1)'(RingSamples));
     if (track_held) begin
       l_held_word : assert (stored_q && lane_ram_word == stored_word_q);
+    end
+  end
+
+  // The history model agrees with the lane's newest index and count
+  logic channel_hold;
+  logic channel_stage;
+
+  assign channel_hold = lane_hold_valid;
+  assign channel_stage = lane_stage_valid && lane_stage_channel == ChannelW'(track_channel_q);
+
+  always_comb begin
+    l_pending_where :
+    assert (pending_q == (channel_hold || channel_stage) && !(channel_hold && channel_stage));
+    if (channel_hold) begin
+      l_pending_held : assert (pending_index_q == lane_hold_index);
+    end
+    if (channel_stage) begin
+      l_pending_staged : assert (pending_index_q == lane_stage_index);
+    end
+    l_history : assert (history_q == (lane_count != '0));
+    if (history_q) begin
+      l_newest : assert (newest_q == lane_newest);
+    end
+    l_due : assert (due_q == track_held);
+    if (due_q) begin
+      l_distance :
+      assert (lane_newest - track_index_q == IndexW'(distance_q) &&
+          lane_count > (IndexW + 1)'(distance_q));
     end
   end
 

@@ -42,6 +42,7 @@ module jbf_path_checker
     input logic           [     Lanes-1:0]                                 read_valid,
     input logic           [     Lanes-1:0][TapCount-1:0]                   read_held,
     input iq_t            [     Lanes-1:0][TapCount-1:0]                   read_taps,
+    input logic           [     Lanes-1:0]                                 read_flag,
     input logic           [RingIndexW-1:0]                                 track_index,
     input logic                                                            track_channel
 );
@@ -54,12 +55,16 @@ module jbf_path_checker
   localparam int unsigned WriteDelay0 = 25;
   localparam int unsigned WriteDelay1 = 26;
   localparam int unsigned LandLimit = Channels / 2 + Channels + 1;
+  localparam int unsigned DistanceW = $clog2(RingDepth);
 
   // Checks that fired, for the run report
   int unsigned shown_checks;
   int unsigned read_checks;
   int unsigned land_checks;
   int unsigned colored_shown;
+  int unsigned unheld_checks;
+  int unsigned lapped_checks;
+  int unsigned wrapped_checks;
 
   // Slot output of every lane
   logic [Lanes-1:0] slot_start;
@@ -378,7 +383,9 @@ module jbf_path_checker
   logic [7:0] track_addr;
 
   assign track_bank = track_index[1:0];
-  assign track_addr = 8'(track_index[RingIndexW-1:2]);
+  assign track_addr = 8'(track_index[2+:$clog2(RingDepth)-2]);
+
+  logic [Lanes-1:0] lapped_read;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_ring
     logic arrive;
@@ -455,14 +462,113 @@ module jbf_path_checker
       assert property (@(posedge clk) disable iff (!rst_n)
           hit |-> stored_d_q[1] && read_taps[lane][tap] == stored_word_d_q[1]);
     end
+
+    // Follow the tracked channel's write history at the macro pins
+    logic channel_arrive;
+    logic channel_land;
+    logic channel_follows;
+    logic pending_q;
+    logic [RingIndexW-1:0] pending_index_q;
+    logic history_q;
+    logic [RingIndexW-1:0] newest_q;
+    logic due_q;
+    logic [DistanceW-1:0] distance_q;
+    logic lapped_q;
+    logic [1:0] due_d_q;
+    logic [1:0] lapped_d_q;
+    logic weighted;
+
+    assign channel_arrive = demod_echo_write_q[lane].valid &&
+        demod_echo_write_q[lane].channel == ChannelW'(track_channel);
+    assign channel_land = macro_write[lane][0][track_channel] ||
+        macro_write[lane][1][track_channel] || macro_write[lane][2][track_channel] ||
+        macro_write[lane][3][track_channel];
+    assign channel_follows = history_q && pending_index_q == newest_q + RingIndexW'(1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q       <= 1'b0;
+        pending_index_q <= '0;
+      end else if (channel_arrive) begin
+        pending_q       <= 1'b1;
+        pending_index_q <= demod_echo_write_q[lane].index;
+      end else if (channel_land) begin
+        pending_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        history_q  <= 1'b0;
+        newest_q   <= '0;
+        due_q      <= 1'b0;
+        distance_q <= '0;
+        lapped_q   <= 1'b0;
+      end else if (channel_land) begin
+        history_q <= 1'b1;
+        newest_q  <= pending_index_q;
+        if (pending_index_q == track_index) begin
+          due_q      <= 1'b1;
+          distance_q <= '0;
+          lapped_q   <= 1'b0;
+        end else if (due_q && channel_follows && distance_q != DistanceW'(RingDepth - 1)) begin
+          distance_q <= distance_q + DistanceW'(1);
+        end else begin
+          due_q <= 1'b0;
+          if (due_q && channel_follows) lapped_q <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        due_d_q    <= '0;
+        lapped_d_q <= '0;
+      end else begin
+        due_d_q    <= {due_d_q[0], due_q};
+        lapped_d_q <= {lapped_d_q[0], lapped_q};
+      end
+    end
+
+    assign lapped_read[lane] = lapped_d_q[1];
+
+    a_land_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) channel_land |-> pending_q);
+
+    assign weighted = read_pair[lane].in_aperture && !read_pair[lane].dead &&
+        read_pair[lane].weight != '0;
+
+    // A tap of the tracked index is held exactly when it must be
+    for (genvar tap = 0; tap < TapCount; tap++) begin : g_held
+      logic hit;
+      logic before_start;
+
+      assign hit = read_valid[lane] && read_pair[lane].pair.channel == ChannelW'(track_channel) &&
+          read_pair[lane].pair.window_index + RingIndexW'(tap) == track_index;
+      assign before_start = read_pair[lane].pair.tap_before_start[tap];
+
+      a_held_when_due :
+      assert property (@(posedge clk) disable iff (!rst_n) hit |-> read_held[lane][tap] == due_d_q[1]);
+
+      a_unheld_reads_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hit && (!due_d_q[1] || before_start) |-> read_taps[lane][tap] == '0);
+
+      a_unheld_flagged :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hit && !due_d_q[1] && !before_start && weighted |-> read_flag[lane]);
+    end
   end
 
   // Count the checks that had something to compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_checks   <= 0;
-      land_checks   <= 0;
-      colored_shown <= 0;
+      read_checks    <= 0;
+      land_checks    <= 0;
+      colored_shown  <= 0;
+      unheld_checks  <= 0;
+      lapped_checks  <= 0;
+      wrapped_checks <= 0;
     end else begin
       colored_shown <= colored_shown + $countones(
           shown & {shown_color[1][0] | shown_color[1][1], shown_color[0][0] | shown_color[0][1]}
@@ -473,6 +579,13 @@ module jbf_path_checker
               read_pair[lane].pair.window_index + RingIndexW'(tap) == track_index &&
               read_held[lane][tap]) begin
             read_checks <= read_checks + 1;
+            if (track_index >= RingIndexW'(RingDepth)) wrapped_checks <= wrapped_checks + 1;
+          end
+          if (read_valid[lane] && read_pair[lane].pair.channel == ChannelW'(track_channel) &&
+              read_pair[lane].pair.window_index + RingIndexW'(tap) == track_index &&
+              !read_held[lane][tap]) begin
+            unheld_checks <= unheld_checks + 1;
+            if (lapped_read[lane]) lapped_checks <= lapped_checks + 1;
           end
         end
         if (macro_write[lane][track_bank][track_channel] &&
@@ -514,6 +627,7 @@ bind tb_path jbf_path_checker #(
     .read_valid        (read_valid),
     .read_held         (read_held),
     .read_taps         (read_taps),
+    .read_flag         (read_flag),
     .track_index       (track_index),
     .track_channel     (track_channel)
 );

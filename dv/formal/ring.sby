@@ -3,7 +3,10 @@ write
 short ring prove_ring
 late ring prove_ring
 full ring prove_ring
+deep ring prove_ring
+deep_late ring prove_ring
 late_cover ring reach
+deep_cover ring reach
 
 [options]
 write: mode prove
@@ -22,7 +25,10 @@ write: read_slang --top jbf_formal_write -f write.f
 short: read_slang --top jbf_formal_ring -G PairLatency=3 -f ring.f
 late: read_slang --top jbf_formal_ring -G PairLatency=9 -f ring.f
 full: read_slang --top jbf_formal_ring -G PairLatency=36 -f ring.f
+deep: read_slang --top jbf_formal_ring -G PairLatency=36 -G RingSamples=256 -G IndexW=16 -f ring.f
+deep_late: read_slang --top jbf_formal_ring -G PairLatency=9 -G RingSamples=256 -G IndexW=16 -f ring.f
 late_cover: read_slang --top jbf_formal_ring -G PairLatency=9 -f ring.f
+deep_cover: read_slang --top jbf_formal_ring -G PairLatency=9 -G RingSamples=256 -G IndexW=16 -f ring.f
 write: prep -top jbf_formal_write
 ring: prep -top jbf_formal_ring
 

@@ -18,6 +18,11 @@ constexpr int kColorSecond = 2;
 // Half core periods per frame clock half period (frame clock is clk/2)
 constexpr int kFrameHalf = 2;
 constexpr uint64_t kCycles = 1200;
+// The ring test runs past 256 rounds after the tracked write, so that the
+// ring laps it, and moves the read lag every 40 cycles
+constexpr uint64_t kRingCycles = 5000;
+constexpr uint64_t kLagStep = 40;
+constexpr unsigned kLagRange = 320;
 constexpr uint64_t kRunWatchdog = 400;
 
 struct Lane {
@@ -40,6 +45,8 @@ class Bench {
       lanes_[lane].second_frame = lanes_[lane].first_frame + 2 + int(random_() % 6);
     }
     top_->track_index = 10 + random_() % 8;
+    // Track a sample whose address already held one, so the ring has wrapped
+    if (test_ == "ring_wrap") top_->track_index = 256 + random_() % 24;
     top_->track_channel = random_() % 2;
     top_->read_lag = 6;
     top_->lane_enable = 0x3;
@@ -91,7 +98,8 @@ class Bench {
     top_->rst_n = 1;
 
     uint64_t run_seen = 0;
-    while (cycles_ < kCycles) {
+    uint64_t cycles = test_ == "ring_wrap" ? kRingCycles : kCycles;
+    while (cycles_ < cycles) {
       disturb();
       cycle();
       if (top_->run && run_seen == 0) {
@@ -120,6 +128,15 @@ class Bench {
     if (shown == 0) return fail("no released frame was checked");
     if (lands == 0) return fail("the tracked write never reached its macro");
     if (reads == 0) return fail("no window read covered the tracked index");
+    unsigned unheld = top_->unheld_checks;
+    unsigned lapped = top_->lapped_checks;
+    unsigned wrapped = top_->wrapped_checks;
+    std::printf("  unheld reads %u, of them after a lap %u, held reads past the wrap %u\n", unheld,
+                lapped, wrapped);
+    // The ring test must read the tracked index unheld, lapped and past the wrap
+    if (test_ == "ring_wrap" && (unheld == 0 || lapped == 0 || wrapped == 0)) {
+      return fail("the tracked index was not read in every state");
+    }
     // With nothing disturbed, all four colored frames must come out
     if (test_ == "steady" && colored != 2 * kLanes) return fail("a colored frame was lost");
     unsigned missing = top_->missing_seen;
@@ -187,6 +204,19 @@ class Bench {
       lanes_[1].index_offset = 100;
     } else if (test_ == "reacquire") {
       top_->reacquire = now == 140;
+    } else if (test_ == "ring_wrap") {
+      // Read ahead of the writes, inside the ring and behind it
+      // Settle the new lag before the edge, because it reaches the pair stream
+      // without a register and the checkers sample that stream at the edge
+      if (now % kLagStep == 0) {
+        uint32_t lag = random_() % kLagRange;
+        // Aim every other window at the tracked index, wherever the writes are
+        if ((now / kLagStep) % 2 == 0) {
+          lag = uint32_t(top_->round) - uint32_t(top_->track_index) + random_() % 8 - 4;
+        }
+        top_->read_lag = uint16_t(lag);
+        top_->eval();
+      }
     } else if (test_ == "quick_restart") {
       // Restart the cadence as soon as it runs, so that its first pairs reach
       // the ring after the next cadence has started

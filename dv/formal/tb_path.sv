@@ -33,7 +33,10 @@ module tb_path
     output logic [          31:0]                  shown_checks,
     output logic [          31:0]                  read_checks,
     output logic [          31:0]                  land_checks,
-    output logic [          31:0]                  colored_shown
+    output logic [          31:0]                  colored_shown,
+    output logic [          31:0]                  unheld_checks,
+    output logic [          31:0]                  lapped_checks,
+    output logic [          31:0]                  wrapped_checks
 );
 
   localparam int unsigned ColorLsb = 12;
@@ -175,6 +178,7 @@ module tb_path
   logic           [Lanes-1:0]                                 read_valid;
   logic           [Lanes-1:0][TapCount-1:0]                   read_held;
   iq_t            [Lanes-1:0][TapCount-1:0]                   read_taps;
+  logic           [Lanes-1:0]                                 read_flag;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_peek
     assign fifo_wr_clk_up[lane] = u_afe.g_lane[lane].u_lane.u_fifo.wr_side_rst_n;
@@ -189,6 +193,7 @@ module tb_path
     assign read_valid[lane] = u_echo.g_lane[lane].u_lane.read_q4;
     assign read_held[lane] = u_echo.g_lane[lane].u_lane.held_q4;
     assign read_taps[lane] = u_echo.g_lane[lane].u_lane.out_d4.taps;
+    assign read_flag[lane] = u_echo.g_lane[lane].u_lane.out_d4.out_of_window;
 
     assign macro_both[lane] = u_echo.g_lane[lane].u_lane.macro_read &
         u_echo.g_lane[lane].u_lane.macro_write;
@@ -211,6 +216,9 @@ module tb_path
   assign read_checks = u_path_checker.read_checks;
   assign land_checks = u_path_checker.land_checks;
   assign colored_shown = u_path_checker.colored_shown;
+  assign unheld_checks = u_path_checker.unheld_checks;
+  assign lapped_checks = u_path_checker.lapped_checks;
+  assign wrapped_checks = u_path_checker.wrapped_checks;
   assign round = afe_all_sched_q.round;
   assign lane_up = afe_regs_lane_up_q;
 
