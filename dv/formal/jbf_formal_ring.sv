@@ -7,7 +7,7 @@ module jbf_formal_ring
     parameter  int unsigned Channels    = 2,
     // Pair stream latency of the ring under proof
     parameter  int unsigned PairLatency = 3,
-    // Narrowed ring, so that the index and the addresses wrap within reach
+    // Ring under proof, narrowed by default for the quick check
     parameter  int unsigned RingSamples = 8,
     parameter  int unsigned IndexW      = 4,
     // Sample bits carried in I and in Q, the rest are zero
@@ -224,6 +224,7 @@ module jbf_formal_ring
     end
   end
 
+  // Collect the writes of each channel group
   logic [Groups-1:0] macro_write_group;
 
   always_comb begin
@@ -407,6 +408,12 @@ module jbf_formal_ring
           moved_q <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && channel_land) begin
+      a_land_expected : assert (pending_q);
     end
   end
 

@@ -205,9 +205,8 @@ class Bench {
     } else if (test_ == "reacquire") {
       top_->reacquire = now == 140;
     } else if (test_ == "ring_wrap") {
-      // Read ahead of the writes, inside the ring and behind it
-      // Settle the new lag before the edge, because it reaches the pair stream
-      // without a register and the checkers sample that stream at the edge
+      // Move the read lag and settle it before the edge, because it reaches
+      // the pair stream without a register and the checkers sample it there
       if (now % kLagStep == 0) {
         uint32_t lag = random_() % kLagRange;
         // Aim every other window at the tracked index, wherever the writes are
