@@ -139,7 +139,10 @@ Test names are the directory and the name in its list, for example
    * - Echo ring: a write and a window read on one bank, the oldest and the
        first overwritten sample
      - ``unit/echo`` echo_directed, echo_directed_2, echo_random; the
-       no-read-and-write assertion of ``jbf_echo_checker`` runs in every test
+       no-read-and-write assertion of ``jbf_echo_checker`` runs in every test;
+       ``make formal-ci`` ring deep and deep_late (256 samples, unbounded by
+       k-induction: a tap is held exactly when it must be, and a tap that is
+       not held reads zero and is flagged), path_ring_wrap
    * - Beamforming sum, interpolation and rotation
      - ``unit/sum`` (bit-exact, every phase and fraction in sum_sweep, SNR
        against double precision)
@@ -148,7 +151,9 @@ Test names are the directory and the name in its list, for example
        and 8, packets against the model); ``unit/post`` post_centre_*,
        post_accuracy_*, post_gain_*
    * - Sample path: every front-end sample enters the ring once and in order
-     - ``make formal-ci`` (see ``dv/formal/README.rst``)
+     - ``make formal-ci`` (see ``dv/formal/README.rst``), with the ring proved
+       unbounded at 256 samples and a 16-bit index (k-induction, smtbmc
+       boolector) and at 8 samples as a quick check
 
 Cover points
 ------------
