@@ -18,16 +18,16 @@ module jbf_formal_ring
     localparam int unsigned BankW       = $clog2(Banks),
     localparam int unsigned RowW        = $clog2(RingSamples) - BankW
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   run,
-    input logic       [Lanes-1:0][     DataW-1:0] write_i,
-    input logic       [Lanes-1:0][     DataW-1:0] write_q,
-    input logic       [     IndexW-1:0]           start_index,
-    input pair_kind_e [Lanes-1:0]                 pair_kind,
-    input logic       [Lanes-1:0][RingIndexW-1:0] pair_window_index,
-    input logic       [Lanes-1:0][  TapCount-1:0] pair_before_start,
-    input logic       [Lanes-1:0]                 pair_weighted
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    run,
+    input logic       [ Lanes-1:0][     DataW-1:0] write_i,
+    input logic       [ Lanes-1:0][     DataW-1:0] write_q,
+    input logic       [IndexW-1:0]                 start_index,
+    input pair_kind_e [ Lanes-1:0]                 pair_kind,
+    input logic       [ Lanes-1:0][RingIndexW-1:0] pair_window_index,
+    input logic       [ Lanes-1:0][  TapCount-1:0] pair_before_start,
+    input logic       [ Lanes-1:0]                 pair_weighted
 );
 
   localparam int unsigned HalfSlot = Channels / 2;
@@ -85,7 +85,7 @@ module jbf_formal_ring
   // Start every cadence at a free ring index. The schedule itself starts at
   // round zero, and another start only shifts the indices, so the proof keeps
   // that case and reaches the end of the ring without 256 rounds of warm-up.
-  logic [IndexW-1:0] index_base_q;
+  logic [   IndexW-1:0]             index_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,7 +464,7 @@ module jbf_formal_ring
   logic tap_across;
 
   assign tap_checked = |(tap_hit & ~read_pair.pair.tap_before_start);
-  assign tap_across = |(tap_hit & tap_across_end & ~read_pair.pair.tap_before_start);
+  assign tap_across  = |(tap_hit & tap_across_end & ~read_pair.pair.tap_before_start);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -686,7 +686,7 @@ module jbf_formal_ring
   logic channel_hold;
   logic channel_stage;
 
-  assign channel_hold = lane_hold_valid;
+  assign channel_hold  = lane_hold_valid;
   assign channel_stage = lane_stage_valid && lane_stage_channel == ChannelW'(track_channel_q);
 
   always_comb begin
