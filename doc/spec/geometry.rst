@@ -436,10 +436,14 @@ line and from element to element. At line start the unit bounds it from above
 by U and from below by V over every pair that can carry weight on the line.
 U sets L_f, and U - V must fit the echo ring.
 
-The bound uses the quantities below, all integers in fine units. Oi_b =
-(ox_b, oz_b) and Oi are the rounded origins, (S_b, C_b) = (S(theta_b),
-C(theta_b)), (x_0, z_0) and (x_1, z_1) are the positions of element 0 and of
-element ``element_last``, fn is ``fnumber``, and s_max = 256 (N - 1).
+The bound takes ``cos_limit`` with the line parameters at the fire. It uses
+the quantities below, all integers in fine units unless stated. Oi_b = (ox_b,
+oz_b) and Oi are the rounded origins, (S_b, C_b) = (S(theta_b), C(theta_b)),
+(SD_b, CD_b) = (S(theta_b - beta), C(theta_b - beta)), (x_0, z_0) and (x_1,
+z_1) are the positions of element 0 and of element ``element_last``, fn is
+``fnumber`` and Rc is ``curve_radius``.
+
+Line quantities:
 
 .. list-table::
    :header-rows: 1
@@ -451,6 +455,47 @@ element ``element_last``, fn is ``fnumber``, and s_max = 256 (N - 1).
      - min(x_0, x_1), max(x_0, x_1)
    * - z_hi
      - max(z_0, z_1, 0)
+   * - kappa
+     - max((``cos_limit`` >> 2) - 16, 0), the directivity limit in 2^-14
+   * - fi
+     - floor((2^20 + fn - 1) / fn) for fn > 0, the reciprocal of the F-number
+       rounded up (not used for fn = 0)
+
+Last sample. The directivity limit ends a steered beam of a linear or phased
+array once the beam leaves the cone of every element. For those arrays, with
+
+  l_b = (d_b x \|S_b\|) >> 22
+
+with d_b = x_hi - ox_b if S_b >= 0 and d_b = ox_b - x_lo otherwise,
+
+  k_b = (256 kappa - C_b) >> 8
+
+  q_b = ((kappa (l_b + 1) + 168 x 2^14) >> 8) + 1
+
+When k_b > 0, the last sample that can carry weight is n_b = min(N - 1,
+floor(q_b / k_b)), or 0 if q_b < 0. Otherwise, and on curved arrays, n_b is
+N - 1. The last distance along the beam is s_b = 256 n_b.
+
+Admitted elements. For fn = 0 every element is admitted, lo_b = x_lo and hi_b
+= x_hi. Otherwise the F-number admits, up to sample n_b, only elements within
+r_b = ((n_b x fi) >> 9) + 3 of the aperture centre. The centre of a linear or
+phased array moves from ox_b to p_b = ox_b + ((s_b x S_b) >> 22), so that
+
+  c_lo,b = clip(min(ox_b, p_b) - 2, x_lo, x_hi)
+
+  c_hi,b = clip(max(ox_b, p_b) + 2, x_lo, x_hi)
+
+and on a curved array c_lo,b = c_hi,b = ox_b. Then lo_b = max(x_lo, c_lo,b -
+r_b) and hi_b = min(x_hi, c_hi,b + r_b).
+
+Per-beam quantities, for b < B:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Symbol
+     - Definition
    * - rho_b
      - ox_b for curved arrays, ox_b clipped to x_lo .. x_hi otherwise
    * - w_b
@@ -463,40 +508,70 @@ element ``element_last``, fn is ``fnumber``, and s_max = 256 (N - 1).
      - (fn \|S_b\|) >> 7
    * - g_in,b
      - max(0, isqrt(2^16 fn^2 + 2^22 - (u_b^2 >> 14)) + 1 - 256 fn)
-   * - eta_b,j
-     - rho_b - x_j, for j = 0, 1
+   * - eta_b,0, eta_b,1
+     - rho_b - lo_b, rho_b - hi_b
    * - h_b,j
      - (g \|eta_b,j\| + 2047) >> 11, with g = g_out,b if eta_b,j x S_b >= 0,
        else g = g_in,b
-   * - k_b
-     - 2^22 - C(theta_b - beta), plus \|S(theta_b - beta)\| for focused
-       firings
-   * - a_b, c_b, X
-     - as below, from the transmit geometry
+   * - y_b
+     - s_b x CD_b
+   * - m_b
+     - min(g_b, s_b) for focused firings, s_b otherwise
+   * - v_b
+     - m_b x \|SD_b\|
+   * - lambda_b
+     - (v_b >> 22) + (v_b >> 28)
 
-The projection a_b, the cross distance c_b and the reach X of the line past
-the focal plane are those of the transmit bound. With Oi_b - Oi = (dx_b,
-dz_b):
+The projection a_b, the cross distance c_b and the distance g_b from the
+beam origin to the focal plane come from the transmit geometry. With Oi_b -
+Oi = (dx_b, dz_b):
 
   a_b = D_0 >> 14 (the projection of O_b - O on the firing direction)
 
   c_b = \|(dx_b x C(beta) - dz_b x S(beta)) >> 22\|
 
-  g_b = max(F - a_b, 0), v_b = g_b x \|S(theta_b - beta)\|
+  g_b = max(F - a_b, 0)
 
-  X_b = a_b + c_b + (v_b >> 22) + (v_b >> 28)
+On linear and phased arrays a focused beam with g_b <= s_b can pass the
+focal plane, and its reach past it is X_b = a_b + c_b + lambda_b. On curved
+arrays every focused beam counts, with X_b = a_b + c_b + (v'_b >> 22) +
+(v'_b >> 28) and v'_b = g_b x \|SD_b\|. X is the largest X_b of those beams,
+and 0 if there is none or the firing is a plane or diverging wave. With bound(dx,
+dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|, \|dz\|) >> 1), which is never
+below the true distance, M is the largest bound(Oi_b - Oi) over b < B.
 
-X is the largest X_b over b < B for focused firings and 0 for plane and
-diverging firings. With bound(dx, dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|,
-\|dz\|) >> 1), which is never below the true distance, M is the largest
-bound(Oi_b - Oi) over b < B. Then, with the maximum and minimum taken over b
-< B and j = 0, 1:
+Receive bounds. From above, for every array type:
 
   R+_b = w_b + zeta_b + max_j h_b,j + 64
 
-  R-_b = min_j (((ox_b - x_j) x S_b) >> 22) + min(0, oz_b - z_hi) - 64
+From below, on linear and phased arrays:
 
-  T-_b = a_b - ((s_max x k_b) >> 22) - 1, less c_b for focused firings
+  R-_b = min(((ox_b - lo_b) x S_b) >> 22, ((ox_b - hi_b) x S_b) >> 22) +
+  min(0, oz_b - z_hi) - 64
+
+On a curved array the elements lie on an arc, so the bound takes the nearest
+point of the arc along the beam. With
+
+  E_b,j = ((ox_b - x_j) x S_b + (oz_b - z_j) x C_b) >> 22, for j = 0, 1
+
+  K_b = ((ox_b x S_b + (oz_b + Rc) x C_b) >> 22) - Rc
+
+  f_b,j = x_j x C_b - (z_j + Rc) x S_b, for j = 0, 1
+
+R-_b = K_b - 64 if f_b,0 and f_b,1 are of opposite sign or either is zero
+(the arc faces the beam between its ends), and R-_b = min(E_b,0, E_b,1) - 64
+otherwise.
+
+Transmit bounds from below, with loss_b = (2^22 s_b - y_b) >> 22:
+
+* Plane firings: T-_b = a_b - loss_b - 1
+* Focused firings: T-_b = a_b - loss_b - c_b - lambda_b - 2
+* Diverging firings: with alpha_b = a_b + F + (y_b >> 22), alpha'_b =
+  max(alpha_b, -3 - alpha_b, 0), gamma_b = max((v_b >> 22) - c_b - 3, 0) and
+  Q_b = min((alpha'_b^2 + gamma_b^2) >> 10, 2^34 - 1), T-_b = 32 isqrt(Q_b) -
+  F - s_b - 2
+
+Line bounds, with the maximum and minimum taken over b < B:
 
   U = t0 + ``sys_offset`` + max_b R+_b + max(M, X)
 
@@ -514,11 +589,13 @@ and the lag before the clip, ``read_lag`` + ((U + DemodDelayFine + 511) >> 9)
 + 4, is at most 4,095. A line whose lag is clipped at 4,095 would read its
 latest taps before they are written, so it does not fit whatever V is.
 
-A line that does not fit runs with this L_f. The unit raises
-``delay_all_lag_error_q`` for one cycle when the bound is complete, about 200
-cycles after the fire, which sets ``ERR.LAG_RANGE`` and the trailer's
-lag-range flag of that line. Its weighted pairs that fall outside the ring
-are then flagged out of window as usual.
+The bound takes two passes of the square-root unit: the factors g_out,b and
+g_in,b of the four beam slots, then isqrt(Q_b) of the four slots (with Q_b =
+0 for firings that are not diverging). A line that does not fit runs with
+this L_f. The unit raises ``delay_all_lag_error_q`` for one cycle when the
+bound is complete, about 700 cycles after the fire, which sets
+``ERR.LAG_RANGE`` and the trailer's lag-range flag of that line. Its weighted
+pairs that fall outside the ring are then flagged out of window as usual.
 
 Why the bound holds
 ^^^^^^^^^^^^^^^^^^^
@@ -526,8 +603,29 @@ Why the bound holds
 The bound assumes that every element lies between element 0 and element
 ``element_last`` in x, and in z within 48 fine units (15 um) of the range from
 min(z_0, z_1, 0) to z_hi. This holds for linear and phased arrays on z = 0 and
-for curved arrays on the arc through the origin. It also assumes \|theta_b\| <= 90 degrees. Write d = (sin
-theta_b, cos theta_b) and P = O_b + s d.
+for curved arrays on the arc through the origin, which spans less than 180
+degrees. It also assumes \|theta_b\| <= 90 degrees. Write d = (sin theta_b,
+cos theta_b) and P = O_b + s d.
+
+Last sample. The directivity test of Apodization passes only if kappa' (R -
+65) <= P_z - z_e for the pair, with kappa' = (``cos_limit`` >> 2) / 2^14 and
+R the exact distance, because of the floors of its half-sample coordinates
+and of the range. kappa = kappa' - 2^-10 keeps the test safe against a
+directivity limit that is a little wider than the register states. R is at
+least the projection (P - e) . d = (ox_b - x_e) sin theta_b + s, up to the
+rounding of the origin, the point and element height. On a linear or phased
+array P_z = s cos theta_b, so an element can be weighted only while s (kappa
+- cos theta_b) <= kappa (x_e - ox_b) sin theta_b + 164. The right side is
+largest for the element at the end of the array towards which the beam
+leans, and l_b + 1 bounds it. When cos theta_b is below kappa no element is
+weighted beyond n_b, which rounds the quotient up.
+
+Admitted elements. The lateral test passes only when \|x_e - C_x\| fn <= 2048
+n, so by sample n_b only elements within 2048 n_b / fn <= r_b - 3 of the
+centre are weighted. C_x is Pi_x clipped to the array, and Pi_x lies within
+1.5 units of the segment from ox_b to p_b, or Oi_b on a curved array. Every
+bound below holds for each sample up to s_b and each element from lo_b to
+hi_b, so it holds for every weighted pair.
 
 Receive term, upper bound. Let P' = (rho_b, oz_b) + s d, so that \|P - P'\| <=
 w_b + 0.71 for the rounding of Oi_b. For an element e, \|P' - e\| <= \|s d +
@@ -543,25 +641,38 @@ equals \|eta\| (sqrt(fn^2 + 16 fn \|sin theta_b\| + 64) - fn) / 8 when eta
 and sin theta_b have the same sign, and \|eta\| (sqrt(fn^2 cos^2 theta_b +
 64) - fn) / (8 + fn \|sin theta_b\|) otherwise. g_out and g_in are 2048
 times these factors rounded up, the second with its divisor taken as 8 and
-never below zero. Both factors increase with \|eta\|, which is largest at
-element 0 or element ``element_last``. With fn = 0 every element is admitted
-at n = 0, and g_out = g_in = 2049 covers f(0) = \|eta\|. The directivity
-limit can only remove pairs, so the bound holds without it.
+never below zero. Both factors increase with \|eta\|, which is largest at lo_b
+or hi_b. With fn = 0 every element is admitted at n = 0, and g_out = g_in =
+2049 covers f(0) = \|eta\|.
 
 Receive term, lower bound. \|P - e\| >= (P - e) . d, so R - s >= (O_b - e) .
-d for every element and depth. The x part is linear in x_e and smallest at an
-end of the array. The z part (oz_b - z_e) cos theta_b is at least min(0, oz_b
-- z_hi) for cos theta_b between 0 and 1.
+d for every element and depth. On linear and phased arrays the x part is
+linear in x_e and smallest at lo_b or hi_b, and the z part (oz_b - z_e) cos
+theta_b is at least min(0, oz_b - z_hi) for cos theta_b between 0 and 1. On a
+curved array both parts are taken together, because the depth of the arc
+that lowers the z part raises the x part by as much. (O_b - e) . d = O_b . d -
+e . d, and over an arc of centre (0, -Rc) e . d is largest where the radius
+points along d, where it is Rc - Rc cos theta_b, which gives K_b. f_b,j is
+the sign of the angle from d to the radius of element j, so that point lies
+on the arc exactly when the two signs differ. Otherwise e . d only falls from
+one end to the other, and the nearer end gives min_j E_b,j.
 
 Transmit term. Before the focal plane and for diverging firings T - s is at
-most \|Oi_b - Oi\| <= M, and past the focal plane it is at most X (the
+most \|Oi_b - Oi\| <= M. Past the focal plane it is at most X_b, which a beam
+reaches only if s cos(theta_b - beta) >= g_b, so never if g_b > s_b (the
 angle theta_b - beta is at most 6 degrees for focused firings, where tan is
-below 1 + 2^-6 times the sine). From below, with D = D_0 + s cos(theta_b -
+below 1 + 2^-6 times the sine). The curved form of X_b does not use s_b and
+is larger. From below, with D = D_0 + s cos(theta_b -
 beta) the projection of P - O on the firing direction, T - s >= D - s for
-plane and diverging firings and past the focal plane, and before the focal
-plane \|V - P\| <= (F - D) + c_b + s \|sin(theta_b - beta)\| gives T - s
->= D - s - c_b - s \|sin(theta_b - beta)\|. Both are smallest at s = s_max,
-which T-_b takes.
+plane firings and past the focal plane, and before the focal plane \|V - P\|
+<= (F - D) + c_b + s \|sin(theta_b - beta)\| gives T - s >= D - s - c_b - s
+\|sin(theta_b - beta)\|, where s is at most min(s_b, g_b (1 + 2^-6)). Each is
+smallest at s = s_b. For diverging firings \|P - V\| - s never increases with
+s, so T - s >= \|P_b - V\| - F - s_b with P_b the point at s_b. P_b - V has
+the component a_b + F + s_b cos(theta_b - beta) along the firing direction,
+within 2.25 units above alpha_b, and a cross component of at least s_b
+\|sin(theta_b - beta)\| - c_b - 2.5, so alpha'_b and gamma_b bound them from
+below, and 32 isqrt(Q_b) is never above their length.
 
 Rounding. The points, the floor root and its three extra bits, the transmit
 root and the sine and cosine error move the excess by less than 4 fine units.
@@ -577,6 +688,10 @@ has been written by round L_f + n (Echo ring, Limits). The earliest tap lies
 in k_f - 1 >= n + ((V + DemodDelayFine - 384) >> 9) - 1, and the fit test keeps
 it within the 255 rounds that the ring holds.
 
+The unit testbench checks both bounds on 10,000 random legal lines against
+the exact geometry of every weighted pair (see the test plan). It measures
+how many lines that lose no pair are still reported.
+
 Lines that do not fit
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -590,11 +705,10 @@ within the limits of this specification can fail the test, so you should check
   example F-number 0 on a line at the end of a 38 mm linear array steered 45
   degrees across the array, where the spread is about 65 mm).
 * Curved arrays wider than about 40 mm in x at an F-number below 1.5 on
-  lines near the ends of the arc, where the depth of the arc adds to both
-  bounds.
-* Focused MLA beams with a spacing above about 128 (1 degree) and a focus
-  deeper than about 10 cm, where X and the before-focus transmit term grow
-  with F.
+  lines near the ends of the arc.
+* Focused MLA beams with a wide spacing and a deep focus, where X and the
+  before-focus transmit term grow with F. Accuracy and limits gives the
+  limit for the phased sector at 30 cm.
 
 Line events
 ^^^^^^^^^^^
@@ -639,8 +753,10 @@ requesters share it, in this order of priority:
    channel. They take the B x ``Lanes`` x 16 consecutive cycles that start 140
    cycles after the fire, and an abort ends them from the next cycle on.
 3. The read-lag bound, two requests per beam slot (g_out and g_in of all four
-   slots), in the 8 consecutive cycles that start 127 cycles after the fire.
-   An abort ends them from the same cycle on.
+   slots) in the 8 consecutive cycles that start 127 cycles after the fire,
+   and one per beam slot (Q_b of all four slots) in the 4 consecutive cycles
+   that start 652 cycles after the fire, after the line-start loads of the
+   largest build. An abort ends them from the same cycle on.
 4. Transmit requests from ``jbf_tx``.
 
 ``delay_tx_sqrt_ready`` is high in every cycle in which none of the first
@@ -717,6 +833,16 @@ The geometry must satisfy the following.
 * The read lag covers every weighted pair of every sample of every beam by
   itself. Lines whose bounds do not fit the ring are reported, as stated
   under Read lag and line timing.
+* The ring of 256 samples limits focused MLA beams at depth. On the phased
+  sector at 30 cm (64 elements at half a wavelength at 2.5 MHz, F-number 1.0,
+  no directivity limit, lines at 0 and +-45 degrees, four beams, N = 3,653)
+  the bound fits the ring for every focus at an MLA spacing up to 102 (1.6
+  degrees between beams). Above that the deepest focus that fits falls, to
+  113 (297 mm) at spacing 103, 90 (237 mm) at 128 and 42 (110 mm) at 255.
+  The line pitch of a 90-degree sector of 128 lines is spacing 45, which
+  fits at every focus. These figures are computed from the bound of Read lag
+  and line timing with ``sys_offset`` = 0. Offsets up to 1,000 move the
+  deepest focus by at most one step (2.6 mm).
 * An MLA beam is formed on its own angle theta_b, also where theta_b lies
   beyond +-45 degrees at the edge of a phased or curved sector. No angle is
   clipped. Angles wrap only at +-256 degrees, which no field combination
