@@ -247,6 +247,8 @@ struct Tally {
   uint64_t lines = 0;
   uint64_t unfit = 0;
   uint64_t unfit_losing = 0;  // reported lines whose exact delays do leave the ring
+  uint64_t keeping = 0;       // lines that lose no weighted pair at their own read lag
+  uint64_t unfit_keeping = 0; // of those, lines still reported
   uint64_t clipped = 0;       // lines whose lag before the clip is past 4,095
   uint64_t clipped_losing = 0;
   uint64_t at_limit_fitting = 0;  // fitting lines whose lag before the clip is exactly 4,095
@@ -320,6 +322,9 @@ int main(int argc, char** argv) {
     if (geometry.read_lag() != bound.read_lag) fail(tally, "the model's read lag differs from the text's", index, config, line);
     if (geometry.unfit() == bound.fits) fail(tally, "the model's lag-range report differs from the text's", index, config, line);
     if (!bound.fits) tally.unfit++;
+    bool losing = truth.late || truth.early;
+    if (!losing) tally.keeping++;
+    if (!losing && !bound.fits) tally.unfit_keeping++;
     if (unclipped > 4095) {
       tally.clipped++;
       tally.clipped_losing += truth.late || truth.early;
@@ -353,6 +358,10 @@ int main(int argc, char** argv) {
   std::printf("%s: worst margin of the largest-excess bound %.2f fine units, of the smallest-excess bound %.2f fine "
               "units; latest tap of a fitting line %+.0f rounds from the newest held index\n",
               test.c_str(), tally.worst_high, tally.worst_low, tally.tightest_late);
+  double keeping_share = tally.keeping ? 100.0 * double(tally.unfit_keeping) / double(tally.keeping) : 0.0;
+  std::printf("%s: %llu lines lose no pair, %llu of them still reported (%.2f%%)\n", test.c_str(),
+              static_cast<unsigned long long>(tally.keeping), static_cast<unsigned long long>(tally.unfit_keeping),
+              keeping_share);
   if (near_limit) {
     std::printf("%s: %llu lines with the lag clipped at 4,095, %llu of them losing pairs; %llu fitting lines with a "
                 "lag of exactly 4,095\n",
