@@ -15,9 +15,6 @@ namespace {
 
 constexpr int64_t kDemodDelayFine = 4480;
 constexpr int64_t kMargin = 64;
-constexpr int64_t kDirectivitySlack = 168;
-constexpr int64_t kCentreSlack = 2;
-constexpr int64_t kRootOperandMax = (int64_t{1} << 34) - 1;
 
 int64_t wrap16(int64_t angle) { return int64_t(int16_t(uint16_t(angle & 0xFFFF))); }
 int64_t rnd(int64_t q14) { return (q14 + (1 << 13)) >> 14; }
@@ -53,23 +50,20 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
   int64_t qx, qz;
   origin(0, &qx, &qz);
   int64_t ox = rnd(qx), oz = rnd(qz);
-  bool focused = line.firing.mode == jbf::kFocused;
-  bool diverging = line.firing.mode == jbf::kDiverging;
-  int64_t beta = focused ? wrap16(curved ? 16 * o + 32 * line.firing.angle : 32 * line.firing.angle)
-                         : wrap16(32 * line.scan.tx_angle);
+  int64_t beta = line.firing.mode == jbf::kFocused ? wrap16(curved ? 16 * o + 32 * line.firing.angle : 32 * line.firing.angle)
+                                                   : wrap16(32 * line.scan.tx_angle);
   jbf::SinCos d = jbf::sincos_unit(int(beta));
   int64_t focus = 8192 * int64_t(line.firing.focus);
 
-  // Array ends, F-number and directivity limit
+  // Array ends and the F-number ratio terms
   int64_t last = config.element_last & 127;
   int64_t x0 = config.element_x[0], z0 = config.element_z[0];
   int64_t x1 = config.element_x[last], z1 = config.element_z[last];
   int64_t x_lo = std::min(x0, x1), x_hi = std::max(x0, x1);
   int64_t z_hi = std::max<int64_t>({z0, z1, 0});
   int64_t fn = config.fnumber;
-  int64_t kappa = std::max<int64_t>((int64_t(config.cos_limit) >> 2) - 16, 0);
-  int64_t n_max = int64_t(jbf::run_length(line.scan.depth, config.decim_log2)) - 1;
-  int64_t fn_inverse = fn > 0 ? ((int64_t{1} << 20) + fn - 1) / fn : 0;
+  int64_t s_max = 256 * (int64_t(jbf::run_length(line.scan.depth, config.decim_log2)) - 1);
+  bool focused = line.firing.mode == jbf::kFocused;
 
   int64_t spread = 0;
   int64_t reach = 0;
@@ -87,32 +81,6 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
                            : wrap16(32 * line.firing.angle + (phased ? m * sp : 0));
     jbf::SinCos beam = jbf::sincos_unit(int(theta));
     jbf::SinCos relative = jbf::sincos_unit(int(wrap16(theta - beta)));
-    int64_t sine = std::abs(beam.sin);
-    int64_t slant = std::abs(relative.sin);
-
-    // Last sample that the directivity limit lets any element weight
-    int64_t n_last = n_max;
-    if (!curved) {
-      int64_t lean = ((beam.sin >= 0 ? x_hi - bx : bx - x_lo) * sine) >> 22;
-      int64_t den = (256 * kappa - beam.cos) >> 8;
-      int64_t num = ((kappa * (lean + 1) + kDirectivitySlack * 16384) >> 8) + 1;
-      if (den > 0) n_last = num < 0 ? 0 : std::min(n_last, num / den);
-    }
-    int64_t s_last = 256 * n_last;
-
-    // Elements that the F-number admits by the last sample
-    int64_t e_lo = x_lo, e_hi = x_hi;
-    if (fn > 0) {
-      int64_t spread_x = ((n_last * fn_inverse) >> 9) + 1 + kCentreSlack;
-      int64_t c_lo = bx, c_hi = bx;
-      if (!curved) {
-        int64_t far = bx + ((s_last * beam.sin) >> 22);
-        c_lo = std::clamp(std::min(bx, far) - kCentreSlack, x_lo, x_hi);
-        c_hi = std::clamp(std::max(bx, far) + kCentreSlack, x_lo, x_hi);
-      }
-      e_lo = std::max(x_lo, c_lo - spread_x);
-      e_hi = std::min(x_hi, c_hi + spread_x);
-    }
 
     // Transmit terms, with a_b from D_0 = (2^14 A + E) >> 22 on the origins' rounding errors E
     int64_t ex = (qbx - 16384 * bx) - (qx - 16384 * ox);
@@ -120,57 +88,31 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
     int64_t along = ((16384 * (dx * d.sin + dz * d.cos) + ex * d.sin + ez * d.cos) >> 22) >> 14;
     int64_t across = std::abs((dx * d.cos - dz * d.sin) >> 22);
     int64_t gap = std::max<int64_t>(focus - along, 0);
-    int64_t side = (focused ? std::min(gap, s_last) : s_last) * slant;
-    int64_t lateral = (side >> 22) + (side >> 28);
-    if (focused && curved) {
-      int64_t whole = gap * slant;
-      reach = std::max(reach, along + across + (whole >> 22) + (whole >> 28));
-    } else if (focused && gap <= s_last) {
-      reach = std::max(reach, along + across + lateral);
-    }
-    int64_t forward = s_last * relative.cos;
-    int64_t loss = (s_last * (int64_t{1} << 22) - forward) >> 22;
-    int64_t transmit_low = along - loss - 1;
-    if (focused) transmit_low -= across + lateral + 1;
-    if (diverging) {
-      int64_t axial = along + focus + (forward >> 22);
-      int64_t axial_low = std::max<int64_t>({axial, -3 - axial, 0});
-      int64_t cross_low = std::max<int64_t>((side >> 22) - across - 3, 0);
-      int64_t operand = std::min((axial_low * axial_low + cross_low * cross_low) >> 10, kRootOperandMax);
-      transmit_low = 32 * jbf::isqrt64(uint64_t(operand)) - focus - s_last - 2;
-    }
+    int64_t side = gap * std::abs(relative.sin);
+    int64_t reach_b = along + across + (side >> 22) + (side >> 28);
+    if (focused) reach = b == 0 ? reach_b : std::max(reach, reach_b);
+    int64_t k = (int64_t{1} << 22) - relative.cos + (focused ? std::abs(relative.sin) : 0);
+    int64_t transmit_low = along - ((s_max * k) >> 22) - 1 - (focused ? across : 0);
 
     // Receive terms
     int64_t rho = curved ? bx : std::clamp(bx, x_lo, x_hi);
     int64_t w = std::abs(bx - rho);
     int64_t zeta = std::max({std::abs(bz - z0), std::abs(bz - z1), std::abs(bz)});
+    int64_t sine = std::abs(beam.sin);
     int64_t g_out = jbf::isqrt64(uint64_t((fn * fn << 16) + (int64_t{1} << 22) + ((fn * sine + 3) >> 2))) + 1 - 256 * fn;
     int64_t u = (fn * sine) >> 7;
     int64_t g_in = std::max<int64_t>(
         0, jbf::isqrt64(uint64_t((fn * fn << 16) + (int64_t{1} << 22) - ((u * u) >> 14))) + 1 - 256 * fn);
     int64_t h = 0;
     int64_t across_low = INT64_MAX;
-    for (int64_t x_end : {e_lo, e_hi}) {
+    for (int64_t x_end : {x0, x1}) {
       int64_t eta = rho - x_end;
       int64_t g = eta * beam.sin >= 0 ? g_out : g_in;
       h = std::max(h, (g * std::abs(eta) + 2047) >> 11);
       across_low = std::min(across_low, ((bx - x_end) * beam.sin) >> 22);
     }
-    int64_t receive_low = across_low + std::min<int64_t>(0, bz - z_hi) - kMargin;
-    if (curved) {
-      // Nearest point of the arc along the beam: an end, or the tangent point where the arc faces the beam
-      int64_t tangent = ((bx * beam.sin + (bz + rc) * beam.cos) >> 22) - rc;
-      int64_t ends = INT64_MAX;
-      int64_t facing[2];
-      for (int j = 0; j < 2; j++) {
-        int64_t xj = j ? x1 : x0, zj = j ? z1 : z0;
-        ends = std::min(ends, ((bx - xj) * beam.sin + (bz - zj) * beam.cos) >> 22);
-        facing[j] = xj * beam.cos - (zj + rc) * beam.sin;
-      }
-      bool inside = (facing[0] <= 0 && facing[1] >= 0) || (facing[0] >= 0 && facing[1] <= 0);
-      receive_low = (inside ? tangent : ends) - kMargin;
-    }
     int64_t receive_high = w + zeta + h + kMargin;
+    int64_t receive_low = across_low + std::min<int64_t>(0, bz - z_hi) - kMargin;
     upper = std::max(upper, receive_high);
     lower = std::min(lower, receive_low + transmit_low);
   }
