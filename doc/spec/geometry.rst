@@ -532,13 +532,20 @@ Oi = (dx_b, dz_b):
 
   g_b = max(F - a_b, 0)
 
-On linear and phased arrays a focused beam with g_b <= s_b can pass the
-focal plane, and its reach past it is X_b = a_b + c_b + lambda_b. On curved
-arrays every focused beam counts, with X_b = a_b + c_b + (v'_b >> 22) +
-(v'_b >> 28) and v'_b = g_b x \|SD_b\|. X is the largest X_b of those beams,
-and 0 if there is none or the firing is a plane or diverging wave. With bound(dx,
+A focused beam with g_b <= s_b can pass the focal plane, and its reach past
+it is X_b = a_b + c_b + lambda_b. X is the largest X_b of those beams, and 0
+if there is none or the firing is a plane or diverging wave. With bound(dx,
 dz) = max(\|dx\|, \|dz\|) + (min(\|dx\|, \|dz\|) >> 1), which is never
-below the true distance, M is the largest bound(Oi_b - Oi) over b < B.
+below the true distance, M_a is the largest bound(\|a_b\| + 1, c_b + 3)
+over b < B.
+
+The transmit setup forms a second bound of the same term without the last
+sample: M is the largest bound(Oi_b - Oi) over b < B, and X' is the largest
+X'_b = a_b + c_b + (v'_b >> 22) + (v'_b >> 28), with v'_b = g_b x
+\|SD_b\|, over the focused beams b < B (0 if there is none). The transmit
+term of the upper bound is
+
+  T+ = min(max(M, X'), max(M_a, X))
 
 Receive bounds. From above, for every array type:
 
@@ -573,7 +580,7 @@ Transmit bounds from below, with loss_b = (2^22 s_b - y_b) >> 22:
 
 Line bounds, with the maximum and minimum taken over b < B:
 
-  U = t0 + ``sys_offset`` + max_b R+_b + max(M, X)
+  U = t0 + ``sys_offset`` + max_b R+_b + T+
 
   V = t0 + ``sys_offset`` + min_b (R-_b + T-_b)
 
@@ -658,12 +665,18 @@ on the arc exactly when the two signs differ. Otherwise e . d only falls from
 one end to the other, and the nearer end gives min_j E_b,j.
 
 Transmit term. Before the focal plane and for diverging firings T - s is at
-most \|Oi_b - Oi\| <= M. Past the focal plane it is at most X_b, which a beam
-reaches only if s cos(theta_b - beta) >= g_b, so never if g_b > s_b (the
-angle theta_b - beta is at most 6 degrees for focused firings, where tan is
-below 1 + 2^-6 times the sine). The curved form of X_b does not use s_b and
-is larger. From below, with D = D_0 + s cos(theta_b -
-beta) the projection of P - O on the firing direction, T - s >= D - s for
+most \|O_b - O\|, because F = \|V - O\| <= \|V - P\| + \|P - O\| and
+\|P - O\| <= s + \|O_b - O\|. M bounds it up to the rounding below, and
+M_a bounds it directly, because a_b lies within one unit below the exact
+projection and c_b within 2.5 units of the exact cross distance. Past the
+focal plane T - s is at most X'_b, which a beam reaches only if s
+cos(theta_b - beta) >= g_b, so never if g_b > s_b (the angle theta_b - beta
+is at most 6 degrees for focused firings, where tan is below 1 + 2^-6 times
+the sine). A beam that passes has g_b <= s_b and X_b = X'_b, so either
+maximum bounds the transmit term and T+ takes the smaller.
+
+Transmit term, lower bound. With D = D_0 + s cos(theta_b - beta) the
+projection of P - O on the firing direction, T - s >= D - s for
 plane firings and past the focal plane, and before the focal plane \|V - P\|
 <= (F - D) + c_b + s \|sin(theta_b - beta)\| gives T - s >= D - s - c_b - s
 \|sin(theta_b - beta)\|, where s is at most min(s_b, g_b (1 + 2^-6)). Each is
