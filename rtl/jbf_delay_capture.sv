@@ -68,6 +68,7 @@ module jbf_delay_capture
       line_q.sys_offset <= cfg.sys_offset;
       line_q.read_lag <= cfg.read_lag;
       line_q.fnumber <= cfg.fnumber;
+      line_q.cos_limit <= cfg.cos_limit;
       line_q.first_x <= cfg.element_x[0];
       line_q.first_z <= cfg.element_z[0];
       line_q.last_x <= cfg.element_x[cfg.element_last];

@@ -65,6 +65,7 @@ package jbf_delay_pkg;
     logic [jbf_pkg::DelayW-1:0] sys_offset;
     logic [jbf_pkg::LagW-1:0] read_lag;
     logic [7:0] fnumber;
+    logic [15:0] cos_limit;
     logic signed [jbf_pkg::CoordW-1:0] first_x;
     logic signed [jbf_pkg::CoordW-1:0] first_z;
     logic signed [jbf_pkg::CoordW-1:0] last_x;

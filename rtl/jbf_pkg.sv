@@ -188,6 +188,7 @@ package jbf_pkg;
     logic [LagW-1:0] read_lag;
     logic [DelayW-1:0] sys_offset;
     logic [1:0] decim_log2;
+    logic [15:0] cos_limit;
   } delay_cfg_t;
 
   typedef struct packed {
@@ -263,6 +264,7 @@ package jbf_pkg;
     view.read_lag = cfg.read_lag;
     view.sys_offset = cfg.sys_offset;
     view.decim_log2 = cfg.decim_log2;
+    view.cos_limit = cfg.cos_limit;
     return view;
   endfunction
 
