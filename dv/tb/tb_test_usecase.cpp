@@ -1,6 +1,7 @@
 // Sector, curved, plane-wave and diverging-wave scans and the ring limits
 
 #include <cmath>
+#include <cstdio>
 #include <vector>
 
 #include "tb_scenario.h"
@@ -89,11 +90,14 @@ void test_diverging(Env& env, const Args& args) {
   run_scenario(env, args, scenario);
 }
 
-// Four beams of a phased array at the widest MLA spacing with a deep focus, with no read-lag margin
+// Four beams of a phased array at the widest MLA spacing with a deep focus, with no read-lag margin.
+// With +expect_report=1 the focus lies past the limit that Geometry, Accuracy and limits gives for the
+// ring at this spacing, so every line must carry the lag-range report and its losses.
 void test_wide_mla(Env& env, const Args& args) {
   unsigned depth = unsigned(args.number("depth", 1300));
   double focus_mm = double(args.number("focus_mm", 100));
   unsigned lines = unsigned(args.number("lines", 1));
+  bool expect_report = args.number("expect_report", 0) != 0;
   jbf::Config probe = phased_probe(2.5);
   Scenario scenario = scenario_on("wide_mla", probe, args);
   jbf::Config& config = scenario.imaging;
@@ -104,7 +108,43 @@ void test_wide_mla(Env& env, const Args& args) {
   config.read_lag = unsigned(args.number("read_lag", 0));
   add_polar_points(scenario.scatterers, 0.0, {-6.0, 0.0, 6.0, 24.0, 30.0, 36.0}, {15.0, 60.0, 95.0, 105.0, 140.0,
                    160.0, 250.0}, depth);
-  run_scenario(env, args, scenario);
+  if (!expect_report) {
+    run_scenario(env, args, scenario);
+    return;
+  }
+
+  // The reported lines lose pairs, so the frame is judged on the report and not on its SNR
+  scenario.expect_lag_range = true;
+  scenario.ring_edge_taps = true;
+  scenario.snr_check = false;
+  scenario.adjust = [&](jbf::Config&) { env.write(JBF_IRQ_EN, kErrLagRange); };
+  auto finish = [&](const Outcome& outcome) {
+    std::printf("wide_mla: ERR 0x%03X, irq %d, OOW_COUNT %u\n", outcome.err, env.top->irq, outcome.oow_count);
+    env.expect((outcome.err & kErrLagRange) != 0, "ERR.LAG_RANGE not raised");
+    env.expect(env.top->irq, "irq low with ERR.LAG_RANGE set and enabled");
+    env.expect(outcome.trailer_lag_range.size() == config.firing_count, "%zu packets",
+               outcome.trailer_lag_range.size());
+    uint64_t lost = 0;
+    for (size_t k = 0; k < outcome.forecasts.size(); k++) {
+      const LineForecast& forecast = outcome.forecasts[k];
+      bool flagged = k < outcome.trailer_lag_range.size() && outcome.trailer_lag_range[k];
+      std::printf("wide_mla: line %zu: read lag %u, model %s, trailer lag-range flag %d, %llu weighted pairs lost\n", k,
+                  forecast.read_lag, forecast.unfit ? "reports it" : "fits it", flagged,
+                  static_cast<unsigned long long>(forecast.out_of_window));
+      env.expect(forecast.unfit, "line %zu: the model does not report a focus past the ring limit", k);
+      env.expect(flagged, "line %zu: no lag-range flag in the trailer", k);
+      lost += forecast.out_of_window;
+    }
+    env.expect(outcome.oow_count == lost, "OOW_COUNT %u, %llu pairs lost on the reported lines", outcome.oow_count,
+               static_cast<unsigned long long>(lost));
+
+    // Clear the flag, then the interrupt falls
+    env.write(JBF_ERR, kErrLagRange);
+    env.cycle(4);
+    env.expect((env.read(JBF_ERR) & kErrLagRange) == 0, "ERR.LAG_RANGE still set after a write of one");
+    env.expect(!env.top->irq, "irq high after ERR.LAG_RANGE was cleared");
+  };
+  run_scenario(env, args, scenario, finish);
 }
 
 // Lines steered to +45 degrees from both ends of a 40 mm linear array at F/2
