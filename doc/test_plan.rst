@@ -49,8 +49,12 @@ Test names are the directory and the name in its list, for example
        bmode_frame_short (TREADY at 60%); bmode_frame64 (64 lines, long run);
        bmode_budget (error budget of the model, stage by stage)
    * - Use case 2: phased array to +-45 degrees and 30 cm, delay bound
-     - ``tb``: usecase_sector; usecase_sector_30cm (long run); ``unit/delay``
-       delay_phased, delay_full_depth, delay_sector_edge
+     - ``tb``: usecase_sector; mla_sector_30cm (lines at 0 and +-45 degrees
+       to 30 cm with a focus at 80 mm and four beams at spacing 45, the line
+       pitch of a 128-line sector; no line reported, no pair lost, every
+       sample bit-exact); usecase_sector_30cm (long run, four beams at
+       spacing 45); ``unit/delay`` delay_phased, delay_full_depth,
+       delay_sector_edge
    * - Use case 3: plane and diverging waves, swap in mid-scan
      - ``tb``: usecase_plane, usecase_diverging, stream_swap, stream_swap_twice,
        stream_swap_twice_gap (two requests in one frame make one swap),
@@ -68,13 +72,18 @@ Test names are the directory and the name in its list, for example
        trailer's flags), ring_newest_taps (weighted taps on ring indices R
        and R + 1 of the read round, on a line whose lag is clipped at 4,095
        and which must carry the lag-range report; every pair the model loses
-       must belong to a reported line); lag_linear_ends_30cm,
-       lag_wide_mla_deep (long runs); ``unit/delay`` delay_mla_reach,
+       must belong to a reported line); lag_linear_ends_30cm and
+       lag_wide_mla_deep (long runs; the second has spacing 255 and a focus at
+       150 mm, past the ring limit of Geometry, Accuracy and limits, so both
+       lines must raise ``ERR.LAG_RANGE``, the interrupt and their trailer
+       flags, and ``OOW_COUNT`` must equal the pairs the model loses on
+       them); ``unit/delay`` delay_mla_reach,
        delay_lag_boundary, delay_lag_range, delay_lag_clip (lags of 4,095,
        4,096 and 4,097 rounds before the clip, only the first fitting);
        ``unit/lag`` (10,000 random legal lines, the bound against the exact
-       delay excess of every weighted pair, and lag_sweep_limit, 2,500 lines
-       moved by ``SYS_OFFSET`` to within six rounds of the lag limit)
+       delay excess of every weighted pair, with the count of lines that lose
+       no pair and are still reported, and lag_sweep_limit, 2,500 lines moved
+       by ``SYS_OFFSET`` to within six rounds of the lag limit)
    * - System offset calibration
      - ``tb``: calibrate, calibrate_linear_* and calibrate_phased_* (0, +-20
        and +-45 degrees, against the value the receive-front timing
