@@ -114,13 +114,15 @@ int64_t nu_correction(int64_t error_x, int64_t error_z, int64_t dx, int64_t dz) 
 }
 
 struct BeamExcess {
-  int64_t high;  // receive term from above
-  int64_t low;   // receive and transmit terms from below
+  int64_t high;   // receive term from above
+  int64_t low;    // receive and transmit terms from below
+  bool reaches;   // the beam can pass the focal plane
+  int64_t reach;  // its reach past the focal plane, X_b
 };
 
-// Bounds of R - s and T - s over every pair of one beam that the F-number test can admit
-BeamExcess beam_excess(const Config& config, int64_t origin_x, int64_t origin_z, SinCos beam, SinCos relative,
-                       int64_t along, int64_t across, bool focused, unsigned depth) {
+// Bounds of R - s and T - s over every pair of one beam that the F-number and directivity tests can admit
+BeamExcess beam_excess(const Config& config, const Line& line, int64_t origin_x, int64_t origin_z, SinCos beam,
+                       SinCos relative, int64_t along, int64_t across, int64_t focus) {
   int64_t last = config.element_last & 127;
   int64_t end_x[2] = {config.element_x[0], config.element_x[last]};
   int64_t end_z[2] = {config.element_z[0], config.element_z[last]};
@@ -129,9 +131,40 @@ BeamExcess beam_excess(const Config& config, int64_t origin_x, int64_t origin_z,
   int64_t z_high = std::max<int64_t>({end_z[0], end_z[1], 0});
   int64_t fn = config.fnumber;
   int64_t sine = std::abs(beam.sin);
+  bool curved = config.array_type == kCurved;
+  bool focused = line.firing.mode == kFocused;
 
-  // Largest receive excess at the array ends
-  int64_t centre = config.array_type == kCurved ? origin_x : std::clamp(origin_x, x_low, x_high);
+  // Last sample the directivity limit leaves on a linear or phased array
+  int64_t directivity = std::max<int64_t>((int64_t(config.cos_limit) >> 2) - 16, 0);
+  int64_t last_sample = int64_t(run_length(line.scan.depth, config.decim_log2)) - 1;
+  if (!curved) {
+    int64_t lean_x = beam.sin >= 0 ? x_high - origin_x : origin_x - x_low;
+    int64_t lean = (lean_x * sine) >> 22;
+    int64_t slope = (256 * directivity - beam.cos) >> 8;
+    int64_t height = ((directivity * (lean + 1) + 168 * 16384) >> 8) + 1;
+    if (slope > 0) last_sample = height < 0 ? 0 : std::min(last_sample, height / slope);
+  }
+  int64_t last_distance = 256 * last_sample;
+
+  // Elements the F-number admits up to the last sample
+  int64_t low_x = x_low;
+  int64_t high_x = x_high;
+  if (fn > 0) {
+    int64_t inverse = ((int64_t{1} << 20) + fn - 1) / fn;
+    int64_t radius = ((last_sample * inverse) >> 9) + 3;
+    int64_t centre_low = origin_x;
+    int64_t centre_high = origin_x;
+    if (!curved) {
+      int64_t moved = origin_x + ((last_distance * beam.sin) >> 22);
+      centre_low = std::clamp(std::min(origin_x, moved) - 2, x_low, x_high);
+      centre_high = std::clamp(std::max(origin_x, moved) + 2, x_low, x_high);
+    }
+    low_x = std::max(x_low, centre_low - radius);
+    high_x = std::min(x_high, centre_high + radius);
+  }
+
+  // Largest receive excess at the outermost admitted elements
+  int64_t centre = curved ? origin_x : std::clamp(origin_x, x_low, x_high);
   int64_t outside = std::abs(origin_x - centre);
   int64_t height = std::max({std::abs(origin_z - end_z[0]), std::abs(origin_z - end_z[1]), std::abs(origin_z)});
   int64_t base = fn * fn * 65536 + (int64_t{1} << 22);
@@ -139,24 +172,57 @@ BeamExcess beam_excess(const Config& config, int64_t origin_x, int64_t origin_z,
   int64_t tilt = (fn * sine) >> 7;
   int64_t ratio_in = std::max<int64_t>(isqrt64(uint64_t(base - ((tilt * tilt) >> 14))) + 1 - 256 * fn, 0);
   int64_t end_term = 0;
-  int64_t projection = INT64_MAX;
-  for (int j = 0; j < 2; j++) {
-    int64_t eta = centre - end_x[j];
+  for (int64_t admitted : {low_x, high_x}) {
+    int64_t eta = centre - admitted;
     int64_t ratio = eta * beam.sin >= 0 ? ratio_out : ratio_in;
     end_term = std::max(end_term, (ratio * std::abs(eta) + 2047) >> 11);
-    projection = std::min(projection, ((origin_x - end_x[j]) * beam.sin) >> 22);
   }
 
-  // Smallest transmit excess, at the deepest sample
-  int64_t deepest = 256 * (int64_t(run_length(depth, config.decim_log2)) - 1);
-  int64_t slope = (int64_t{1} << 22) - relative.cos;
-  if (focused) slope += std::abs(relative.sin);
-  int64_t transmit_low = along - ((deepest * slope) >> 22) - 1;
-  if (focused) transmit_low -= across;
+  // Smallest receive excess, on the arc's nearest point for a curved array
+  int64_t receive_low;
+  if (!curved) {
+    receive_low = std::min(((origin_x - low_x) * beam.sin) >> 22, ((origin_x - high_x) * beam.sin) >> 22) +
+                  std::min<int64_t>(0, origin_z - z_high) - kReceiveMargin;
+  } else {
+    int64_t rc = config.curve_radius;
+    int64_t end_low[2], facing[2];
+    for (int j = 0; j < 2; j++) {
+      end_low[j] = ((origin_x - end_x[j]) * beam.sin + (origin_z - end_z[j]) * beam.cos) >> 22;
+      facing[j] = end_x[j] * beam.cos - (end_z[j] + rc) * beam.sin;
+    }
+    bool faces = facing[0] == 0 || facing[1] == 0 || (facing[0] < 0) != (facing[1] < 0);
+    int64_t nearest = ((origin_x * beam.sin + (origin_z + rc) * beam.cos) >> 22) - rc;
+    receive_low = (faces ? nearest : std::min(end_low[0], end_low[1])) - kReceiveMargin;
+  }
+
+  // Smallest transmit excess, at the last sample
+  int64_t gap = std::max<int64_t>(focus - along, 0);
+  int64_t travel = focused ? std::min(gap, last_distance) : last_distance;
+  int64_t side = travel * std::abs(relative.sin);
+  int64_t lateral = (side >> 22) + (side >> 28);
+  int64_t axial = last_distance * relative.cos;
+  int64_t loss = ((last_distance << 22) - axial) >> 22;
+  int64_t transmit_low;
+  if (line.firing.mode == kPlane) {
+    transmit_low = along - loss - 1;
+  } else if (focused) {
+    transmit_low = along - loss - across - lateral - 2;
+  } else {
+    int64_t forward = along + focus + (axial >> 22);
+    int64_t forward_low = std::max<int64_t>({forward, -3 - forward, 0});
+    int64_t cross_low = std::max<int64_t>((side >> 22) - across - 3, 0);
+    int64_t q = std::min((forward_low * forward_low + cross_low * cross_low) >> 10, (int64_t{1} << 34) - 1);
+    transmit_low = 32 * isqrt64(uint64_t(q)) - focus - last_distance - 2;
+  }
 
   BeamExcess out;
   out.high = outside + height + end_term + kReceiveMargin;
-  out.low = projection + std::min<int64_t>(0, origin_z - z_high) - kReceiveMargin + transmit_low;
+  out.low = receive_low + transmit_low;
+
+  // Reach past the focal plane of a focused beam that can get there
+  out.reaches = focused && (curved || gap <= last_distance);
+  int64_t slant = gap * std::abs(relative.sin);
+  out.reach = along + across + (curved ? (slant >> 22) + (slant >> 28) : lateral);
   return out;
 }
 
@@ -222,9 +288,9 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
 
   int64_t spread = 0;
   int64_t reach_past_focus = 0;
+  bool any_reach = false;
   int64_t excess_high = INT64_MIN;
   int64_t excess_low = INT64_MAX;
-  bool focused = line.firing.mode == kFocused;
   for (unsigned b = 0; b < st.beams; b++) {
     int m = 2 * int(b) - (int(st.beams) - 1);
     origin_of(m, &st.origin_x[b], &st.origin_z[b]);
@@ -241,18 +307,14 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     st.projection_step[b] = relative.cos;
     spread = std::max(spread, bound(obx - st.origin_ix, obz - st.origin_iz));
 
-    // Reach of the beam past the focal plane
+    // Excess bounds of the beam's weighted pairs, and its reach past the focal plane
     int64_t along = st.projection0[b] >> 14;
     int64_t across = std::llabs(((obx - st.origin_ix) * direction.cos - (obz - st.origin_iz) * direction.sin) >> 22);
-    int64_t gap = std::max<int64_t>(st.focus - along, 0);
-    int64_t side = gap * std::llabs(relative.sin);
-    int64_t reach_b = along + across + (side >> 22) + (side >> 28);
-    if (focused) reach_past_focus = b == 0 ? reach_b : std::max(reach_past_focus, reach_b);
-
-    // Excess bounds of the beam's weighted pairs
-    BeamExcess excess = beam_excess(config, obx, obz, step, relative, along, across, focused, line.scan.depth);
+    BeamExcess excess = beam_excess(config, line, obx, obz, step, relative, along, across, st.focus);
     excess_high = std::max(excess_high, excess.high);
     excess_low = std::min(excess_low, excess.low);
+    if (excess.reaches) reach_past_focus = any_reach ? std::max(reach_past_focus, excess.reach) : excess.reach;
+    any_reach = any_reach || excess.reaches;
 
     // Exact beam for the double-precision path
     double phi = curved ? double(wrap16(16 * o + m * sp)) : 0.0;
