@@ -106,31 +106,25 @@ struct ExactLine {
 };
 
 // Walk every output sample, beam and slot of a line. A pair can carry weight when its element
-// passes the F-number and directivity tests of Apodization, taken exactly and widened by a small
-// tolerance so that no pair the integer tests admit is missed.
+// passes the F-number and directivity tests of Apodization, taken exactly and widened so that no
+// pair the integer tests admit is missed. The integer directivity test of a linear or phased array
+// admits a pair only if P_z - z_e >= kappa (R - 64) on the rounded point and the floor root, so the
+// exact point and range get 2 units more on R and 2 below. On a curved array the normals are
+// rounded as well, and every pair the F-number admits counts.
 Truth exact_truth(const Config& config, const Line& line, int64_t t0, unsigned read_lag) {
   Truth truth;
   ExactLine exact(config, line);
   unsigned samples = unsigned(jbf::run_length(line.scan.depth, config.decim_log2));
   double low = std::min(config.element_x[0], config.element_x[config.element_last & 127]);
   double high = std::max(config.element_x[0], config.element_x[config.element_last & 127]);
-  double rc = config.curve_radius;
+  bool curved = config.array_type == jbf::kCurved;
   double fnumber = config.fnumber;
-  double cos_limit = config.cos_limit / 65536.0 - 1.0 / 1024.0;
+  double directivity = double(config.cos_limit >> 2) / 16384.0;
   double offset = double(t0) + double(config.sys_offset) + kDemodDelayFine;
 
-  // Element terms, once per line
+  // Element positions, once per line
   Vector element[128];
-  Vector normal[128];
-  for (int e = 0; e < 128; e++) {
-    element[e] = {double(config.element_x[e]), double(config.element_z[e])};
-    normal[e] = {0.0, 1.0};
-    if (config.array_type == jbf::kCurved && rc > 0) {
-      Vector radial{element[e].x, element[e].z + rc};
-      double size = length(radial);
-      normal[e] = {radial.x / size, radial.z / size};
-    }
-  }
+  for (int e = 0; e < 128; e++) element[e] = {double(config.element_x[e]), double(config.element_z[e])};
 
   for (unsigned n = 0; n < samples; n++) {
     double s = 256.0 * n;
@@ -145,7 +139,7 @@ Truth exact_truth(const Config& config, const Line& line, int64_t t0, unsigned r
         Vector d{p.x - element[e].x, p.z - element[e].z};
         double range = std::sqrt(d.x * d.x + d.z * d.z);
         if (std::fabs(element[e].x - centre) * fnumber > 2048.0 * n + 2.0 * fnumber) continue;
-        if (d.x * normal[e].x + d.z * normal[e].z < cos_limit * range - 1.0) continue;
+        if (!curved && d.z < directivity * (range - 66.0) - 2.0) continue;
         double excess = transmit + range - s;
         truth.weighted++;
         truth.largest = std::max(truth.largest, excess);
