@@ -29,6 +29,8 @@ constexpr uint64_t kLoadStopDelay = 1;
 constexpr uint64_t kBeamRequestCycle = 12;
 constexpr uint64_t kBoundRequestStart = 127;
 constexpr uint64_t kBoundRequests = 8;
+constexpr uint64_t kBoundRootStart = 652;
+constexpr uint64_t kBoundRoots = 4;
 constexpr double kRfMeters = 1540.0 / 37.5e6;
 constexpr uint64_t kWatchdogCycles = 30000000;
 constexpr double kBiasLimit = 0.1;
@@ -130,6 +132,7 @@ struct ArrayConfig {
   int read_lag = 0;
   int64_t sys_offset = 0;
   int fnumber = 0x20;
+  int cos_limit = 0;
   std::string name;
 };
 
@@ -198,7 +201,7 @@ class BitModel {
       for (int b = 0; b < line_.beams; ++b) {
         for (int lane = 0; lane < lanes; ++lane) {
           for (int c = 0; c < 16; ++c) {
-            if (!Lateral(n, b, lane, c)) continue;
+            if (!Weighted(n, b, lane, c)) continue;
             int64_t floor_k = Wrap(Pair(n, b, lane, c).window - (fire_round_ - 1), 16);
             if (lag_ + n < floor_k + 4) ++late;
           }
@@ -208,7 +211,31 @@ class BitModel {
     return late;
   }
 
-  // The apodization's lateral test, which every weighted pair passes
+  // The apodization's lateral and directivity tests, which every weighted pair passes
+  bool Weighted(int n, int b, int lane, int channel) const {
+    return Lateral(n, b, lane, channel) && Directive(n, b, lane, channel);
+  }
+
+  bool Directive(int n, int b, int lane, int channel) const {
+    int element = array_.channel_map[lane * 16 + channel];
+    GeomFields g = Geom(n, b);
+    int64_t normal_x = 0;
+    int64_t normal_z = 16384;
+    int64_t rho = 16384;
+    if (array_.type == kCurved) {
+      int bits = array_.radius > 0 ? 64 - __builtin_clzll(static_cast<uint64_t>(array_.radius)) : 0;
+      int shift = std::max(0, bits - 15);
+      rho = FloorShift(array_.radius, shift);
+      normal_x = std::clamp<int64_t>(FloorShift(array_.element_x[element], shift), -32767, 32767);
+      normal_z = std::clamp<int64_t>(FloorShift(array_.element_z[element] + array_.radius, shift), -32767, 32767);
+    }
+    int64_t kappa = FloorShift(static_cast<int64_t>(array_.cos_limit) * rho, 16);
+    int64_t range = Pair(n, b, lane, channel).range;
+    int64_t d_x = FloorShift(g.point_x - array_.element_x[element], 6);
+    int64_t d_z = FloorShift(g.point_z - array_.element_z[element], 6);
+    return d_x * normal_x + d_z * normal_z >= kappa * FloorShift(range, 6);
+  }
+
   bool Lateral(int n, int b, int lane, int channel) const {
     int element = array_.channel_map[lane * 16 + channel];
     GeomFields g = Geom(n, b);
@@ -367,7 +394,6 @@ class BitModel {
     int64_t firing_point_z = RoundFix(firing_z);
 
     int64_t beam_span = 0;
-    int64_t reach = 0;
     for (int b = 0; b < 4; ++b) {
       int theta = theta_base + (linear ? 0 : offset[b]);
       int phi = 16 * line_.origin + offset[b];
@@ -400,14 +426,6 @@ class BitModel {
       project_[b] = high + FloorShift((coarse - 256 * high) * 16384 + fine, 22);
       if (b < beams) beam_span = std::max(beam_span, Bound(offset_x, offset_z));
 
-      // Reach past the focal plane: D_0 + |cross| + gap |S(theta - beta)| (1 + 2^-6)
-      int64_t along = FloorShift(project_[b], 14);
-      int64_t cross =
-          std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 22));
-      int64_t gap = std::max<int64_t>((static_cast<int64_t>(line_.focus) << 13) - along, 0);
-      int64_t slant = gap * std::llabs(Cordic(Wrap(theta - beta, 16)).sine);
-      int64_t beam_reach = along + cross + FloorShift(slant, 22) + FloorShift(slant, 28);
-      if (b < beams && line_.mode == kFocused) reach = std::max(reach, beam_reach);
     }
     // Receive and transmit bounds of every beam (Geometry, Read lag and line timing)
     const int64_t x0 = array_.element_x[0];
@@ -418,15 +436,50 @@ class BitModel {
     const int64_t x_high = std::max(x0, x1);
     const int64_t z_high = std::max({z0, z1, int64_t{0}});
     const int64_t fn = array_.fnumber;
-    const int64_t depth_end = 256ll * (RunLength(line_) - 1);
+    const int64_t limit = std::max<int64_t>((static_cast<int64_t>(array_.cos_limit) >> 2) - 16, 0);
+    const int64_t inverse = fn > 0 ? ((int64_t{1} << 20) + fn - 1) / fn : 0;
+    const int64_t focus = static_cast<int64_t>(line_.focus) << 13;
+    const int64_t samples = RunLength(line_);
     const bool focused = line_.mode == kFocused;
     int64_t upper_beam = INT64_MIN;
     int64_t lower_beam = INT64_MAX;
+    int64_t reach = 0;
+    bool reaches = false;
     for (int b = 0; b < beams; ++b) {
       int theta = theta_base + (linear ? 0 : offset[b]);
       const int64_t ox = origin_x_[b];
       const int64_t oz = origin_z_[b];
       const int64_t sine = step_x_[b];
+      const int64_t cosine = step_z_[b];
+
+      // Last sample within the directivity limit, linear and phased arrays
+      int64_t last = samples - 1;
+      if (!curved) {
+        const int64_t lean_x = sine >= 0 ? x_high - ox : ox - x_low;
+        const int64_t lean = FloorShift(lean_x * std::llabs(sine), 22);
+        const int64_t shortfall = FloorShift(256 * limit - cosine, 8);
+        const int64_t rise = FloorShift(limit * (lean + 1) + 168 * 16384, 8) + 1;
+        if (shortfall > 0) last = rise < 0 ? 0 : std::min(last, rise / shortfall);
+      }
+      const int64_t distance = 256 * last;
+
+      // Elements the F-number admits by the last sample
+      int64_t admit_low = x_low;
+      int64_t admit_high = x_high;
+      if (fn > 0) {
+        const int64_t radius = FloorShift(last * inverse, 9) + 3;
+        int64_t centre_low = ox;
+        int64_t centre_high = ox;
+        if (!curved) {
+          const int64_t moved = ox + FloorShift(distance * sine, 22);
+          centre_low = std::clamp(std::min(ox, moved) - 2, x_low, x_high);
+          centre_high = std::clamp(std::max(ox, moved) + 2, x_low, x_high);
+        }
+        admit_low = std::max(x_low, centre_low - radius);
+        admit_high = std::min(x_high, centre_high + radius);
+      }
+
+      // Receive term from above
       const int64_t anchor = curved ? ox : std::clamp(ox, x_low, x_high);
       const int64_t outside = std::llabs(ox - anchor);
       const int64_t height = std::max({std::llabs(oz - z0), std::llabs(oz - z1), std::llabs(oz)});
@@ -440,25 +493,66 @@ class BitModel {
           0, static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(base - ((u * u) >> 14)))) +
                  1 - 256 * fn);
       int64_t spread = 0;
-      int64_t lean = INT64_MAX;
-      for (int64_t xj : {x0, x1}) {
+      for (int64_t xj : {admit_low, admit_high}) {
         const int64_t eta = anchor - xj;
         const int64_t factor = (eta * sine >= 0) ? away : toward;
         spread = std::max<int64_t>(spread, (factor * std::llabs(eta) + 2047) >> 11);
-        lean = std::min<int64_t>(lean, FloorShift((ox - xj) * sine, 22));
       }
       upper_beam = std::max(upper_beam, outside + height + spread + 64);
 
+      // Receive term from below, at the nearest point of the arc on a curved array
+      int64_t receive_low;
+      if (!curved) {
+        receive_low = std::min(FloorShift((ox - admit_low) * sine, 22), FloorShift((ox - admit_high) * sine, 22)) +
+                      std::min<int64_t>(0, oz - z_high) - 64;
+      } else {
+        const int64_t rc = array_.radius;
+        const int64_t end_0 = FloorShift((ox - x0) * sine + (oz - z0) * cosine, 22);
+        const int64_t end_1 = FloorShift((ox - x1) * sine + (oz - z1) * cosine, 22);
+        const int64_t side_0 = x0 * cosine - (z0 + rc) * sine;
+        const int64_t side_1 = x1 * cosine - (z1 + rc) * sine;
+        const bool between = side_0 == 0 || side_1 == 0 || ((side_0 < 0) != (side_1 < 0));
+        const int64_t nearest = FloorShift(ox * sine + (oz + rc) * cosine, 22) - rc;
+        receive_low = (between ? nearest : std::min(end_0, end_1)) - 64;
+      }
+
+      // Transmit term from below, at the last sample
       Trig slant = Cordic(Wrap(theta - beta, 16));
       const int64_t offset_x = origin_x_[b] - firing_point_x;
       const int64_t offset_z = origin_z_[b] - firing_point_z;
       const int64_t along = FloorShift(project_[b], 14);
       const int64_t cross =
           std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 22));
-      const int64_t loss = (int64_t{1} << 22) - slant.cosine + (focused ? std::llabs(slant.sine) : 0);
-      const int64_t transmit_low = along - ((depth_end * loss) >> 22) - 1 - (focused ? cross : 0);
-      lower_beam =
-          std::min(lower_beam, lean + std::min<int64_t>(0, oz - z_high) - 64 + transmit_low);
+      const int64_t gap = std::max<int64_t>(focus - along, 0);
+      const int64_t travel = focused ? std::min(gap, distance) : distance;
+      const int64_t swing = travel * std::llabs(slant.sine);
+      const int64_t lateral = FloorShift(swing, 22) + FloorShift(swing, 28);
+      const int64_t forward = distance * slant.cosine;
+      const int64_t loss = FloorShift((distance << 22) - forward, 22);
+      int64_t transmit_low;
+      if (line_.mode == kPlane) {
+        transmit_low = along - loss - 1;
+      } else if (focused) {
+        transmit_low = along - loss - cross - lateral - 2;
+      } else {
+        const int64_t ahead = along + focus + FloorShift(forward, 22);
+        const int64_t ahead_low = std::max<int64_t>({ahead, -3 - ahead, 0});
+        const int64_t aside_low = std::max<int64_t>(FloorShift(swing, 22) - cross - 3, 0);
+        const int64_t squared = std::min<int64_t>((ahead_low * ahead_low + aside_low * aside_low) >> 10,
+                                                  (int64_t{1} << 34) - 1);
+        transmit_low = 32 * static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared))) - focus -
+                       distance - 2;
+      }
+      lower_beam = std::min(lower_beam, receive_low + transmit_low);
+
+      // Reach past the focal plane of a focused beam that gets there
+      if (focused && (curved || gap <= distance)) {
+        const int64_t full = gap * std::llabs(slant.sine);
+        const int64_t beam_reach =
+            along + cross + (curved ? FloorShift(full, 22) + FloorShift(full, 28) : lateral);
+        reach = reaches ? std::max(reach, beam_reach) : beam_reach;
+        reaches = true;
+      }
     }
     upper_ = line_.t0 + array_.sys_offset + upper_beam + std::max(beam_span, reach);
     lower_ = line_.t0 + array_.sys_offset + lower_beam;
@@ -685,6 +779,7 @@ class Bench {
     top_->read_lag = array.read_lag;
     top_->sys_offset = static_cast<uint32_t>(array.sys_offset);
     top_->fnumber = array.fnumber;
+    top_->cos_limit = array.cos_limit;
   }
 
   // Fire one line and run it to its end, or abort it after abort_after cycles
@@ -822,6 +917,9 @@ class Bench {
       bool bound_stopped = record->abort_cycle != ~uint64_t{0} && cycle >= record->abort_cycle;
       if (rel >= kBoundRequestStart && rel < kBoundRequestStart + kBoundRequests &&
           !bound_stopped) {
+        return true;
+      }
+      if (rel >= kBoundRootStart && rel < kBoundRootStart + kBoundRoots && !bound_stopped) {
         return true;
       }
       if ((cycle - record->round_start) % 16 != kBeamRequestCycle) continue;
@@ -1031,7 +1129,7 @@ class Bench {
       int floor_k = static_cast<int>(Wrap(got.window - (record.fire_round - 1), 16));
 
       // Weighted pairs must lie inside the line's bounds and inside the ring (Echo ring, Limits)
-      bool weighted = record.model->Lateral(n, b, lane, c);
+      bool weighted = record.model->Weighted(n, b, lane, c);
       int late_slack = record.lag + n - (floor_k + 4);
       int early_slack = floor_k - (record.lag + n - 254);
       if (weighted) {
@@ -1193,6 +1291,8 @@ ArrayConfig MakeArray(int type, std::mt19937_64 &rng) {
   array.read_lag = static_cast<int>(uniform(0, 6));
   const int fnumbers[] = {0x00, 0x0c, 0x10, 0x18, 0x20, 0x20, 0x30, 0x40, 0x60, 0xff};
   array.fnumber = fnumbers[rng() % 10];
+  const int cos_limits[] = {0, 0, 0, 0x4000, 0xB505, 0xD000, 0xF000, 0xFFFF};
+  array.cos_limit = cos_limits[rng() % 8];
   array.sys_offset = uniform(0, 30000);
   return array;
 }

@@ -39,6 +39,7 @@ module tb_delay
     input logic                   abort_line,
     input logic [     DelayW-1:0] t0,
     input logic [     PhaseW-1:0] nco_phase,
+    input logic [             15:0] cos_limit,
 
     // Transmit square roots
     input  logic                tx_req_valid,
@@ -111,6 +112,7 @@ module tb_delay
     cfg.sys_offset = sys_offset;
     cfg.decim_log2 = decim_log2;
     cfg.fnumber = fnumber;
+    cfg.cos_limit = cos_limit;
   end
 
   always_comb begin
