@@ -116,8 +116,9 @@ int64_t nu_correction(int64_t error_x, int64_t error_z, int64_t dx, int64_t dz) 
 struct BeamExcess {
   int64_t high;   // receive term from above
   int64_t low;    // receive and transmit terms from below
-  bool reaches;   // the beam can pass the focal plane
-  int64_t reach;  // its reach past the focal plane, X_b
+  bool reaches;         // the beam can pass the focal plane by its last sample
+  int64_t reach;        // its reach past the focal plane, X_b
+  int64_t setup_reach;  // the same without the last sample, X'_b
 };
 
 // Bounds of R - s and T - s over every pair of one beam that the F-number and directivity tests can admit
@@ -219,10 +220,11 @@ BeamExcess beam_excess(const Config& config, const Line& line, int64_t origin_x,
   out.high = outside + height + end_term + kReceiveMargin;
   out.low = receive_low + transmit_low;
 
-  // Reach past the focal plane of a focused beam that can get there
-  out.reaches = focused && (curved || gap <= last_distance);
+  // Reach past the focal plane, with and without the last sample
+  out.reaches = focused && gap <= last_distance;
+  out.reach = along + across + lateral;
   int64_t slant = gap * std::abs(relative.sin);
-  out.reach = along + across + (curved ? (slant >> 22) + (slant >> 28) : lateral);
+  out.setup_reach = along + across + (slant >> 22) + (slant >> 28);
   return out;
 }
 
@@ -289,6 +291,9 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   int64_t spread = 0;
   int64_t reach_past_focus = 0;
   bool any_reach = false;
+  int64_t setup_reach = 0;
+  int64_t spread_along = 0;
+  bool focused = line.firing.mode == kFocused;
   int64_t excess_high = INT64_MIN;
   int64_t excess_low = INT64_MAX;
   for (unsigned b = 0; b < st.beams; b++) {
@@ -315,6 +320,8 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     excess_low = std::min(excess_low, excess.low);
     if (excess.reaches) reach_past_focus = any_reach ? std::max(reach_past_focus, excess.reach) : excess.reach;
     any_reach = any_reach || excess.reaches;
+    if (focused) setup_reach = b == 0 ? excess.setup_reach : std::max(setup_reach, excess.setup_reach);
+    spread_along = std::max(spread_along, bound(std::llabs(along) + 1, across + 3));
 
     // Exact beam for the double-precision path
     double phi = curved ? double(wrap16(16 * o + m * sp)) : 0.0;
@@ -330,7 +337,8 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   int64_t e0x = config.element_x[0], e0z = config.element_z[0];
   int64_t elx = config.element_x[config.element_last & 127], elz = config.element_z[config.element_last & 127];
   int64_t line_offset = t0 + int64_t(config.sys_offset);
-  int64_t upper = line_offset + excess_high + std::max(spread, reach_past_focus);
+  int64_t transmit_high = std::min(std::max(spread, setup_reach), std::max(spread_along, reach_past_focus));
+  int64_t upper = line_offset + excess_high + transmit_high;
   int64_t lower = line_offset + excess_low;
   int64_t lag = int64_t(config.read_lag) + ((upper + kDemodDelayFine + 511) >> 9) + 4;
   read_lag_ = unsigned(std::clamp<int64_t>(lag, 16, 4095));

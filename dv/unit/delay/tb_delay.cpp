@@ -445,6 +445,8 @@ class BitModel {
     int64_t lower_beam = INT64_MAX;
     int64_t reach = 0;
     bool reaches = false;
+    int64_t setup_reach = 0;
+    int64_t span_along = 0;
     for (int b = 0; b < beams; ++b) {
       int theta = theta_base + (linear ? 0 : offset[b]);
       const int64_t ox = origin_x_[b];
@@ -545,16 +547,21 @@ class BitModel {
       }
       lower_beam = std::min(lower_beam, receive_low + transmit_low);
 
-      // Reach past the focal plane of a focused beam that gets there
-      if (focused && (curved || gap <= distance)) {
-        const int64_t full = gap * std::llabs(slant.sine);
-        const int64_t beam_reach =
-            along + cross + (curved ? FloorShift(full, 22) + FloorShift(full, 28) : lateral);
-        reach = reaches ? std::max(reach, beam_reach) : beam_reach;
+      // Reach past the focal plane, by the last sample and in the transmit setup
+      span_along = std::max(span_along, Bound(std::llabs(along) + 1, cross + 3));
+      if (focused && gap <= distance) {
+        reach = reaches ? std::max(reach, along + cross + lateral) : along + cross + lateral;
         reaches = true;
       }
+      if (focused) {
+        const int64_t full = gap * std::llabs(slant.sine);
+        const int64_t beam_reach = along + cross + FloorShift(full, 22) + FloorShift(full, 28);
+        setup_reach = b == 0 ? beam_reach : std::max(setup_reach, beam_reach);
+      }
     }
-    upper_ = line_.t0 + array_.sys_offset + upper_beam + std::max(beam_span, reach);
+    const int64_t transmit_high =
+        std::min(std::max(beam_span, setup_reach), std::max(span_along, reach));
+    upper_ = line_.t0 + array_.sys_offset + upper_beam + transmit_high;
     lower_ = line_.t0 + array_.sys_offset + lower_beam;
     int64_t rounds = FloorShift(upper_ + g_demod_delay_fine + 511, 9) + array_.read_lag + 4;
     lag_ = static_cast<int>(std::clamp<int64_t>(rounds, 16, 4095));

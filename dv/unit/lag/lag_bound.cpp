@@ -68,7 +68,9 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
   int64_t N = int64_t(jbf::run_length(line.scan.depth, config.decim_log2));
 
   int64_t M = 0;
+  int64_t M_a = 0;
   int64_t X = 0;
+  int64_t X2 = 0;
   bool any_x = false;
   int64_t upper = INT64_MIN;
   int64_t lower = INT64_MAX;
@@ -137,12 +139,17 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
     int64_t v_b = m_b * std::abs(SD_b);
     int64_t lambda_b = (v_b >> 22) + (v_b >> 28);
 
-    // Reach past the focal plane
-    if (mode == jbf::kFocused && (curved || g_b <= s_b)) {
-      int64_t v2 = g_b * std::abs(SD_b);
-      int64_t X_b = curved ? a_b + c_b + (v2 >> 22) + (v2 >> 28) : a_b + c_b + lambda_b;
+    // Reach past the focal plane, by the last sample (X) and in the transmit setup (X')
+    M_a = std::max(M_a, norm_bound(std::abs(a_b) + 1, c_b + 3));
+    if (mode == jbf::kFocused && g_b <= s_b) {
+      int64_t X_b = a_b + c_b + lambda_b;
       X = any_x ? std::max(X, X_b) : X_b;
       any_x = true;
+    }
+    if (mode == jbf::kFocused) {
+      int64_t v2 = g_b * std::abs(SD_b);
+      int64_t X2_b = a_b + c_b + (v2 >> 22) + (v2 >> 28);
+      X2 = b == 0 ? X2_b : std::max(X2, X2_b);
     }
 
     // Receive bounds
@@ -179,7 +186,8 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
     lower = std::min(lower, R_minus + T_minus);
   }
 
-  out.largest = upper + std::max(M, X);
+  int64_t T_plus = std::min(std::max(M, X2), std::max(M_a, X));
+  out.largest = upper + T_plus;
   out.smallest = lower;
   int64_t offset = t0 + int64_t(config.sys_offset);
   int64_t lag = int64_t(config.read_lag) + ((offset + out.largest + kDemodDelayFine + 511) >> 9) + 4;
