@@ -74,8 +74,6 @@ module jbf_delay_bound
   localparam int unsigned TermW = ExtW + 2;
   localparam int unsigned BeamSumW = ExtW + 4;
   localparam int unsigned LineSumW = 30;
-  localparam int unsigned HalfW = 27;
-  localparam int unsigned HeightMargin = 64;
   localparam int unsigned RingRounds = 254;
   localparam int unsigned EarliestTap = 384;
 
@@ -100,7 +98,6 @@ module jbf_delay_bound
   localparam int unsigned RootPassGap = 525;
   localparam int unsigned GapW = 10;
   localparam int unsigned QuadW = 2 * ExtW + 2;
-  localparam logic [BoundOperandW-1:0] OperandMax = '1;
 
   typedef enum logic [3:0] {
     PhaseIdle,
@@ -147,6 +144,7 @@ module jbf_delay_bound
   logic        [             ExtW-1:0] height_q           [NumBeams];
   logic signed [             ExtW-1:0] rise_q             [NumBeams];
   logic signed [             ExtW-1:0] edge_q             [NumBeams] [2];
+  logic signed [             ExtW-1:0] eta_q              [NumBeams] [2];
 
   // Aperture factors
   logic        [                 15:0] fn_square_q;
@@ -158,6 +156,7 @@ module jbf_delay_bound
 
   // Last sample from the directivity limit
   logic        [           KappaW-1:0] kappa;
+  logic signed [            WideW-1:0] lean_span_q        [NumBeams];
   logic signed [            WideW-1:0] lean_q             [NumBeams];
   logic signed [          DivideW-1:0] numerator_q        [NumBeams];
   logic signed [          DivideW-1:0] divisor_q          [NumBeams];
@@ -166,13 +165,15 @@ module jbf_delay_bound
 
   // Restoring divider, one quotient bit per cycle
   logic        [$clog2(Divisions)-1:0] divide_index_q;
-  logic        [                  4:0] divide_step_q;
-  logic        [          DivideW-1:0] divide_rest_q;
-  logic        [          DivideW-1:0] divide_shifted_q;
-  logic        [        QuotientW-2:0] divide_quotient_q;
-  logic                                divide_busy_q;
-  logic                                divide_done_q;
-  logic        [          DivideW-1:0] divide_rest_next;
+  logic                                divide_all_q;
+  logic        [            BeamW-1:0] divide_beam;
+  logic                                divide_start;
+  logic                                divide_busy;
+  logic                                divide_done;
+  logic        [                  4:0] divide_last_step;
+  logic        [          DivideW-1:0] divide_numerator;
+  logic        [          DivideW-1:0] divide_divisor;
+  logic        [        QuotientW-1:0] divide_quotient;
 
   // Span of each beam by its last sample
   logic signed [            WideW-1:0] far_q              [NumBeams];
@@ -207,27 +208,17 @@ module jbf_delay_bound
   logic        [            QuadW-1:0] cross_square_q     [NumBeams];
 
   // Wide sums, low half then high half
-  logic        [              HalfW:0] end_low_q          [NumBeams] [2];
-  logic        [              HalfW:0] arc_low_q          [NumBeams];
-  logic        [              HalfW:0] face_low_q         [NumBeams] [2];
-  logic        [              HalfW:0] quad_low_q         [NumBeams];
-  logic signed [         ProductW-1:0] end_sum_q          [NumBeams] [2];
-  logic signed [         ProductW-1:0] arc_sum_q          [NumBeams];
-  logic signed [         ProductW-1:0] face_sum_q         [NumBeams] [2];
-  logic        [            QuadW-1:0] quad_sum_q         [NumBeams];
 
   // Second root pass
   logic        [             GapW-1:0] since_root_q;
   logic                                since_running_q;
-  logic        [    BoundOperandW-1:0] quad_operand_q     [NumBeams];
+  logic        [    BoundOperandW-1:0] quad_operand       [NumBeams];
   logic        [          TxRootW-1:0] diverge_root_q     [NumBeams];
   logic        [                  2:0] roots_two_issued_q;
   logic        [                  2:0] roots_two_landed_q;
 
   // Beam and line sums
   logic        [         BeamSumW-1:0] upper_q            [NumBeams];
-  logic signed [         BeamSumW-1:0] receive_low_q      [NumBeams];
-  logic signed [         BeamSumW-1:0] transmit_low_q     [NumBeams];
   logic signed [         BeamSumW-1:0] lower_q            [NumBeams];
   logic        [         BeamSumW-1:0] upper_max_q;
   logic signed [         BeamSumW-1:0] lower_min_q;
@@ -267,7 +258,7 @@ module jbf_delay_bound
       PhaseScale, PhaseSquare, PhaseLean, PhaseKappa, PhaseSpan, PhaseEdge:
       phase_end = landed_q == phase_products;
       PhaseRoot: phase_end = roots_landed_q == ($clog2(Roots) + 1)'(Roots);
-      PhaseDivide: phase_end = divide_done_q;
+      PhaseDivide: phase_end = divide_all_q;
       PhaseRange: phase_end = count_q == CountW'(6);
       PhaseWait: phase_end = count_q >= CountW'(3) && since_root_q >= GapW'(RootPassGap - 1);
       PhaseRootTwo: phase_end = roots_two_landed_q == 3'(NumBeams);
@@ -395,7 +386,7 @@ module jbf_delay_bound
       for (int b = 0; b < NumBeams; b++) begin
         height_q[b] <= farthest(height_q[b], edge_q[b][0], edge_q[b][1]);
         if (rise_q[b] > 0) rise_q[b] <= '0;
-        lean_q[b] <= sine[b][TrigW-1] ? WideW'(origin_x[b]) - WideW'(x_low_q)
+        lean_span_q[b] <= sine[b][TrigW-1] ? WideW'(origin_x[b]) - WideW'(x_low_q)
             : WideW'(x_high_q) - WideW'(origin_x[b]);
       end
     end
@@ -450,7 +441,7 @@ module jbf_delay_bound
         mult_b = MultW'(scale_q[beam] >> 7);
       end
       PhaseLean: begin
-        mult_a = MultW'(lean_q[beam]);
+        mult_a = MultW'(lean_span_q[beam]);
         mult_b = magnitude(MultW'(sine[beam]));
       end
       PhaseKappa: begin
@@ -480,7 +471,7 @@ module jbf_delay_bound
       PhaseEdge: begin
         if (group == CountW'(0)) begin
           mult_a = MultW'(signed'({1'b0, factor_q[beam][aperture_side(beam, end_index)]}));
-          mult_b = magnitude(MultW'(edge_q[beam][end_index]));
+          mult_b = magnitude(MultW'(eta_q[beam][end_index]));
         end else if (group == CountW'(1)) begin
           mult_a = is_curved ? MultW'(origin_x[beam]) - end_x(end_index) : MultW'(origin_x[beam]) -
               MultW'(end_index ? element_high_q[beam] : element_low_q[beam]);
@@ -513,8 +504,8 @@ module jbf_delay_bound
 
   // Factor index 1 applies where the element lies on the side the beam leans towards
   function automatic logic aperture_side(input logic [BeamW-1:0] beam, input logic end_index);
-    aperture_side = edge_q[beam][end_index] != '0 && sine[beam] != '0
-        && (edge_q[beam][end_index][ExtW-1] != sine[beam][TrigW-1]);
+    aperture_side = eta_q[beam][end_index] != '0 && sine[beam] != '0
+        && (eta_q[beam][end_index][ExtW-1] != sine[beam][TrigW-1]);
   endfunction
 
   // Depth that bounds the before-focus lateral term, m_b
@@ -607,7 +598,7 @@ module jbf_delay_bound
     if (phase_q == PhaseRootTwo) begin
       root_request = roots_two_issued_q < 3'(NumBeams) && !clear && !abort;
       root_tag = BoundTagW'(roots_two_issued_q);
-      root_operand = quad_operand_q[roots_two_issued_q[BeamW-1:0]];
+      root_operand = quad_operand[roots_two_issued_q[BeamW-1:0]];
     end
   end
 
@@ -655,70 +646,62 @@ module jbf_delay_bound
     end
   end
 
-  assign divide_rest_next = divide_rest_q - divide_shifted_q;
+  assign divide_beam = BeamW'(divide_index_q - 1'b1);
+  assign divide_start = phase_q == PhaseDivide && !divide_busy && !divide_all_q && !clear && !abort;
+
+  always_comb begin
+    if (divide_index_q == '0) begin
+      divide_last_step = 5'(InverseShift);
+      divide_numerator = DivideW'((1 << InverseShift) - 1) + DivideW'(fnumber);
+      divide_divisor   = DivideW'(fnumber) << InverseShift;
+    end else begin
+      divide_last_step = 5'(SampleSteps - 1);
+      divide_numerator = numerator_q[divide_beam];
+      divide_divisor   = divisor_q[divide_beam] << (SampleSteps - 1);
+    end
+  end
+
+  jbf_delay_divide #(
+      .Width    (DivideW),
+      .QuotientW(QuotientW)
+  ) u_divide (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (divide_start),
+      .cancel   (start || clear || abort),
+      .last_step(divide_last_step),
+      .numerator(divide_numerator),
+      .divisor  (divide_divisor),
+      .busy     (divide_busy),
+      .done     (divide_done),
+      .quotient (divide_quotient)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       divide_index_q <= '0;
-      divide_step_q  <= '0;
-      divide_busy_q  <= 1'b0;
-      divide_done_q  <= 1'b0;
-    end else if (start || clear || abort) begin
+      divide_all_q   <= 1'b0;
+    end else if (start || clear || abort || phase_q != PhaseDivide) begin
       divide_index_q <= '0;
-      divide_step_q  <= '0;
-      divide_busy_q  <= 1'b0;
-      divide_done_q  <= 1'b0;
-    end else if (phase_q == PhaseDivide && !divide_busy_q && !divide_done_q) begin
-      divide_busy_q <= 1'b1;
-      divide_step_q <= (divide_index_q == '0) ? 5'(InverseShift) : 5'(SampleSteps - 1);
-    end else if (divide_busy_q) begin
-      if (divide_step_q == '0) begin
-        divide_busy_q <= 1'b0;
-        if (divide_index_q == ($clog2(Divisions))'(Divisions - 1)) divide_done_q <= 1'b1;
-        else divide_index_q <= divide_index_q + 1'b1;
-      end else begin
-        divide_step_q <= divide_step_q - 1'b1;
-      end
-    end else if (phase_q != PhaseDivide) begin
-      divide_done_q  <= 1'b0;
-      divide_index_q <= '0;
+      divide_all_q   <= 1'b0;
+    end else if (divide_done) begin
+      if (divide_index_q == ($clog2(Divisions))'(Divisions - 1)) divide_all_q <= 1'b1;
+      else divide_index_q <= divide_index_q + 1'b1;
     end
   end
 
-  // Shift the divisor down one place per quotient bit
+  // Take each quotient as its last bit comes in
   always_ff @(posedge clk) begin
-    logic [BeamW-1:0] beam;
-    beam = BeamW'(divide_index_q - 1'b1);
-    if (phase_q == PhaseDivide && !divide_busy_q && !divide_done_q) begin
-      divide_quotient_q <= '0;
+    if (divide_done) begin
       if (divide_index_q == '0) begin
-        divide_rest_q <= DivideW'((1 << InverseShift) - 1) + DivideW'(fnumber);
-        divide_shifted_q <= DivideW'(fnumber) << InverseShift;
+        inverse_q <= divide_quotient;
       end else begin
-        divide_rest_q <= numerator_q[beam];
-        divide_shifted_q <= divisor_q[beam] << (SampleSteps - 1);
-      end
-    end else if (divide_busy_q) begin
-      if (!divide_rest_next[DivideW-1]) divide_rest_q <= divide_rest_next;
-      divide_quotient_q <= {divide_quotient_q[QuotientW-3:0], !divide_rest_next[DivideW-1]};
-      divide_shifted_q  <= divide_shifted_q >> 1;
-    end
-  end
-
-  // Take each quotient once its last bit is in
-  always_ff @(posedge clk) begin
-    logic [QuotientW-1:0] quotient;
-    logic [BeamW-1:0] beam;
-    quotient = {divide_quotient_q, !divide_rest_next[DivideW-1]};
-    beam = BeamW'(divide_index_q - 1'b1);
-    if (divide_busy_q && divide_step_q == '0) begin
-      if (divide_index_q == '0) begin
-        inverse_q <= quotient;
-      end else begin
-        last_n_q[beam] <= last_sample;
-        if (!is_curved && divisor_q[beam] > 0) begin
-          if (numerator_q[beam][DivideW-1]) last_n_q[beam] <= '0;
-          else if (quotient < QuotientW'(last_sample)) last_n_q[beam] <= LastW'(quotient);
+        last_n_q[divide_beam] <= last_sample;
+        if (!is_curved && divisor_q[divide_beam] > 0) begin
+          if (numerator_q[divide_beam][DivideW-1]) last_n_q[divide_beam] <= '0;
+          else if (divide_quotient < QuotientW'(last_sample)) begin
+            last_n_q[divide_beam] <= LastW'(divide_quotient);
+          end
         end
       end
     end
@@ -811,8 +794,8 @@ module jbf_delay_bound
     end
     if (phase_q == PhaseRange && count_q == CountW'(5)) begin
       for (int b = 0; b < NumBeams; b++) begin
-        edge_q[b][0] <= ExtW'(anchor_q[b] - ExtW'(element_low_q[b]));
-        edge_q[b][1] <= ExtW'(anchor_q[b] - ExtW'(element_high_q[b]));
+        eta_q[b][0] <= ExtW'(anchor_q[b] - ExtW'(element_low_q[b]));
+        eta_q[b][1] <= ExtW'(anchor_q[b] - ExtW'(element_high_q[b]));
       end
     end
   end
@@ -823,109 +806,51 @@ module jbf_delay_bound
     if (value > WideW'(x_high_q)) clip = WideW'(x_high_q);
   endfunction
 
-  // Add the wide products in two halves, then form the root operand of the second pass
-  always_ff @(posedge clk) begin
-    if (phase_q == PhaseWait && count_q == CountW'(0)) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        for (int j = 0; j < 2; j++) begin
-          end_low_q[b][j] <= {1'b0, end_x_q[b][j][HalfW-1:0]} + {1'b0, end_z_q[b][j][HalfW-1:0]};
-          face_low_q[b][j] <= {1'b0, face_x_q[b][j][HalfW-1:0]} - {1'b0, face_z_q[b][j][HalfW-1:0]};
-        end
-        arc_low_q[b] <= {1'b0, arc_x_q[b][HalfW-1:0]} + {1'b0, arc_z_q[b][HalfW-1:0]};
-        quad_low_q[b] <= {1'b0, axial_square_q[b][HalfW-1:0]} + {1'b0, cross_square_q[b][HalfW-1:0]};
-      end
-    end
-    if (phase_q == PhaseWait && count_q == CountW'(1)) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        for (int j = 0; j < 2; j++) begin
-          end_sum_q[b][j] <= {
-            end_x_q[b][j][ProductW-1:HalfW] + end_z_q[b][j][ProductW-1:HalfW]
-                + (ProductW - HalfW)'(end_low_q[b][j][HalfW]),
-            end_low_q[b][j][HalfW-1:0]
-          };
-          face_sum_q[b][j] <= {
-            face_x_q[b][j][ProductW-1:HalfW] - face_z_q[b][j][ProductW-1:HalfW]
-                - (ProductW - HalfW)'(face_low_q[b][j][HalfW]),
-            face_low_q[b][j][HalfW-1:0]
-          };
-        end
-        arc_sum_q[b] <= {
-          arc_x_q[b][ProductW-1:HalfW] + arc_z_q[b][ProductW-1:HalfW]
-              + (ProductW - HalfW)'(arc_low_q[b][HalfW]),
-          arc_low_q[b][HalfW-1:0]
-        };
-        quad_sum_q[b] <= {
-          axial_square_q[b][QuadW-1:HalfW] + cross_square_q[b][QuadW-1:HalfW]
-              + (QuadW - HalfW)'(quad_low_q[b][HalfW]),
-          quad_low_q[b][HalfW-1:0]
-        };
-      end
-    end
-    if (phase_q == PhaseWait && count_q == CountW'(2)) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        quad_operand_q[b] <= (quad_sum_q[b] >> 10 > QuadW'(OperandMax)) ? OperandMax
-            : BoundOperandW'(quad_sum_q[b] >> 10);
-      end
-    end
+  // Combine the products and terms of each beam slot
+  for (genvar b = 0; b < NumBeams; b++) begin : g_beam
+    jbf_delay_bound_beam #(
+        .ExtW     (ExtW),
+        .WideW    (WideW),
+        .TermW    (TermW),
+        .QuadW    (QuadW),
+        .BeamSumW (BeamSumW),
+        .DistanceW(DistanceW)
+    ) u_beam (
+        .clk          (clk),
+        .sum_low      (phase_q == PhaseWait && count_q == CountW'(0)),
+        .sum_high     (phase_q == PhaseWait && count_q == CountW'(1)),
+        .form_operand (phase_q == PhaseWait && count_q == CountW'(2)),
+        .form_bounds  (phase_q == PhaseBeam && count_q == CountW'(0)),
+        .form_transmit(phase_q == PhaseBeam && count_q == CountW'(1)),
+        .form_lower   (phase_q == PhaseBeam && count_q == CountW'(2)),
+        .is_curved    (is_curved),
+        .is_focused   (is_focused),
+        .is_diverging (is_diverging),
+        .curve_radius (curve_radius),
+        .focus_fine   (focus_fine),
+        .last_distance({last_n_q[b], 8'b0}),
+        .end_x        (end_x_q[b]),
+        .end_z        (end_z_q[b]),
+        .arc_x        (arc_x_q[b]),
+        .arc_z        (arc_z_q[b]),
+        .face_x       (face_x_q[b]),
+        .face_z       (face_z_q[b]),
+        .axial_square (axial_square_q[b]),
+        .cross_square (cross_square_q[b]),
+        .reach_term   (reach_term_q[b]),
+        .outside      (outside_q[b]),
+        .height       (height_q[b]),
+        .rise         (rise_q[b]),
+        .project      (project[b]),
+        .cross_offset (cross_offset[b]),
+        .loss         (loss_q[b]),
+        .lateral      (lateral_q[b]),
+        .diverge_root (diverge_root_q[b]),
+        .quad_operand (quad_operand[b]),
+        .upper        (upper_q[b]),
+        .lower        (lower_q[b])
+    );
   end
-
-  // Sum the receive and transmit terms of each beam
-  always_ff @(posedge clk) begin
-    if (phase_q == PhaseBeam && count_q == CountW'(0)) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        logic signed [BeamSumW-1:0] end_low;
-        logic signed [BeamSumW-1:0] end_high;
-        upper_q[b] <= BeamSumW'(outside_q[b]) + BeamSumW'(height_q[b]) + BeamSumW'(HeightMargin)
-            + BeamSumW'((reach_term_q[b][0] > reach_term_q[b][1]) ? reach_term_q[b][0]
-            : reach_term_q[b][1]);
-        end_low  = BeamSumW'(end_x_q[b][0] >>> TrigFracW);
-        end_high = BeamSumW'(end_x_q[b][1] >>> TrigFracW);
-        receive_low_q[b] <= ((end_low < end_high) ? end_low : end_high) + BeamSumW'(rise_q[b])
-            - BeamSumW'(HeightMargin);
-        if (is_curved) begin
-          end_low  = BeamSumW'(end_sum_q[b][0] >>> TrigFracW);
-          end_high = BeamSumW'(end_sum_q[b][1] >>> TrigFracW);
-          if (arc_faces(BeamW'(b))) begin
-            receive_low_q[b] <= BeamSumW'(arc_sum_q[b] >>> TrigFracW) - BeamSumW'({1'b0, curve_radius})
-                - BeamSumW'(HeightMargin);
-          end else begin
-            receive_low_q[b] <= ((end_low < end_high) ? end_low : end_high) - BeamSumW'(HeightMargin);
-          end
-        end
-        transmit_low_q[b] <= BeamSumW'(project[b]) - BeamSumW'(loss_q[b]) - BeamSumW'(1);
-      end
-    end
-    if (phase_q == PhaseBeam && count_q == CountW'(1)) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        if (is_focused) begin
-          transmit_low_q[b] <= transmit_low_q[b] - BeamSumW'(cross_offset[b]) - BeamSumW'(lateral_q[b])
-              - BeamSumW'(1);
-        end
-        if (is_diverging) begin
-          transmit_low_q[b] <= BeamSumW'({diverge_root_q[b], 5'b0}) - BeamSumW'({1'b0, focus_fine})
-              - BeamSumW'({last_n_q[b], 8'b0}) - BeamSumW'(2);
-        end
-      end
-    end
-    if (phase_q == PhaseBeam && count_q == CountW'(2)) begin
-      for (int b = 0; b < NumBeams; b++) begin
-        lower_q[b] <= receive_low_q[b] + transmit_low_q[b];
-      end
-    end
-  end
-
-  // The arc faces the beam between its ends when the two ends lie on opposite sides of it
-  function automatic logic arc_faces(input logic [BeamW-1:0] beam);
-    logic first_negative;
-    logic first_zero;
-    logic last_negative;
-    logic last_zero;
-    first_negative = face_sum_q[beam][0][ProductW-1];
-    first_zero = face_sum_q[beam][0] == '0;
-    last_negative = face_sum_q[beam][1][ProductW-1];
-    last_zero = face_sum_q[beam][1] == '0;
-    arc_faces = first_zero || last_zero || (first_negative != last_negative);
-  endfunction
 
   // Fold the beams of the line, then form the lag and the fit test
   always_ff @(posedge clk) begin

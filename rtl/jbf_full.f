@@ -24,7 +24,9 @@ rtl/jbf_delay.sv
 rtl/jbf_delay_angle.sv
 rtl/jbf_delay_beam.sv
 rtl/jbf_delay_bound.sv
+rtl/jbf_delay_bound_beam.sv
 rtl/jbf_delay_capture.sv
+rtl/jbf_delay_divide.sv
 rtl/jbf_delay_lane.sv
 rtl/jbf_delay_load.sv
 rtl/jbf_delay_mult.sv
