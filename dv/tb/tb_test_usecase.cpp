@@ -91,8 +91,9 @@ void test_diverging(Env& env, const Args& args) {
 }
 
 // Four beams of a phased array at the widest MLA spacing with a deep focus, with no read-lag margin.
-// With +expect_report=1 the focus lies past the limit that Geometry, Accuracy and limits gives for the
-// ring at this spacing, so every line must carry the lag-range report and its losses.
+// With +expect_report=1 the focus of the line at 30 degrees lies past the limit that Geometry, Accuracy
+// and limits gives for the ring at this spacing, so that line must carry the lag-range report and its
+// losses, while the line at 0 degrees still fits.
 void test_wide_mla(Env& env, const Args& args) {
   unsigned depth = unsigned(args.number("depth", 1300));
   double focus_mm = double(args.number("focus_mm", 100));
@@ -131,10 +132,14 @@ void test_wide_mla(Env& env, const Args& args) {
       std::printf("wide_mla: line %zu: read lag %u, model %s, trailer lag-range flag %d, %llu weighted pairs lost\n", k,
                   forecast.read_lag, forecast.unfit ? "reports it" : "fits it", flagged,
                   static_cast<unsigned long long>(forecast.out_of_window));
-      env.expect(forecast.unfit, "line %zu: the model does not report a focus past the ring limit", k);
-      env.expect(flagged, "line %zu: no lag-range flag in the trailer", k);
+      env.expect(flagged == forecast.unfit, "line %zu: trailer lag-range flag %d, model %d", k, flagged,
+                 forecast.unfit);
+      env.expect(forecast.out_of_window == 0 || flagged, "line %zu loses %llu pairs without the report", k,
+                 static_cast<unsigned long long>(forecast.out_of_window));
       lost += forecast.out_of_window;
     }
+    env.expect(outcome.forecasts.size() > 1 && outcome.forecasts[1].unfit,
+               "the line at 30 degrees is not reported, although its focus lies past the ring limit");
     env.expect(outcome.oow_count == lost, "OOW_COUNT %u, %llu pairs lost on the reported lines", outcome.oow_count,
                static_cast<unsigned long long>(lost));
 
