@@ -852,8 +852,10 @@ The geometry must satisfy the following.
   the bound fits the ring for every focus at an MLA spacing up to 102 (1.6
   degrees between beams). Above that the deepest focus that fits falls, to
   113 (297 mm) at spacing 103, 90 (237 mm) at 128 and 42 (110 mm) at 255.
-  The line pitch of a 90-degree sector of 128 lines is spacing 45, which
-  fits at every focus. These figures are computed from the bound of Read lag
+  The lines at +-45 degrees set these limits. At spacing 255 a line at 0
+  degrees fits up to focus 63 (165 mm) and one at 30 degrees up to 47 (123
+  mm). The line pitch of a 90-degree sector of 128 lines is spacing 45,
+  which fits at every focus. These figures are computed from the bound of Read lag
   and line timing with ``sys_offset`` = 0. Offsets up to 1,000 move the
   deepest focus by at most one step (2.6 mm).
 * An MLA beam is formed on its own angle theta_b, also where theta_b lies
