@@ -82,6 +82,7 @@ module jbf_delay_bound
   localparam int unsigned KappaSlack = 16;
   localparam int unsigned DirectivitySlack = 168;
   localparam int unsigned CentreSlack = 2;
+  localparam logic [ProductW-1:0] NumeratorBias = ProductW'(DirectivitySlack * 16384 + 256);
   localparam int unsigned InverseW = 21;
   localparam int unsigned InverseShift = 20;
   localparam int unsigned ReachShift = 9;
@@ -191,6 +192,7 @@ module jbf_delay_bound
   logic signed [            WideW-1:0] cross_low_q        [NumBeams];
   logic signed [            WideW-1:0] beam_reach_q       [NumBeams];
   logic                                passes_focus_q     [NumBeams];
+  logic signed [            WideW-1:0] gap_span_q         [NumBeams];
   logic signed [            WideW-1:0] origin_along_q     [NumBeams];
   logic signed [            WideW-1:0] origin_across_q    [NumBeams];
   logic signed [            WideW-1:0] origin_major_q     [NumBeams];
@@ -545,7 +547,7 @@ module jbf_delay_bound
         PhaseSquare: square_q[beam] <= product[SquareW-1:0];
         PhaseLean: lean_q[beam] <= WideW'(product >>> TrigFracW);
         PhaseKappa: begin
-          numerator_q[beam] <= DivideW'((product + ProductW'(DirectivitySlack << 14)) >>> 8) + 1'b1;
+          numerator_q[beam] <= DivideW'((product + signed'(NumeratorBias)) >>> 8);
         end
         PhaseSpan: begin
           unique case (index[3:2])
@@ -707,14 +709,14 @@ module jbf_delay_bound
     end
     if (phase_q == PhaseKappa && phase_end) begin
       for (int b = 0; b < NumBeams; b++) begin
-        gap_q[b] <= '0;
-        if (signed'(WideW'({1'b0, focus_fine})) > WideW'(project[b])) begin
-          gap_q[b] <= DistanceW'(WideW'({1'b0, focus_fine}) - WideW'(project[b]));
-        end
-        if (signed'(WideW'({1'b0, focus_fine})) - WideW'(project[b])
-            > signed'(WideW'({1'b0, {DistanceW{1'b1}}}))) begin
-          gap_q[b] <= '1;
-        end
+        gap_span_q[b] <= signed'(WideW'({1'b0, focus_fine})) - WideW'(project[b]);
+      end
+    end
+    if (phase_q == PhaseDivide) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        gap_q[b] <= DistanceW'(gap_span_q[b]);
+        if (gap_span_q[b] < 0) gap_q[b] <= '0;
+        if (gap_span_q[b] > signed'(WideW'({1'b0, {DistanceW{1'b1}}}))) gap_q[b] <= '1;
       end
     end
   end
@@ -742,11 +744,11 @@ module jbf_delay_bound
           centre_low_q[b]  <= centre_low_q[b] - WideW'(CentreSlack);
           centre_high_q[b] <= centre_high_q[b] + WideW'(CentreSlack);
         end
-        if (-WideW'(3) - axial_q[b] > axial_q[b]) axial_q[b] <= -WideW'(3) - axial_q[b];
+        if (axial_q[b] < -WideW'(1)) axial_q[b] <= -WideW'(3) - axial_q[b];
         if (cross_low_q[b] < 0) cross_low_q[b] <= '0;
         beam_reach_q[b] <= WideW'(project[b]) + WideW'(cross_offset[b]) + WideW'(lateral_q[b]);
-        origin_along_q[b] <= (project[b][FixIntW-1] ? -WideW'(project[b]) : WideW'(project[b]))
-            + WideW'(1);
+        origin_along_q[b] <= project[b][FixIntW-1] ? ~WideW'(project[b]) + WideW'(2)
+            : WideW'(project[b]) + WideW'(1);
         origin_across_q[b] <= WideW'(cross_offset[b]) + WideW'(3);
         passes_focus_q[b] <= gap_q[b] <= {last_n_q[b], 8'b0};
       end
@@ -821,6 +823,7 @@ module jbf_delay_bound
         .sum_high     (phase_q == PhaseWait && count_q == CountW'(1)),
         .form_operand (phase_q == PhaseWait && count_q == CountW'(2)),
         .form_bounds  (phase_q == PhaseBeam && count_q == CountW'(0)),
+        .form_receive (phase_q == PhaseBeam && count_q == CountW'(1)),
         .form_transmit(phase_q == PhaseBeam && count_q == CountW'(1)),
         .form_lower   (phase_q == PhaseBeam && count_q == CountW'(2)),
         .is_curved    (is_curved),

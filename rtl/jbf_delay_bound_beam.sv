@@ -18,6 +18,7 @@ module jbf_delay_bound_beam
     input logic sum_high,
     input logic form_operand,
     input logic form_bounds,
+    input logic form_receive,
     input logic form_transmit,
     input logic form_lower,
 
@@ -69,6 +70,8 @@ module jbf_delay_bound_beam
   logic signed [ProductW-1:0] arc_sum_q;
   logic        [   QuadW-1:0] quad_sum_q;
   logic signed [BeamSumW-1:0] receive_low_q;
+  logic signed [BeamSumW-1:0] nearest_q;
+  logic        [   TermW-1:0] reach_max_q;
   logic signed [BeamSumW-1:0] plane_low_q;
   logic signed [BeamSumW-1:0] transmit_low_q;
   logic                       arc_faces;
@@ -120,38 +123,44 @@ module jbf_delay_bound_beam
   assign arc_faces = face_sum_q[0] == '0 || face_sum_q[1] == '0
       || (face_sum_q[0][ProductW-1] != face_sum_q[1][ProductW-1]);
 
-  // Receive bounds and the plane-wave transmit bound
+  // Pick the nearest point of the array along the beam and the larger aperture term
   always_ff @(posedge clk) begin
     if (form_bounds) begin
       logic signed [BeamSumW-1:0] first_end;
       logic signed [BeamSumW-1:0] last_end;
-      upper <= BeamSumW'(outside) + BeamSumW'(height) + BeamSumW'(HeightMargin)
-          + BeamSumW'((reach_term[0] > reach_term[1]) ? reach_term[0] : reach_term[1]);
       first_end = BeamSumW'(end_x[0] >>> TrigFracW);
       last_end  = BeamSumW'(end_x[1] >>> TrigFracW);
-      receive_low_q <= ((first_end < last_end) ? first_end : last_end) + BeamSumW'(rise)
-          - BeamSumW'(HeightMargin);
       if (is_curved) begin
         first_end = BeamSumW'(end_sum_q[0] >>> TrigFracW);
         last_end  = BeamSumW'(end_sum_q[1] >>> TrigFracW);
-        if (arc_faces) begin
-          receive_low_q <= BeamSumW'(arc_sum_q >>> TrigFracW) - BeamSumW'({1'b0, curve_radius})
-              - BeamSumW'(HeightMargin);
-        end else begin
-          receive_low_q <= ((first_end < last_end) ? first_end : last_end)
-              - BeamSumW'(HeightMargin);
-        end
       end
-      plane_low_q <= BeamSumW'(project) - BeamSumW'(loss) - BeamSumW'(1);
+      nearest_q <= (first_end < last_end) ? first_end : last_end;
+      if (is_curved && arc_faces) nearest_q <= BeamSumW'(arc_sum_q >>> TrigFracW);
+      reach_max_q <= (reach_term[0] > reach_term[1]) ? reach_term[0] : reach_term[1];
+      plane_low_q <= BeamSumW'(project) - BeamSumW'(loss);
+    end
+  end
+
+  // Receive bounds
+  always_ff @(posedge clk) begin
+    if (form_receive) begin
+      upper <= BeamSumW'(outside) + BeamSumW'(height) + BeamSumW'(HeightMargin)
+          + BeamSumW'(reach_max_q);
+      if (is_curved) begin
+        receive_low_q <= nearest_q - BeamSumW'({1'b0, curve_radius}) - BeamSumW'(HeightMargin);
+        if (!arc_faces) receive_low_q <= nearest_q - BeamSumW'(HeightMargin);
+      end else begin
+        receive_low_q <= nearest_q + BeamSumW'(rise) - BeamSumW'(HeightMargin);
+      end
     end
   end
 
   // Focused and diverging transmit bounds
   always_ff @(posedge clk) begin
     if (form_transmit) begin
-      transmit_low_q <= plane_low_q;
+      transmit_low_q <= plane_low_q - BeamSumW'(1);
       if (is_focused) begin
-        transmit_low_q <= plane_low_q - BeamSumW'(cross_offset) - BeamSumW'(lateral) - BeamSumW'(1);
+        transmit_low_q <= plane_low_q - BeamSumW'(cross_offset) - BeamSumW'(lateral) - BeamSumW'(2);
       end
       if (is_diverging) begin
         transmit_low_q <= BeamSumW'({diverge_root, 5'b0}) - BeamSumW'({1'b0, focus_fine})
