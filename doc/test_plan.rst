@@ -74,10 +74,11 @@ Test names are the directory and the name in its list, for example
        and which must carry the lag-range report; every pair the model loses
        must belong to a reported line); lag_linear_ends_30cm and
        lag_wide_mla_deep (long runs; the second has spacing 255 and a focus at
-       150 mm, past the ring limit of Geometry, Accuracy and limits, so both
-       lines must raise ``ERR.LAG_RANGE``, the interrupt and their trailer
-       flags, and ``OOW_COUNT`` must equal the pairs the model loses on
-       them); ``unit/delay`` delay_mla_reach,
+       150 mm, past the ring limit of Geometry, Accuracy and limits for its
+       line at 30 degrees, which must raise ``ERR.LAG_RANGE``, the interrupt
+       and its trailer flag while the line at 0 degrees fits, and
+       ``OOW_COUNT`` must equal the pairs the model loses on the reported
+       line); ``unit/delay`` delay_mla_reach,
        delay_lag_boundary, delay_lag_range, delay_lag_clip (lags of 4,095,
        4,096 and 4,097 rounds before the clip, only the first fitting);
        ``unit/lag`` (10,000 random legal lines, the bound against the exact
