@@ -617,12 +617,11 @@ cos theta_b) and P = O_b + s d.
 Last sample. The directivity test of Apodization passes only if kappa' (R -
 65) <= P_z - z_e for the pair, with kappa' = (``cos_limit`` >> 2) / 2^14 and
 R the exact distance, because of the floors of its half-sample coordinates
-and of the range. kappa = kappa' - 2^-10 keeps the test safe against a
-directivity limit that is a little wider than the register states. R is at
+and of the range. The bound takes kappa 2^-10 below kappa' as a margin. R is at
 least the projection (P - e) . d = (ox_b - x_e) sin theta_b + s, up to the
 rounding of the origin, the point and element height. On a linear or phased
-array P_z = s cos theta_b, so an element can be weighted only while s (kappa
-- cos theta_b) <= kappa (x_e - ox_b) sin theta_b + 164. The right side is
+array P_z = s cos theta_b, so an element can be weighted only while s (kappa -
+cos theta_b) <= kappa (x_e - ox_b) sin theta_b + 164. The right side is
 largest for the element at the end of the array towards which the beam
 leans, and l_b + 1 bounds it. When cos theta_b is below kappa no element is
 weighted beyond n_b, which rounds the quotient up.
