@@ -106,31 +106,25 @@ struct ExactLine {
 };
 
 // Walk every output sample, beam and slot of a line. A pair can carry weight when its element
-// passes the F-number and directivity tests of Apodization, taken exactly and widened by a small
-// tolerance so that no pair the integer tests admit is missed.
+// passes the F-number and directivity tests of Apodization, taken exactly and widened so that no
+// pair the integer tests admit is missed. The integer directivity test of a linear or phased array
+// admits a pair only if P_z - z_e >= kappa (R - 64) on the rounded point and the floor root, so the
+// exact point and range get 2 units more on R and 2 below. On a curved array the normals are
+// rounded as well, and every pair the F-number admits counts.
 Truth exact_truth(const Config& config, const Line& line, int64_t t0, unsigned read_lag) {
   Truth truth;
   ExactLine exact(config, line);
   unsigned samples = unsigned(jbf::run_length(line.scan.depth, config.decim_log2));
   double low = std::min(config.element_x[0], config.element_x[config.element_last & 127]);
   double high = std::max(config.element_x[0], config.element_x[config.element_last & 127]);
-  double rc = config.curve_radius;
+  bool curved = config.array_type == jbf::kCurved;
   double fnumber = config.fnumber;
-  double cos_limit = config.cos_limit / 65536.0 - 1.0 / 1024.0;
+  double directivity = double(config.cos_limit >> 2) / 16384.0;
   double offset = double(t0) + double(config.sys_offset) + kDemodDelayFine;
 
-  // Element terms, once per line
+  // Element positions, once per line
   Vector element[128];
-  Vector normal[128];
-  for (int e = 0; e < 128; e++) {
-    element[e] = {double(config.element_x[e]), double(config.element_z[e])};
-    normal[e] = {0.0, 1.0};
-    if (config.array_type == jbf::kCurved && rc > 0) {
-      Vector radial{element[e].x, element[e].z + rc};
-      double size = length(radial);
-      normal[e] = {radial.x / size, radial.z / size};
-    }
-  }
+  for (int e = 0; e < 128; e++) element[e] = {double(config.element_x[e]), double(config.element_z[e])};
 
   for (unsigned n = 0; n < samples; n++) {
     double s = 256.0 * n;
@@ -145,7 +139,7 @@ Truth exact_truth(const Config& config, const Line& line, int64_t t0, unsigned r
         Vector d{p.x - element[e].x, p.z - element[e].z};
         double range = std::sqrt(d.x * d.x + d.z * d.z);
         if (std::fabs(element[e].x - centre) * fnumber > 2048.0 * n + 2.0 * fnumber) continue;
-        if (d.x * normal[e].x + d.z * normal[e].z < cos_limit * range - 1.0) continue;
+        if (!curved && d.z < directivity * (range - 66.0) - 2.0) continue;
         double excess = transmit + range - s;
         truth.weighted++;
         truth.largest = std::max(truth.largest, excess);
@@ -247,6 +241,8 @@ struct Tally {
   uint64_t lines = 0;
   uint64_t unfit = 0;
   uint64_t unfit_losing = 0;  // reported lines whose exact delays do leave the ring
+  uint64_t keeping = 0;       // lines that lose no weighted pair at their own read lag
+  uint64_t unfit_keeping = 0; // of those, lines still reported
   uint64_t clipped = 0;       // lines whose lag before the clip is past 4,095
   uint64_t clipped_losing = 0;
   uint64_t at_limit_fitting = 0;  // fitting lines whose lag before the clip is exactly 4,095
@@ -320,6 +316,9 @@ int main(int argc, char** argv) {
     if (geometry.read_lag() != bound.read_lag) fail(tally, "the model's read lag differs from the text's", index, config, line);
     if (geometry.unfit() == bound.fits) fail(tally, "the model's lag-range report differs from the text's", index, config, line);
     if (!bound.fits) tally.unfit++;
+    bool losing = truth.late || truth.early;
+    if (!losing) tally.keeping++;
+    if (!losing && !bound.fits) tally.unfit_keeping++;
     if (unclipped > 4095) {
       tally.clipped++;
       tally.clipped_losing += truth.late || truth.early;
@@ -353,6 +352,10 @@ int main(int argc, char** argv) {
   std::printf("%s: worst margin of the largest-excess bound %.2f fine units, of the smallest-excess bound %.2f fine "
               "units; latest tap of a fitting line %+.0f rounds from the newest held index\n",
               test.c_str(), tally.worst_high, tally.worst_low, tally.tightest_late);
+  double keeping_share = tally.keeping ? 100.0 * double(tally.unfit_keeping) / double(tally.keeping) : 0.0;
+  std::printf("%s: %llu lines lose no pair, %llu of them still reported (%.2f%%)\n", test.c_str(),
+              static_cast<unsigned long long>(tally.keeping), static_cast<unsigned long long>(tally.unfit_keeping),
+              keeping_share);
   if (near_limit) {
     std::printf("%s: %llu lines with the lag clipped at 4,095, %llu of them losing pairs; %llu fitting lines with a "
                 "lag of exactly 4,095\n",
