@@ -270,7 +270,6 @@ Findings in verification
        one package function per unit (jbf_seq has 1,440 pins in the layout
        build)
      - ``make pnr``; every unit and top-level test unchanged
-
    * - 32
      - In the search-timeout scenario a lane whose head the search held (at
        T, or more than 8 frames ahead of it) refused a frame during the
@@ -310,3 +309,35 @@ Findings in verification
        closes and places single events where two lines are open. The design
        follows the specification
      - ``unit/out`` out_oow_split_1, out_oow_split_2 (a copy of ``jbf_out`` that never marks the younger line fails both)
+   * - 36
+     - The read-lag bound reported 4,069 of 10,000 random legal lines, 1,072
+       of them losing no pair. It ran steered beams to the last sample
+       although the directivity limit ends them earlier, took the whole array
+       although the F-number admits fewer elements, counted the arc depth in
+       a curved array's lower bound and bounded diverging waves like plane
+       waves
+     - moderate
+     - ``jbf_delay_bound`` ends each beam at its last sample under the
+       directivity limit, counts the elements admitted by that sample, takes
+       the arc's nearest point along the beam, bounds a diverging wave with a
+       second square-root pass and takes the smaller of two transmit bounds
+     - ``unit/lag`` (2,760 of 10,000 lines reported, 219 of the 7,459 lines that lose no pair, margins +64.0 and +64.1 fine units); ``unit/delay``; ``tb`` lag_*, ring_newest_taps, usecase_*
+   * - 37
+     - Use case 2 with four MLA beams at the sector's line pitch had no test
+       to 30 cm, and the spacing and focus that fit the ring were not stated
+     - moderate
+     - The limit is stated in Geometry, Accuracy and limits. Four beams at
+       spacing 45 with an 80 mm focus fit at 0 and 45 degrees to 30 cm, and
+       lag_wide_mla_deep checks the report of a line past the limit
+     - ``tb`` mla_sector_30cm; lag_wide_mla_deep and usecase_sector_30cm (long runs)
+   * - 38
+     - The demodulator rounded the trimmed sample, the mixer output and the
+       first half-band output each to the ring's resolution, which cost 67.8
+       dB on the plane-wave point scene and 64.5 dB on the wide MLA scene
+     - serious
+     - The trim keeps 4 fraction bits, the NCO is 18 bits with a 2,048-entry
+       table, the mixer and half-band samples are 20 bits with 3 fraction
+       bits below the ring's LSB, and only the last half-band rounds to 16
+       bits. The ring stays at twice the input amplitude per image, because
+       both images of a low-carrier echo can pass the filters
+     - ``unit/demod``; ``tb`` bmode_budget (demodulator 99.0 to 99.7 dB); budget_plane and budget_wide_mla (long runs, 91.2 dB or better)
