@@ -85,7 +85,7 @@ Line parameters
 At ``seq_all_fire_q`` the unit takes the firing entry and the scan entry from
 ``seq_all_line_q``, ``tx_delay_t0_q`` as t0, and from the configuration the
 array type, ``curve_radius`` (Rc), ``sys_offset``, ``read_lag``,
-``decim_log2`` and the positions of element 0 and of element
+``decim_log2`` and the whole-unit positions of element 0 and of element
 ``element_last``. ``nco_step`` and
 ``demod_delay_nco_phase_q`` are sampled 129 cycles after the fire. The element
 positions and the channel map are read during the line-start loads, so the
@@ -300,40 +300,17 @@ arrays eps_b = eps = 0, and D_0 = A >> 8.
      - \|P - V\| - \|O - V\|
      - r - 32F
 
-The receive range below is taken from the rounded point Pi. Its rounding
-error e = P - 2^14 Pi (Q14, each coordinate in -2^13 to 2^13 - 1) moves the
-range of every element by about the projection of e on the direction from
-that element to the point. That part is common to the channels and does not
-average over the aperture. On linear and phased arrays the aperture is
-centred under the point, so the mean of these directions is close to the
-direction from the aperture centre C to Pi, not to the beam direction. C is
-exactly the centre that the unit reports to ``jbf_apod`` for the same beam
-and sample (see Line events). The unit adds the projection of e on that
-direction to the beam term, in 1/32 fine unit. With dx = Pi_x - C_x and dz =
-Pi_z - C_z, nu = 0 if dx = dz = 0, and otherwise:
-
-1. w is the bit length of \|dx\| OR \|dz\| (1 to 22), h = max(w - 11, 0),
-   a_x = dx >> h and a_z = dz >> h.
-2. s = a_x^2 + a_z^2 (1 to 2^23), and k is the integer with 4^k <= s <
-   4^(k+1) (0 to 11).
-3. m = floor(s x 2^6 / 4^k), which lies in 64 to 255, and g = G[m - 64].
-4. u_x = (a_x x g + 2^(k+4)) >> (k + 5) and u_z = (a_z x g + 2^(k+4)) >>
-   (k + 5). This is the unit vector from C to Pi in Q10, and \|u_x\| and
-   \|u_z\| never exceed 1029.
-5. nu = (e_x x u_x + e_z x u_z + 2^18) >> 19.
-
-The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
-rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
-``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
-
-The beam term is Cb = 32 (t0 + ``sys_offset``) + nu + T32, kept as a 32-bit
-two's complement number in 1/32 fine unit.
+The beam term is Cb = 32 (t0 + ``sys_offset``) + T32, kept as a 32-bit two's
+complement number in 1/32 fine unit.
 
 Receive range
 ~~~~~~~~~~~~~
 
-The element of lane l, channel c is e = ``channel_map[16l + c]`` at (x_e, z_e)
-= (``element_x[e]``, ``element_z[e]``). The range of the pair is
+The element of lane l, channel c is e = ``channel_map[16l + c]``. Its position
+is (x_e + f_x / 16, z_e + f_z / 16), with (x_e, z_e) the whole fine units
+(``ELEMENT_X[e]`` and ``ELEMENT_Z[e]`` bits 20:0) and (f_x, f_z) the fractions
+in 1/16 fine unit (bits 27:24, unsigned). The range is taken between the
+rounded point and the whole-unit position,
 
   R = isqrt((Pi_x - x_e)^2 + (Pi_z - z_e)^2)
 
@@ -362,6 +339,41 @@ at every step. Because the answer lies strictly inside the ten-bit window, the
 recurrence ends on floor(sqrt(Q_n)) in every round, from range zero to the
 deepest sample, and no prediction can lose lock.
 
+Rounding correction
+~~~~~~~~~~~~~~~~~~~
+
+The range R is measured from the whole-unit element position to the rounded
+point Pi. The exact point lies at Pi + e / 2^14, with e = P - 2^14 Pi (Q14,
+each coordinate in -2^13 to 2^13 - 1), and the element at (x_e, z_e) + f / 16.
+The distance vector of the pair therefore differs from d = Pi - (x_e, z_e) by
+
+  delta = e - 2^10 f (Q14, each coordinate in -23552 to 8191)
+
+which changes the range, to first order, by the projection of delta on the
+direction of d. This projection is different for every element, so the unit
+forms it per pair as kappa, in 1/32 fine unit. With dx = Pi_x - x_e and dz =
+Pi_z - z_e, kappa = 0 if dx = dz = 0, and otherwise:
+
+1. w is the bit length of \|dx\| OR \|dz\| (1 to 22), h = max(w - 11, 0),
+   a_x = dx >> h and a_z = dz >> h.
+2. s = a_x^2 + a_z^2 (1 to 2^23), and k is the integer with 4^k <= s <
+   4^(k+1) (0 to 11).
+3. m = floor(s x 2^6 / 4^k), which lies in 64 to 255, and g = G[m - 64].
+4. u_x = (a_x x g + 2^(k+4)) >> (k + 5) and u_z = (a_z x g + 2^(k+4)) >>
+   (k + 5). This is the unit vector from the element to Pi in Q10, and
+   \|u_x\| and \|u_z\| never exceed 1029.
+5. kappa = (delta_x x u_x + delta_z x u_z + 2^18) >> 19, which lies in -66 to
+   66.
+
+The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
+rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
+``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
+
+The correction leaves the range short of the exact distance by at most
+\|delta\|^2 / (2R) plus the rounding of u and kappa, which is below 0.02 fine
+unit from a range of 1 mm. It replaces the rounding of both the point and the
+element, so no part of either is left common to the channels of a beam.
+
 Window position and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -377,11 +389,11 @@ so that 8R + 4h + 2h' + h'' = floor(8 sqrt(Q)). The delay of the pair is
 formed in 1/32 fine unit, to a quarter unit of range for the window position
 and to an eighth for the phase:
 
-  tau_w = Cb + 32R + 16h + 8h' + 4
+  tau_w = Cb + 32R + 16h + 8h' + 4 + kappa
 
-  tau32 = Cb + 32R + 16h + 8h' + 4h'' + 2
+  tau32 = Cb + 32R + 16h + 8h' + 4h'' + 2 + kappa
 
-Each centres the root in its last unit, so the range term has a mean error of
+Each centres the root in its last unit, so the root term has a mean error of
 zero and is within 1/8 (window) or 1/16 (phase) fine unit of sqrt(Q) either
 way. For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
 
@@ -679,15 +691,19 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - 0.5
    * - Range root to a quarter unit (an eighth for the phase), centred
      - 0.125
-   * - Point rounded to whole units for the range, less its projection nu
-     - 0.71
+   * - Point and element rounded to whole units for the range, less the
+       projection kappa (0.02 from a range of 1 mm)
+     - 4.1
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
 
-Every term except the sine and cosine error has a mean of zero, so the delay
-carries no bias that is common to the channels of a beam. The phase is formed
+The third term reaches 4.1 (twice the largest \|delta\|) only where the point
+lies on the element. Every term except the sine and cosine error has a mean of
+zero, so the delay carries no bias that is common to the channels of a beam.
+The element fractions resolve the programmed position to 1/16 fine unit, which
+you should round the true element positions to. The phase is formed
 from tau32, so it carries the last four terms with 0.0625 for the second.
 
 The unit testbench compares every pair of its sweeps with a double-precision

@@ -47,9 +47,9 @@ have no virtual source.
 Per-element values
 ~~~~~~~~~~~~~~~~~~
 
-For element ``e`` at ``(xe, ze)`` (``ELEMENT_X`` and ``ELEMENT_Z``, signed 21
-bits), the offsets are clamped to the range -2^21 to 2^21 before they are
-used:
+For element ``e`` at ``(xe, ze)`` (``ELEMENT_X`` and ``ELEMENT_Z`` bits 20:0,
+signed 21 bits, without the fraction bits), the offsets are clamped to the
+range -2^21 to 2^21 before they are used:
 
 * ``ax = clamp(xe - Ox)``, ``az = clamp(ze - Oz)``
 * ``vx = clamp(xe - Vx)``, ``vz = clamp(ze - Vz)``
