@@ -112,7 +112,7 @@ ApodResult apodize(const Config& config, const ApodTerms& terms, int element, un
     if (config.window != kTukey || position <= 1.0 - alpha || alpha <= 0.0) return 1.0;
     return 0.5 * (1.0 + std::cos(M_PI * std::min((position - 1.0 + alpha) / alpha, 1.0)));
   };
-  double ideal_nu = n == 0 ? 0.0 : std::fabs(double(x_e) - ideal_center_x) * 2.0 * (fnumber / 16.0) / (256.0 * n);
+  double ideal_nu = n == 0 ? 0.0 : std::fabs(element_position(config, element).x - ideal_center_x) * 2.0 * (fnumber / 16.0) / (256.0 * n);
   double reference_nu = n == 0 ? 0.0 : double(a) / (2048.0 * n);
   out.ideal_weight = exact_window(ideal_nu);
   out.reference_weight = exact_window(reference_nu);

@@ -3,6 +3,7 @@
 #pragma once
 
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <vector>
 
@@ -56,8 +57,13 @@ struct Config {
   std::array<uint8_t, 128> channel_map{};
   std::array<bool, 128> dead{};
   std::array<uint16_t, 128> gain_trim{};  // 2.10, by lane-channel slot
-  std::array<int32_t, 128> element_x{};
+  std::array<int32_t, 128> element_x{};  // whole fine units, ELEMENT_X [20:0]
   std::array<int32_t, 128> element_z{};
+  std::array<uint8_t, 128> element_x_frac{};  // 1/16 fine unit, ELEMENT_X [27:24]
+  std::array<uint8_t, 128> element_z_frac{};
+  // Element positions of the probe itself in fine units, NaN where only the programmed one is known
+  std::array<double, 128> probe_x{};
+  std::array<double, 128> probe_z{};
   std::array<ScanEntry, 16> scan{};
   std::vector<FiringEntry> firing;
 
@@ -66,8 +72,16 @@ struct Config {
       channel_map[slot] = uint8_t(slot);
       gain_trim[slot] = 0x400;
     }
+    probe_x.fill(std::nan(""));
+    probe_z.fill(std::nan(""));
   }
 };
+
+// Fraction bits of ELEMENT_X and ELEMENT_Z below the fine unit
+constexpr int kElementFractionBits = 4;
+
+// Lay element e of the probe at (x, z) fine units and program the nearest position in 1/16 fine unit
+void place_element(Config& config, int element, double x, double z);
 
 // Physical constants used to lay out a probe in fine units
 constexpr double kRfRate = 37.5e6;

@@ -10,8 +10,31 @@ double degrees_to_radians(double degrees) { return degrees * M_PI / 180.0; }
 
 double distance(const Point& a, const Point& b) { return std::hypot(a.x - b.x, a.z - b.z); }
 
+// Split a position into whole fine units and an unsigned fraction, as ELEMENT_X holds it
+static void program_coordinate(double fine, int32_t* whole, uint8_t* fraction) {
+  int64_t steps = std::llround(std::ldexp(fine, kElementFractionBits));
+  int64_t one = int64_t{1} << kElementFractionBits;
+  *whole = int32_t(steps >= 0 ? steps / one : -((-steps + one - 1) / one));
+  *fraction = uint8_t(steps - int64_t(*whole) * one);
+}
+
+void place_element(Config& config, int element, double x, double z) {
+  config.probe_x[element] = x;
+  config.probe_z[element] = z;
+  program_coordinate(x, &config.element_x[element], &config.element_x_frac[element]);
+  program_coordinate(z, &config.element_z[element], &config.element_z_frac[element]);
+}
+
+Point programmed_position(const Config& config, int element) {
+  double one = double(1 << kElementFractionBits);
+  return {config.element_x[element] + config.element_x_frac[element] / one,
+          config.element_z[element] + config.element_z_frac[element] / one};
+}
+
 Point element_position(const Config& config, int element) {
-  return {double(config.element_x[element]), double(config.element_z[element])};
+  if (!std::isnan(config.probe_x[element]) && !std::isnan(config.probe_z[element]))
+    return {config.probe_x[element], config.probe_z[element]};
+  return programmed_position(config, element);
 }
 
 static Point arc_point(const Config& config, double arc_degrees) {

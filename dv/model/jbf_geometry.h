@@ -25,6 +25,9 @@ struct Line {
 };
 
 double degrees_to_radians(double degrees);
+// Programmed position of an element with its fraction, fine units
+Point programmed_position(const Config& config, int element);
+// Exact position of an element: the probe's own where it was laid out, else the programmed one
 Point element_position(const Config& config, int element);
 Point firing_origin(const Config& config, const FiringEntry& firing);
 BeamGeometry beam_geometry(const Config& config, const Line& line, unsigned beam);
