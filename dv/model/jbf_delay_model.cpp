@@ -79,16 +79,16 @@ SinCos sincos_unit(int angle_in) {
   }
 }
 
-const std::array<int64_t, kNuTableSize>& nu_table() {
-  static const std::array<int64_t, kNuTableSize> table = [] {
-    std::array<int64_t, kNuTableSize> g{};
-    for (int j = 0; j < kNuTableSize; j++) g[j] = std::llround(32768.0 / std::sqrt((64.0 + j + 0.5) / 64.0));
+const std::array<int64_t, kKappaTableSize>& kappa_table() {
+  static const std::array<int64_t, kKappaTableSize> table = [] {
+    std::array<int64_t, kKappaTableSize> g{};
+    for (int j = 0; j < kKappaTableSize; j++) g[j] = std::llround(32768.0 / std::sqrt((64.0 + j + 0.5) / 64.0));
     return g;
   }();
   return table;
 }
 
-int64_t nu_correction(int64_t error_x, int64_t error_z, int64_t dx, int64_t dz) {
+int64_t kappa_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t dz) {
   if (dx == 0 && dz == 0) return 0;
 
   // Keep the top 11 bits of the direction
@@ -104,13 +104,14 @@ int64_t nu_correction(int64_t error_x, int64_t error_z, int64_t dx, int64_t dz) 
   int k = 0;
   while (s >= (int64_t{1} << (2 * k + 2))) k++;
   int64_t m = k <= 3 ? s << (6 - 2 * k) : s >> (2 * k - 6);
-  if (m < 64 || m > 255) throw std::logic_error("nu table index out of range");
-  int64_t g = nu_table()[m - 64];
+  if (m < 64 || m > 255) throw std::logic_error("kappa table index out of range");
+  int64_t g = kappa_table()[m - 64];
 
   // Unit vector in Q10, then the projection
   int64_t ux = (ax * g + (int64_t{1} << (k + 4))) >> (k + 5);
   int64_t uz = (az * g + (int64_t{1} << (k + 4))) >> (k + 5);
-  return (error_x * ux + error_z * uz + (int64_t{1} << 18)) >> 19;
+  if (std::llabs(ux) > 1029 || std::llabs(uz) > 1029) throw std::logic_error("kappa unit vector beyond 1029");
+  return (delta_x * ux + delta_z * uz + (int64_t{1} << 18)) >> 19;
 }
 
 struct BeamExcess {
@@ -173,8 +174,9 @@ struct LineGeometry::State {
   std::array<int64_t, 4> last_px{}, last_pz{};
   std::array<std::array<int64_t, 128>, 4> range{}, remainder{};
   int64_t center_low = 0, center_high = 0;
-  // Exact geometry
+  // Exact geometry, on the element positions of the probe
   std::array<BeamGeometry, 4> ideal_beam{};
+  double ideal_center_low = 0.0, ideal_center_high = 0.0;
 };
 
 LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, int64_t fire_round)
@@ -280,6 +282,10 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   st.nco_phase = int64_t((uint64_t(config.nco_step) * uint64_t(4 * fire_round)) & 0xFFFF);
   st.center_low = std::min(e0x, elx);
   st.center_high = std::max(e0x, elx);
+  double first_x = element_position(config, 0).x;
+  double last_x = element_position(config, int(config.element_last & 127)).x;
+  st.ideal_center_low = std::min(first_x, last_x);
+  st.ideal_center_high = std::max(first_x, last_x);
 }
 
 int64_t LineGeometry::transmit_projection(unsigned b) const { return state_->projection0[b]; }
@@ -325,18 +331,16 @@ void LineGeometry::step(unsigned n) {
       point.center_z = 0;
     }
 
-    // Point rounding projected towards the aperture centre, common to the channels
     point.error_x = px - (pix << 14);
     point.error_z = pz - (piz << 14);
-    point.nu = nu_correction(point.error_x, point.error_z, pix - point.center_x, piz - point.center_z);
-    int64_t cb = wrap32(st.cb_base + point.nu + t32);
+    int64_t cb = wrap32(st.cb_base + t32);
 
     // Exact point and transmit time
     Point exact = beam_point(st.ideal_beam[b], double(n));
     point.ideal_x = exact.x;
     point.ideal_z = exact.z;
     point.ideal_center_x = curved ? st.ideal_beam[b].origin.x
-                                  : std::clamp(exact.x, double(st.center_low), double(st.center_high));
+                                  : std::clamp(exact.x, st.ideal_center_low, st.ideal_center_high);
     double ideal_tx = transmit_time(config, line_, exact);
 
     for (int slot = 0; slot < 128; slot++) {
@@ -381,8 +385,13 @@ void LineGeometry::step(unsigned n) {
       int64_t bit2 = rest1 > 2 * range + bit1 ? 1 : 0;
       int64_t rest2 = 4 * rest1 - bit2 * (4 * (2 * range + bit1) + 1);
       int64_t bit3 = rest2 > 4 * range + 2 * bit1 + bit2 ? 1 : 0;
-      int64_t tau_window = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4;
-      int64_t tau32 = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4 * bit3 + 2;
+
+      // Rounding of point and element projected on the pair's own direction
+      int64_t delta_x = point.error_x - 1024 * int64_t(config.element_x_frac[element] & 15);
+      int64_t delta_z = point.error_z - 1024 * int64_t(config.element_z_frac[element] & 15);
+      int64_t kappa = kappa_correction(delta_x, delta_z, dx, dz);
+      int64_t tau_window = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4 + kappa;
+      int64_t tau32 = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4 * bit3 + 2 + kappa;
 
       int64_t z = wrap32(tau_window + 32 * kDemodDelayFine + 16 - 4096 * (c % 4));
       int64_t k = z >> 5;
@@ -397,9 +406,11 @@ void LineGeometry::step(unsigned n) {
       pair.phase =
           unsigned(((st.nco_phase * 4096 + int64_t(config.nco_step) * residual + 2048) >> 12) & 0xFFFF);
       pair.range = range;
+      pair.kappa = kappa;
 
       // Exact delay, window position and phase
-      double tau = double(t0_) + double(config.sys_offset) + ideal_tx + std::hypot(exact.x - ex, exact.z - ez);
+      Point probe = element_position(config, element);
+      double tau = double(t0_) + double(config.sys_offset) + ideal_tx + std::hypot(exact.x - probe.x, exact.z - probe.z);
       double position = (tau - 128.0 * (c % 4) + kDemodDelayFine) / 512.0;
       pair.ideal_position = double(fire_round_) + position;
       pair.ideal_phase = double(st.nco_phase) / 65536.0 +

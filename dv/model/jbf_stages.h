@@ -99,12 +99,13 @@ std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_
 
 
 
-// Reciprocal square root table of nu, G[j] for m = 64 + j
-constexpr int kNuTableSize = 192;
-const std::array<int64_t, kNuTableSize>& nu_table();
+// Reciprocal square root table of kappa, G[j] for m = 64 + j
+constexpr int kKappaTableSize = 192;
+const std::array<int64_t, kKappaTableSize>& kappa_table();
 
-// Point rounding error (Q14) projected on the direction from the aperture centre to the point, 1/32 fine unit
-int64_t nu_correction(int64_t error_x, int64_t error_z, int64_t dx, int64_t dz);
+// Rounding of point and element (delta, Q14) projected on the direction from the element to the point,
+// 1/32 fine unit
+int64_t kappa_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t dz);
 
 // Geometry of one line, stepped through its output samples in order
 struct PairGeometry {
@@ -112,6 +113,7 @@ struct PairGeometry {
   unsigned fraction = 0;
   unsigned phase = 0;
   int64_t range = 0;
+  int64_t kappa = 0;  // rounding correction, 1/32 fine unit
   unsigned tap_before_start = 0;
   double ideal_position = 0.0;      // exact geometry: window position in rounds, absolute, tap 1 at floor
   double ideal_phase = 0.0;         // exact geometry: rotation in cycles
@@ -126,7 +128,6 @@ struct BeamPoint {
   int64_t center_z = 0;
   int64_t error_x = 0;  // point rounding error P - 2^14 Pi, Q14
   int64_t error_z = 0;
-  int64_t nu = 0;  // its correction in the beam term, 1/32 fine unit
   double ideal_x = 0.0;
   double ideal_z = 0.0;
   double ideal_center_x = 0.0;
