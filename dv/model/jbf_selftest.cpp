@@ -1,5 +1,6 @@
 // Self-checks of the model: bit-exact stages against their double-precision forms
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -171,55 +172,136 @@ void check_sincos() {
   expect(worst <= 0.76 / 4194304.0 * 1.0001, "sine and cosine error, units of 2^-22 (spec 0.76)", worst * 4194304.0);
 }
 
-void check_nu() {
+void check_kappa() {
   // Check every table entry against the exact rounding of 2^15 / sqrt((129 + 2j) / 128)
-  const auto& table = nu_table();
+  const auto& table = kappa_table();
   int wrong = 0;
-  for (int j = 0; j < kNuTableSize; j++) {
+  for (int j = 0; j < kKappaTableSize; j++) {
     int64_t g = table[j];
     int64_t divisor = 129 + 2 * j;
     int64_t target = int64_t{1} << 39;
     if ((2 * g - 1) * (2 * g - 1) * divisor > target || (2 * g + 1) * (2 * g + 1) * divisor <= target) wrong++;
   }
-  expect(wrong == 0, "nu table entries off their formula", wrong);
-  std::printf("  nu table G[0] %lld, G[191] %lld\n", static_cast<long long>(table[0]),
-              static_cast<long long>(table[kNuTableSize - 1]));
+  expect(wrong == 0, "kappa table entries off their formula", wrong);
+  std::printf("  kappa table G[0] %lld, G[191] %lld\n", static_cast<long long>(table[0]),
+              static_cast<long long>(table[kKappaTableSize - 1]));
 
-  // Compare nu with the exact projection on random directions of every length
+  // Draw point and element roundings as the unit forms them, delta = e - 2^10 f
   std::mt19937_64 rng(11);
   std::uniform_int_distribution<int64_t> error(-8192, 8191);
+  std::uniform_int_distribution<int64_t> fraction(0, 15);
   std::uniform_int_distribution<int> width(0, 21);
   auto coordinate = [&]() {
     int bits = width(rng);
     int64_t value = bits == 0 ? 0 : int64_t((int64_t{1} << (bits - 1)) | (rng() & ((uint64_t{1} << (bits - 1)) - 1)));
     return (rng() & 1) ? -value : value;
   };
-  const int trials = 100000;
+  auto delta = [&]() { return error(rng) - 1024 * fraction(rng); };
+
+  // Compare kappa with the exact projection on random directions of every length
+  const int trials = 200000;
   double worst = 0.0;
   double sum = 0.0;
   int outside = 0;
   int centred = 0;
+  int64_t largest = 0;
   for (int t = 0; t < trials; t++) {
     int64_t dx = coordinate();
     int64_t dz = coordinate();
-    int64_t ex = error(rng);
-    int64_t ez = error(rng);
-    int64_t nu = nu_correction(ex, ez, dx, dz);
+    int64_t ex = delta();
+    int64_t ez = delta();
+    if (t % 4 == 0) {
+      ex = (rng() & 1) ? -23552 : 8191;
+      ez = (rng() & 1) ? -23552 : 8191;
+    }
+    int64_t kappa = kappa_correction(ex, ez, dx, dz);
+    largest = std::max<int64_t>(largest, std::llabs(kappa));
     if (dx == 0 && dz == 0) {
-      if (nu != 0) outside++;
+      if (kappa != 0) outside++;
       centred++;
       continue;
     }
     double exact = (double(ex) * double(dx) + double(ez) * double(dz)) / 16384.0 / std::hypot(double(dx), double(dz));
-    double difference = double(nu) / 32.0 - exact;
+    double difference = double(kappa) / 32.0 - exact;
     worst = std::max(worst, std::fabs(difference));
     sum += difference;
     if (std::fabs(difference) > 0.01 + 1.0 / 64.0) outside++;
   }
-  std::printf("  nu over %d random directions (%d at the centre): worst %.4f, mean %+.5f fine units\n", trials,
+  std::printf("  kappa over %d random directions (%d on the element): worst %.4f, mean %+.5f fine units\n", trials,
               centred, worst, sum / double(trials - centred));
-  expect(outside == 0, "nu off the exact projection by more than 0.0256", outside);
-  expect(centred > 0 && nu_correction(8191, -8192, 0, 0) == 0, "nu is zero at the aperture centre", centred);
+  expect(outside == 0, "kappa off the exact projection by more than 0.0256", outside);
+  expect(largest <= 66, "largest kappa (spec -66 to 66)", double(largest));
+  expect(centred > 0 && kappa_correction(8191, -23552, 0, 0) == 0, "kappa is zero on the element", centred);
+
+  // Range with kappa against the exact distance between the unrounded point and element, from 1 mm
+  const double millimetre = kFinePerMetre * 1e-3;
+  std::uniform_real_distribution<double> angle(-M_PI, M_PI);
+  std::uniform_real_distribution<double> reach(std::log(millimetre), std::log(double(1 << 21)));
+  double worst_range = 0.0;
+  double sum_range = 0.0;
+  int over = 0;
+  for (int t = 0; t < trials; t++) {
+    double length = std::exp(reach(rng));
+    double direction = angle(rng);
+    int64_t dx = std::llround(length * std::sin(direction));
+    int64_t dz = std::llround(length * std::cos(direction));
+    if (std::hypot(double(dx), double(dz)) < millimetre) continue;
+    int64_t ex = delta();
+    int64_t ez = delta();
+    double rounded = std::hypot(double(dx), double(dz));
+    double exact = std::hypot(double(dx) + ex / 16384.0, double(dz) + ez / 16384.0);
+    double difference = rounded + kappa_correction(ex, ez, dx, dz) / 32.0 - exact;
+    worst_range = std::max(worst_range, std::fabs(difference));
+    sum_range += difference;
+    if (std::fabs(difference) >= 0.02) over++;
+  }
+  std::printf("  range with kappa from 1 mm over %d pairs: worst %.4f, mean %+.5f fine units\n", trials, worst_range,
+              sum_range / trials);
+  expect(over == 0, "range with kappa 0.02 fine unit or more off the exact distance", over);
+}
+
+// Programmed positions to 1/16 fine unit, and the exact path on the probe's own positions
+void check_element_positions() {
+  std::mt19937_64 rng(13);
+  std::uniform_real_distribution<double> coordinate(-1048000.0, 1048000.0);
+  Config config;
+  double worst = 0.0;
+  int bad_fraction = 0;
+  for (int t = 0; t < 100000; t++) {
+    int e = t % 128;
+    double x = t < 4 ? -0.03125 * t : coordinate(rng);
+    double z = coordinate(rng) / 64.0;
+    place_element(config, e, x, z);
+    Point programmed = programmed_position(config, e);
+    worst = std::max({worst, std::fabs(programmed.x - x), std::fabs(programmed.z - z)});
+    if (config.element_x_frac[e] > 15 || config.element_z_frac[e] > 15) bad_fraction++;
+  }
+  expect(worst <= 1.0 / 32.0 + 1e-9, "programmed element position off the probe, fine units", worst);
+  expect(bad_fraction == 0, "element fractions outside 0 to 15", bad_fraction);
+
+  // Move one element of the probe by less than the register step and watch the exact delay follow it
+  Config moved;
+  for (int e = 0; e < 128; e++) place_element(moved, e, (e - 63.5) * 936.7, 0.0);
+  Config still = moved;
+  moved.probe_x[40] += 0.02;
+  Line line;
+  line.scan.beams = 1;
+  line.scan.depth = 100;
+  line.firing.focus = 4;
+  LineGeometry a(moved, line, 0, 0), b(still, line, 0, 0);
+  a.step(0);
+  b.step(0);
+  for (unsigned n = 1; n <= 80; n++) {
+    a.step(n);
+    b.step(n);
+  }
+  int others = 0;
+  for (int slot = 0; slot < 128; slot++)
+    if (slot != 40 && a.pair(0, slot).ideal_position != b.pair(0, slot).ideal_position) others++;
+  double shift = (a.pair(0, 40).ideal_position - b.pair(0, 40).ideal_position) * 512.0;
+  bool same_registers = a.pair(0, 40).fraction == b.pair(0, 40).fraction && a.pair(0, 40).phase == b.pair(0, 40).phase;
+  expect(others == 0 && same_registers && std::fabs(shift) > 0.001 && std::fabs(shift) <= 0.02 + 1e-9,
+         "exact delay follows the probe position, fine units", shift);
 }
 
 // Beam axes against the integer angles and origins of the Beam points table, left and right beams alike
@@ -371,7 +453,7 @@ void check_line() {
   PointFrames frames;
   Config& config = frames.config;
   double pitch = 0.3e-3 * kFinePerMetre;
-  for (int e = 0; e < 128; e++) config.element_x[e] = int32_t(std::lround((e - 63.5) * pitch));
+  for (int e = 0; e < 128; e++) place_element(config, e, (e - 63.5) * pitch, 0.0);
   config.nco_step = 8738;
   config.window = kHann;
   config.fnumber = 0x10;
@@ -433,7 +515,8 @@ int model_selftest() {
   check_post();
   check_pair();
   check_sincos();
-  check_nu();
+  check_kappa();
+  check_element_positions();
   check_beam_geometry();
   check_transmit_projection();
   check_line();
