@@ -49,11 +49,15 @@ struct Line {
   int cos_limit = 0;
   int fraction_bits = 8;
   int channel_map[128] = {};
-  int element_x[128] = {};
+  int element_x[128] = {};  // whole fine units
   int element_z[128] = {};
+  int element_x_frac[128] = {};  // 1/16 fine unit
+  int element_z_frac[128] = {};
   bool dead[128] = {};
 
   int beam_angle(int beam) const;
+  // Programmed element position with its fraction, for the receive focusing
+  Point element(int index) const;
   Point beam_origin(int beam) const;
   Point point(int beam, int sample) const;
 };

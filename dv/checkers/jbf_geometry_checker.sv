@@ -58,6 +58,13 @@ module jbf_geometry_checker
     input int dead
   );
 
+  import "DPI-C" function void jbf_geometry_line_element_fraction(
+    input int handle,
+    input int index,
+    input int x_frac,
+    input int z_frac
+  );
+
   import "DPI-C" function void jbf_geometry_line_apod(
     input int handle,
     input int fnumber,
@@ -209,6 +216,8 @@ module jbf_geometry_checker
                                 int'($signed(regs_all_cfg_q.element_x[index])), int'($signed(
                                 regs_all_cfg_q.element_z[index])),
                                 int'(regs_all_cfg_q.dead_mask[index]));
+      jbf_geometry_line_element_fraction(handle, index, int'(regs_all_cfg_q.element_x_frac[index]),
+                                         int'(regs_all_cfg_q.element_z_frac[index]));
     end
     jbf_geometry_line_apod(handle, int'(regs_all_cfg_q.fnumber), int'(regs_all_cfg_q.window),
                            int'(regs_all_cfg_q.tukey_taper), int'(regs_all_cfg_q.cos_limit));

@@ -95,6 +95,13 @@ Point Line::beam_origin(int beam) const {
   return point;
 }
 
+Point Line::element(int index) const {
+  Point position;
+  position.x = element_x[index] + element_x_frac[index] / 16.0;
+  position.z = element_z[index] + element_z_frac[index] / 16.0;
+  return position;
+}
+
 Point Line::point(int beam, int sample) const {
   Point start = beam_origin(beam);
   double theta = radians(beam_angle(beam));
@@ -118,13 +125,12 @@ DelayResult check_delay(const Line& line, const PairInput& pair) {
   DelayResult result;
   int slot = 16 * pair.lane + pair.channel;
   int element = line.channel_map[slot & 127];
-  double element_x = line.element_x[element];
-  double element_z = line.element_z[element];
+  Point programmed = line.element(element);
   Point point = line.point(pair.beam, pair.sample);
   Point origin = line.beam_origin(-1);
 
   // Leave out geometry past the stated limits
-  double receive = length(point.x - element_x, point.z - element_z);
+  double receive = length(point.x - programmed.x, point.z - programmed.z);
   double transmit_first = 0.0;
   double transmit_second = 0.0;
   double to_source = 0.0;
@@ -146,7 +152,9 @@ DelayResult check_delay(const Line& line, const PairInput& pair) {
   result.delay_exact = base + (second_better ? transmit_second : transmit_first);
   result.delay_used = used;
   result.delay_error = second_better ? error_second : error_first;
-  result.range_exact = receive;
+
+  // The range field is measured to the whole-unit element position
+  result.range_exact = length(point.x - line.element_x[element], point.z - line.element_z[element]);
 
   // Compare the phase with the exact residual at the centre frequency
   double residual = result.delay_exact - 512.0 * pair.sample;
@@ -240,12 +248,12 @@ DelaySummary& delay_summary() {
 }
 
 double exact_delay(const Line& line, int lane, int channel, int beam, int sample) {
-  int element = line.channel_map[(16 * lane + channel) & 127];
+  Point position = line.element(line.channel_map[(16 * lane + channel) & 127]);
   Point point = line.point(beam, sample);
   double first = 0.0;
   double second = 0.0;
   transmit_time(line, point, line.beam_origin(-1), &first, &second);
-  return line.t0 + line.sys_offset + first + length(point.x - line.element_x[element], point.z - line.element_z[element]);
+  return line.t0 + line.sys_offset + first + length(point.x - position.x, point.z - position.z);
 }
 
 }  // namespace jbf_checker
@@ -281,6 +289,13 @@ void jbf_geometry_line_element(int handle, int index, int element, int x, int z,
   line->element_x[index] = x;
   line->element_z[index] = z;
   line->dead[index] = dead != 0;
+}
+
+void jbf_geometry_line_element_fraction(int handle, int index, int x_frac, int z_frac) {
+  jbf_checker::Line* line = jbf_checker::line_get(handle);
+  if (line == nullptr || index < 0 || index >= 128) return;
+  line->element_x_frac[index] = x_frac & 15;
+  line->element_z_frac[index] = z_frac & 15;
 }
 
 void jbf_geometry_line_apod(int handle, int fnumber, int window, int tukey_taper, int cos_limit) {
