@@ -45,8 +45,8 @@ std::vector<Register> scan_registers() {
     list.push_back(
         {"GAIN_TRIM", JBF_GAIN_TRIM(w), JBF_GAIN_TRIM_RESET, JBF_GAIN_TRIM_EVEN_MASK | JBF_GAIN_TRIM_ODD_MASK});
   for (unsigned e = 0; e < JBF_ELEMENTS; e++) {
-    list.push_back({"ELEMENT_X", JBF_ELEMENT_X(e), 0, JBF_ELEMENT_POS_MASK});
-    list.push_back({"ELEMENT_Z", JBF_ELEMENT_Z(e), 0, JBF_ELEMENT_POS_MASK});
+    list.push_back({"ELEMENT_X", JBF_ELEMENT_X(e), 0, JBF_ELEMENT_POS_MASK | JBF_ELEMENT_FRAC_MASK});
+    list.push_back({"ELEMENT_Z", JBF_ELEMENT_Z(e), 0, JBF_ELEMENT_POS_MASK | JBF_ELEMENT_FRAC_MASK});
   }
   for (unsigned s = 0; s < JBF_SCAN_ENTRIES; s++) {
     list.push_back({"SCAN_WORD0", JBF_SCAN_WORD0(s), 0,
