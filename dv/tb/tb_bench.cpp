@@ -14,10 +14,7 @@ namespace tb {
 jbf::Config use_case_config(const UseCase& use_case) {
   jbf::Config config;
   double pitch = use_case.pitch_mm * 1e-3 * jbf::kFinePerMetre;
-  for (int e = 0; e < 128; e++) {
-    config.element_x[e] = int32_t(std::lround((e - 63.5) * pitch));
-    config.element_z[e] = 0;
-  }
+  for (int e = 0; e < 128; e++) jbf::place_element(config, e, (e - 63.5) * pitch, 0.0);
   config.array_type = jbf::kLinear;
   config.element_last = 127;
   config.nco_step = uint16_t(std::lround(use_case.centre_mhz * 1e6 / jbf::kRfRate * 65536.0));

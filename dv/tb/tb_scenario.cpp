@@ -39,7 +39,7 @@ jbf::Config linear_probe(double pitch_fine, double centre_mhz) {
   jbf::Config config = base_config(centre_mhz);
   config.array_type = jbf::kLinear;
   config.element_last = 127;
-  for (int e = 0; e < 128; e++) config.element_x[e] = int32_t(std::lround((e - 63.5) * pitch_fine));
+  for (int e = 0; e < 128; e++) jbf::place_element(config, e, (e - 63.5) * pitch_fine, 0.0);
   return config;
 }
 
@@ -49,7 +49,7 @@ jbf::Config phased_probe(double centre_mhz) {
   config.array_type = jbf::kPhased;
   config.element_last = 63;
   double pitch = 0.5 * 128.0 * jbf::kRfRate / (centre_mhz * 1e6);
-  for (int e = 0; e < 64; e++) config.element_x[e] = int32_t(std::lround((e - 31.5) * pitch));
+  for (int e = 0; e < 64; e++) jbf::place_element(config, e, (e - 31.5) * pitch, 0.0);
   for (int slot = 0; slot < 128; slot++) config.channel_map[slot] = uint8_t(slot % 64);
   config.fnumber = 0x10;
   return config;
@@ -64,8 +64,7 @@ jbf::Config curved_probe(double radius_mm, double pitch_mm, double centre_mhz) {
   double radius = config.curve_radius;
   for (int e = 0; e < 128; e++) {
     double arc = (e - 63.5) * pitch_mm / radius_mm;
-    config.element_x[e] = int32_t(std::lround(radius * std::sin(arc)));
-    config.element_z[e] = int32_t(std::lround(radius * std::cos(arc) - radius));
+    jbf::place_element(config, e, radius * std::sin(arc), radius * std::cos(arc) - radius);
   }
   return config;
 }

@@ -34,8 +34,9 @@ void setup_scene(Env& env, const jbf::Config& config, const std::string& kind, d
   scene.element_x.assign(128, 0.0);
   scene.element_z.assign(128, 0.0);
   for (int e = 0; e < 128; e++) {
-    scene.element_x[e] = config.element_x[e];
-    scene.element_z[e] = config.element_z[e];
+    jbf::Point position = jbf::element_position(config, e);
+    scene.element_x[e] = position.x;
+    scene.element_z[e] = position.z;
   }
   scene.cycles_per_fine = config.nco_step / 65536.0 / 128.0;
   scene.sigma_fine = 0.6 / scene.cycles_per_fine;

@@ -65,8 +65,13 @@ void test_bmode_budget(Env& env, const Args& args) {
     std::printf("budget: %s, %u lines, depth %u (%.1f mm), F-number %.2f\n", scene_case.name, lines, depth,
                 spec.depth_mm, config.fnumber / 16.0);
     EchoScene scene = env.frontends.scene;
-    scene.element_x.assign(config.element_x.begin(), config.element_x.end());
-    scene.element_z.assign(config.element_z.begin(), config.element_z.end());
+    scene.element_x.assign(128, 0.0);
+    scene.element_z.assign(128, 0.0);
+    for (int e = 0; e < 128; e++) {
+      jbf::Point position = jbf::element_position(config, e);
+      scene.element_x[e] = position.x;
+      scene.element_z[e] = position.z;
+    }
     scene.cycles_per_fine = config.nco_step / 65536.0 / 128.0;
     scene.sigma_fine = 0.6 / scene.cycles_per_fine;
     build_scene(scene, config, spec, env.rng);
@@ -169,7 +174,7 @@ jbf::Config base_probe(double centre_mhz) {
 jbf::Config linear_probe(double pitch_fine, double centre_mhz) {
   jbf::Config config = base_probe(centre_mhz);
   config.array_type = jbf::kLinear;
-  for (int e = 0; e < 128; e++) config.element_x[e] = int32_t(std::lround((e - 63.5) * pitch_fine));
+  for (int e = 0; e < 128; e++) jbf::place_element(config, e, (e - 63.5) * pitch_fine, 0.0);
   return config;
 }
 
@@ -178,7 +183,7 @@ jbf::Config phased_probe(double centre_mhz) {
   config.array_type = jbf::kPhased;
   config.element_last = 63;
   double pitch = 0.5 * 128.0 * jbf::kRfRate / (centre_mhz * 1e6);
-  for (int e = 0; e < 64; e++) config.element_x[e] = int32_t(std::lround((e - 31.5) * pitch));
+  for (int e = 0; e < 64; e++) jbf::place_element(config, e, (e - 31.5) * pitch, 0.0);
   for (int slot = 0; slot < 128; slot++) config.channel_map[slot] = uint8_t(slot % 64);
   config.fnumber = 0x10;
   return config;
@@ -191,8 +196,7 @@ jbf::Config curved_probe(double radius_mm, double pitch_mm, double centre_mhz) {
   double radius = config.curve_radius;
   for (int e = 0; e < 128; e++) {
     double arc = (e - 63.5) * pitch_mm / radius_mm;
-    config.element_x[e] = int32_t(std::lround(radius * std::sin(arc)));
-    config.element_z[e] = int32_t(std::lround(radius * std::cos(arc) - radius));
+    jbf::place_element(config, e, radius * std::sin(arc), radius * std::cos(arc) - radius);
   }
   return config;
 }
@@ -319,8 +323,13 @@ bool make_scan(const std::string& name, const Args& args, ScanScene* scan) {
 
 EchoScene probe_scene(const jbf::Config& probe) {
   EchoScene scene;
-  scene.element_x.assign(probe.element_x.begin(), probe.element_x.end());
-  scene.element_z.assign(probe.element_z.begin(), probe.element_z.end());
+  scene.element_x.assign(128, 0.0);
+  scene.element_z.assign(128, 0.0);
+  for (int e = 0; e < 128; e++) {
+    jbf::Point position = jbf::element_position(probe, e);
+    scene.element_x[e] = position.x;
+    scene.element_z[e] = position.z;
+  }
   scene.cycles_per_fine = probe.nco_step / 65536.0 / 128.0;
   scene.sigma_fine = 0.6 / scene.cycles_per_fine;
   scene.amplitude_scale = 6000;
@@ -350,13 +359,15 @@ uint16_t calibrated_gain(const ScanScene& scan, uint64_t seed) {
   return uint16_t(std::clamp(std::lround(256.0 * scan.gain_peak / std::max(1.0, peak)), 1L, 0xFFFFL));
 }
 
-// Delay error shared by the aperture, and the part of it that the point rounding leaves after nu
+// Delay error shared by the aperture, and what the rounding of point and element leaves of it
 struct SharedDelay {
-  double total = 0.0;     // mean square, fine units squared
-  double rounding = 0.0;  // point rounding residual after the model's nu
-  double on_beam = 0.0;   // the same with the exact projection on the beam direction in place of nu
+  double total = 0.0;      // mean square, fine units squared
+  double rounding = 0.0;   // rounding of point and element left after kappa, aperture mean
+  double unrounded = 0.0;  // the same without kappa
+  double per_pair = 0.0;   // rounding left after kappa, every weighted pair
   double mean = 0.0;
   uint64_t samples = 0;
+  uint64_t pairs = 0;
 };
 
 SharedDelay shared_delay(const jbf::Config& config) {
@@ -374,33 +385,37 @@ SharedDelay shared_delay(const jbf::Config& config) {
       geometry.step(n);
       for (unsigned b = 0; b < beams; b++) {
         const jbf::BeamPoint& point = geometry.beam(b);
-        jbf::BeamGeometry beam = beam_axis(config, line, b);
-        double ex = -double(point.error_x) / 16384.0;
-        double ez = -double(point.error_z) / 16384.0;
-        double sum = 0.0, error = 0.0, projected = 0.0;
+        double px = double(point.x) + double(point.error_x) / 16384.0;
+        double pz = double(point.z) + double(point.error_z) / 16384.0;
+        double sum = 0.0, error = 0.0, left = 0.0, plain = 0.0;
         for (int slot = 0; slot < 128; slot++) {
           const jbf::PairGeometry& pair = geometry.pair(b, slot);
           int element = config.channel_map[slot] & 127;
           jbf::ApodResult apod = jbf::apodize(config, terms, element, n, pair.range, point.x, point.z,
                                               point.center_x, point.ideal_center_x);
           if (!apod.in_aperture || apod.dead || apod.ideal_weight <= 0.0) continue;
-          double ux = point.ideal_x - config.element_x[element];
-          double uz = point.ideal_z - config.element_z[element];
-          double length = std::hypot(ux, uz);
+
+          // Range from the rounded point to the whole-unit element against the programmed geometry
+          jbf::Point programmed = jbf::programmed_position(config, element);
+          double rounded = std::hypot(double(point.x - config.element_x[element]),
+                                      double(point.z - config.element_z[element]));
+          double exact = std::hypot(px - programmed.x, pz - programmed.z);
+          double residual = rounded + double(pair.kappa) / 32.0 - exact;
           sum += apod.ideal_weight;
           error += apod.ideal_weight * 512.0 * (pair.reference_position - pair.ideal_position);
-          if (length > 0.0) projected += apod.ideal_weight * (ex * ux + ez * uz) / length;
+          left += apod.ideal_weight * residual;
+          plain += apod.ideal_weight * (rounded - exact);
+          out.per_pair += residual * residual;
+          out.pairs++;
         }
         if (sum <= 0.0) continue;
         error /= sum;
-        projected /= sum;
-        // Rounding moves each range by the projection of Pi - P, and nu adds back its own projection
-        double left = projected + double(point.nu) / 32.0;
-        double on_beam = projected - (ex * beam.direction.x + ez * beam.direction.z);
+        left /= sum;
+        plain /= sum;
         out.total += error * error;
         out.mean += error;
         out.rounding += left * left;
-        out.on_beam += on_beam * on_beam;
+        out.unrounded += plain * plain;
         out.samples++;
       }
     }
@@ -409,8 +424,9 @@ SharedDelay shared_delay(const jbf::Config& config) {
     out.total /= double(out.samples);
     out.mean /= double(out.samples);
     out.rounding /= double(out.samples);
-    out.on_beam /= double(out.samples);
+    out.unrounded /= double(out.samples);
   }
+  if (out.pairs) out.per_pair /= double(out.pairs);
   return out;
 }
 
@@ -424,12 +440,14 @@ void test_scan_budget(Env& env, const Args& args) {
   std::vector<BudgetRow> rows(std::begin(kScanRows), std::end(kScanRows));
   const char* columns[] = {"point", "speckle", "test"};
 
-  // Shared delay error over every beam sample, against the point rounding alone
+  // Shared delay error over every beam sample, against the rounding of point and element alone
   SharedDelay shared = shared_delay(scan.imaging);
   std::printf("budget: %s, delay error shared by the aperture over %llu beam samples: mean %+.3f, rms %.3f fine "
-              "units; point rounding left by nu %.3f rms, %.3f rms with nu projected on the beam instead\n",
+              "units; rounding of point and element left by kappa %.4f rms (%.3f rms without kappa), %.4f rms "
+              "per pair over %llu pairs\n",
               name.c_str(), static_cast<unsigned long long>(shared.samples), shared.mean, std::sqrt(shared.total),
-              std::sqrt(shared.rounding), std::sqrt(shared.on_beam));
+              std::sqrt(shared.rounding), std::sqrt(shared.unrounded), std::sqrt(shared.per_pair),
+              static_cast<unsigned long long>(shared.pairs));
   std::fflush(stdout);
   env.expect(args.number("shared_only", 0) == 0, "shared delay only: the 70 dB figure is not checked");
   if (args.number("shared_only", 0) != 0) return;

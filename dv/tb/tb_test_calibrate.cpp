@@ -28,7 +28,7 @@ jbf::Config calibration_probe(const std::string& array) {
     config.array_type = jbf::kPhased;
     config.element_last = 63;
     double pitch = 0.5 * 128.0 * jbf::kRfRate / (use_case.centre_mhz * 1e6);
-    for (int e = 0; e < 128; e++) config.element_x[e] = e < 64 ? int32_t(std::lround((e - 31.5) * pitch)) : 0;
+    for (int e = 0; e < 128; e++) jbf::place_element(config, e, e < 64 ? (e - 31.5) * pitch : 0.0, 0.0);
     for (int slot = 0; slot < 128; slot++) config.channel_map[slot] = uint8_t(slot % 64);
   }
   return config;
@@ -101,8 +101,13 @@ ShotPeak shot_peak(const jbf::LineResult& result) {
 
 EchoScene shot_scene(const jbf::Config& shot) {
   EchoScene scene;
-  scene.element_x.assign(shot.element_x.begin(), shot.element_x.end());
-  scene.element_z.assign(shot.element_z.begin(), shot.element_z.end());
+  scene.element_x.assign(128, 0.0);
+  scene.element_z.assign(128, 0.0);
+  for (int e = 0; e < 128; e++) {
+    jbf::Point position = jbf::element_position(shot, e);
+    scene.element_x[e] = position.x;
+    scene.element_z[e] = position.z;
+  }
   scene.cycles_per_fine = shot.nco_step / 65536.0 / 128.0;
   scene.sigma_fine = 0.6 / scene.cycles_per_fine;
   scene.amplitude_scale = 6000;

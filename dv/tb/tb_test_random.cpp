@@ -44,13 +44,11 @@ jbf::Config random_config(Env& env, const Args& args) {
   double arc_step = pitch_mm / radius_mm;
   for (int e = 0; e < 128; e++) {
     double offset = e - (elements - 1) / 2.0;
-    if (config.array_type == jbf::kCurved) {
-      config.element_x[e] = int32_t(std::lround(radius_mm * std::sin(offset * arc_step) * kFinePerMm));
-      config.element_z[e] = int32_t(std::lround((radius_mm * std::cos(offset * arc_step) - radius_mm) * kFinePerMm));
-    } else {
-      config.element_x[e] = int32_t(std::lround(offset * pitch_mm * kFinePerMm));
-      config.element_z[e] = 0;
-    }
+    if (config.array_type == jbf::kCurved)
+      jbf::place_element(config, e, radius_mm * std::sin(offset * arc_step) * kFinePerMm,
+                         (radius_mm * std::cos(offset * arc_step) - radius_mm) * kFinePerMm);
+    else
+      jbf::place_element(config, e, offset * pitch_mm * kFinePerMm, 0.0);
   }
   if (config.array_type == jbf::kCurved) config.curve_radius = uint32_t(std::lround(radius_mm * kFinePerMm));
 

@@ -131,7 +131,7 @@ void test_linear_ends(Env& env, const Args& args) {
 void test_before_start(Env& env, const Args& args) {
   unsigned depth = unsigned(args.number("depth", 128));
   jbf::Config probe = linear_probe(256.0, 5.0);
-  for (int e = 0; e < 128; e++) probe.element_x[e] = (e - 64) * 256;
+  for (int e = 0; e < 128; e++) jbf::place_element(probe, e, (e - 64) * 256.0, 0.0);
   Scenario scenario = scenario_on("before_start", probe, args);
   jbf::Config& config = scenario.imaging;
   config.fnumber = 0;
