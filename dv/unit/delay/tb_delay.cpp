@@ -123,8 +123,12 @@ struct ArrayConfig {
   int type = kLinear;
   int element_last = 127;
   int64_t radius = 0;
-  int64_t element_x[kElements] = {};
+  int64_t element_x[kElements] = {};  // whole fine units
   int64_t element_z[kElements] = {};
+  int element_x_frac[kElements] = {};  // 1/16 fine unit
+  int element_z_frac[kElements] = {};
+  double probe_x[kElements] = {};  // element positions of the probe, fine units
+  double probe_z[kElements] = {};
   int channel_map[kElements] = {};
   int nco_step = 0;
   int read_lag = 0;
@@ -132,6 +136,18 @@ struct ArrayConfig {
   int fnumber = 0x20;
   std::string name;
 };
+
+// Lay element e at (x, z) fine units and program it to the nearest 1/16 fine unit
+void Place(ArrayConfig &array, int e, double x, double z) {
+  array.probe_x[e] = x;
+  array.probe_z[e] = z;
+  int64_t sixteenths_x = std::llround(16.0 * x);
+  int64_t sixteenths_z = std::llround(16.0 * z);
+  array.element_x[e] = FloorShift(sixteenths_x, 4);
+  array.element_z[e] = FloorShift(sixteenths_z, 4);
+  array.element_x_frac[e] = static_cast<int>(sixteenths_x & 15);
+  array.element_z_frac[e] = static_cast<int>(sixteenths_z & 15);
+}
 
 struct LineConfig {
   int mode = kFocused;
@@ -187,7 +203,7 @@ class BitModel {
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
     int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
-    int64_t delay = 32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b);
+    int64_t delay = 32 * (line_.t0 + array_.sys_offset) + Kappa(n, b, element) + Transmit(n, b);
     return (delay + 8 * quarter + 4) / 32.0 - 512.0 * n;
   }
 
@@ -234,15 +250,14 @@ class BitModel {
     return g;
   }
 
-  // Rounding error of the point projected on the direction from the aperture centre, 1/32 fine units
-  int64_t Nudge(int n, int b) const {
+  // Rounding of point and element projected on the direction from the element to the point, 1/32 fine units
+  int64_t Kappa(int n, int b, int element) const {
     int64_t px = point_x_[b] + n * step_x_[b];
     int64_t pz = point_z_[b] + n * step_z_[b];
-    int64_t error_x = px - (RoundFix(px) << 14);
-    int64_t error_z = pz - (RoundFix(pz) << 14);
-    GeomFields g = Geom(n, b);
-    int64_t dx = g.point_x - g.center_x;
-    int64_t dz = g.point_z - g.center_z;
+    int64_t delta_x = px - (RoundFix(px) << 14) - 1024 * array_.element_x_frac[element];
+    int64_t delta_z = pz - (RoundFix(pz) << 14) - 1024 * array_.element_z_frac[element];
+    int64_t dx = RoundFix(px) - array_.element_x[element];
+    int64_t dz = RoundFix(pz) - array_.element_z[element];
     if (dx == 0 && dz == 0) return 0;
 
     // Top 11 bits of the direction
@@ -256,14 +271,16 @@ class BitModel {
     int64_t squared = ax * ax + az * az;
     int k = (63 - __builtin_clzll(static_cast<uint64_t>(squared))) / 2;
     int64_t index = (k <= 3) ? (squared << (6 - 2 * k)) : FloorShift(squared, 2 * k - 6);
-    if (index < 64 || index > 255) Fail("nu table index out of range");
+    if (index < 64 || index > 255) Fail("kappa table index out of range");
     int64_t gain = NuGain(static_cast<int>(index - 64));
 
     // Unit vector in Q10 and the projection
     int64_t unit_x = FloorShift(ax * gain + (int64_t{1} << (k + 4)), k + 5);
     int64_t unit_z = FloorShift(az * gain + (int64_t{1} << (k + 4)), k + 5);
-    if (std::llabs(unit_x) > 1029 || std::llabs(unit_z) > 1029) Fail("nu unit vector beyond 1029");
-    return FloorShift(error_x * unit_x + error_z * unit_z + (int64_t{1} << 18), 19);
+    if (std::llabs(unit_x) > 1029 || std::llabs(unit_z) > 1029) Fail("kappa unit vector beyond 1029");
+    int64_t kappa = FloorShift(delta_x * unit_x + delta_z * unit_z + (int64_t{1} << 18), 19);
+    if (std::llabs(kappa) > 66) Fail("kappa beyond 66");
+    return kappa;
   }
 
   // Transmit time of beam b at sample n, 1/32 fine units
@@ -300,8 +317,9 @@ class BitModel {
     // Root in quarter units for the window and in eighth units for the phase, each centred
     int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
     int64_t eighth = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(64 * squared)));
-    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Nudge(n, b) + Transmit(n, b), 32);
-    int64_t tau = delay + 8 * quarter + 4;
+    int64_t kappa = Kappa(n, b, element);
+    int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Transmit(n, b), 32);
+    int64_t tau = delay + 8 * quarter + 4 + kappa;
     int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
     int64_t floor_k = FloorShift(window_sum, 14);
     PairFields f{};
@@ -311,7 +329,7 @@ class BitModel {
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = delay + 4 * eighth + 2 - 16384 * static_cast<int64_t>(n);
+    int64_t residual = delay + 4 * eighth + 2 + kappa - 16384 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
     int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 12) + product + 2048, 12);
     f.phase = static_cast<int>(rounded & 0xffff);
@@ -533,7 +551,7 @@ class ExactModel {
   void Delay(int n, int b, int element, double *first, double *second) const {
     double px = origin_x_[b] + 256.0 * n * beam_x_[b];
     double pz = origin_z_[b] + 256.0 * n * beam_z_[b];
-    double receive = std::hypot(px - array_.element_x[element], pz - array_.element_z[element]);
+    double receive = std::hypot(px - array_.probe_x[element], pz - array_.probe_z[element]);
     double base = static_cast<double>(line_.t0 + array_.sys_offset) + receive;
     double to_source = std::hypot(px - virtual_x_, pz - virtual_z_);
     switch (line_.mode) {
@@ -679,6 +697,8 @@ class Bench {
     for (int e = 0; e < kElements; ++e) {
       SetBits(top_->element_x, 21 * e, 21, static_cast<uint64_t>(array.element_x[e]));
       SetBits(top_->element_z, 21 * e, 21, static_cast<uint64_t>(array.element_z[e]));
+      SetBits(top_->element_x_frac, 4 * e, 4, static_cast<uint64_t>(array.element_x_frac[e]));
+      SetBits(top_->element_z_frac, 4 * e, 4, static_cast<uint64_t>(array.element_z_frac[e]));
       SetBits(top_->channel_map, 7 * e, 7, static_cast<uint64_t>(array.channel_map[e]));
     }
     top_->nco_step = array.nco_step;
@@ -1090,7 +1110,7 @@ class Bench {
           coherent_key_ = key;
         }
         coherent_sum_ += phase_fine;
-        plain_sum_ += phase_fine - record.model->Nudge(n, b) / 32.0;
+        plain_sum_ += phase_fine - record.model->Kappa(n, b, element) / 32.0;
         ++coherent_count_;
         stats_.window_sum += used - exact;
         stats_.phase_sum += phase_fine;
@@ -1167,8 +1187,7 @@ ArrayConfig MakeArray(int type, std::mt19937_64 &rng) {
     for (int e = 0; e < kElements; ++e) {
       int index = std::min(e, count - 1);
       double psi = (index - (count - 1) / 2.0) * step;
-      array.element_x[e] = std::llround(array.radius * std::sin(psi));
-      array.element_z[e] = std::llround(array.radius * std::cos(psi) - array.radius);
+      Place(array, e, array.radius * std::sin(psi), array.radius * std::cos(psi) - array.radius);
     }
     std::snprintf(name, sizeof(name), "curved R %lld pitch %.0f x %d",
                   static_cast<long long>(array.radius), pitch, count);
@@ -1178,8 +1197,8 @@ ArrayConfig MakeArray(int type, std::mt19937_64 &rng) {
     for (int e = 0; e < kElements; ++e) {
       int index = std::min(e, count - 1);
       double position = (index - (count - 1) / 2.0) * pitch;
-      array.element_x[e] = std::llround(position);
-      array.element_z[e] = (bow * index * (count - 1 - index)) / (count * count / 4 + 1);
+      Place(array, e, position,
+            static_cast<double>(bow * index * (count - 1 - index)) / (count * count / 4 + 1));
     }
     std::snprintf(name, sizeof(name), "%s pitch %lld x %d",
                   type == kLinear ? "linear" : "phased", static_cast<long long>(pitch), count);
@@ -1333,9 +1352,7 @@ int main(int argc, char **argv) {
         array.read_lag = 0;
         array.element_last = kElements - 1;
         for (int e = 0; e < kElements; ++e) {
-          array.element_x[e] = std::llround((std::min(e, array.element_last) -
-                                              array.element_last / 2.0) * 937.5);
-          array.element_z[e] = 0;
+          Place(array, e, (std::min(e, array.element_last) - array.element_last / 2.0) * 937.5, 0.0);
         }
         LineConfig line = MakeLine(array, kFocused, 200, rng);
         line.origin = static_cast<int>(side * array.element_x[array.element_last] / 256);
@@ -1413,8 +1430,7 @@ int main(int argc, char **argv) {
       ArrayConfig array = MakeArray(type, rng);
       int64_t pitch = array.element_x[1] - array.element_x[0];
       for (int e = 0; e < kElements; ++e) {
-        array.element_x[e] = 256 * ((array.element_x[e] + 128) / 256);
-        array.element_z[e] = 0;
+        Place(array, e, static_cast<double>(256 * ((array.element_x[e] + 128) / 256)), 0.0);
       }
       (void)pitch;
       LineConfig line = MakeLine(array, static_cast<int>(rng() % 3), 40, rng);
@@ -1465,7 +1481,7 @@ int main(int argc, char **argv) {
               std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               stats.worst_phase);
   std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
-              "units over %llu beam samples (%.4f without the point correction)\n",
+              "units over %llu beam samples (%.4f without kappa)\n",
               std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
               static_cast<unsigned long long>(stats.coherent_samples),
               std::sqrt(stats.plain_square / std::max<uint64_t>(stats.coherent_samples, 1)));
