@@ -85,7 +85,8 @@ struct CfgLayout {
   CfgLayout() {
     const std::vector<std::pair<std::string, int>> fields = {
         {"firing_count", 11}, {"array_type", 2},  {"element_last", 7},  {"curve_radius", 24},
-        {"element_x", 2688},  {"element_z", 2688}, {"channel_map", 896}, {"dead_mask", 128},
+        {"element_x", 2688},  {"element_z", 2688}, {"element_x_frac", 512}, {"element_z_frac", 512},
+        {"channel_map", 896}, {"dead_mask", 128},
         {"nco_step", 16},     {"dc_shift", 4},     {"gain_trim", 1536},  {"fnumber", 8},
         {"window", 2},        {"tukey_taper", 8},  {"cos_limit", 16},    {"read_lag", 12},
         {"sys_offset", 24},   {"decim_log2", 2},   {"out_gain", 16},     {"tx_aperture", 21},
@@ -256,8 +257,8 @@ std::vector<RegModel> build_map() {
                    JBF_GAIN_TRIM_EVEN_MASK | JBF_GAIN_TRIM_ODD_MASK, "GAIN_TRIM"});
   }
   for (uint32_t e = 0; e < JBF_ELEMENTS; e++) {
-    map.push_back({JBF_ELEMENT_X(e), Access::kRw, 0, JBF_ELEMENT_POS_MASK, "ELEMENT_X"});
-    map.push_back({JBF_ELEMENT_Z(e), Access::kRw, 0, JBF_ELEMENT_POS_MASK, "ELEMENT_Z"});
+    map.push_back({JBF_ELEMENT_X(e), Access::kRw, 0, JBF_ELEMENT_POS_MASK | JBF_ELEMENT_FRAC_MASK, "ELEMENT_X"});
+    map.push_back({JBF_ELEMENT_Z(e), Access::kRw, 0, JBF_ELEMENT_POS_MASK | JBF_ELEMENT_FRAC_MASK, "ELEMENT_Z"});
   }
   for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
     map.push_back({JBF_SCAN_WORD0(s), Access::kRw, 0,
@@ -383,8 +384,14 @@ void test_access() {
   check(cfg_field("array_type") == (array & 3), "array type not copied");
   check(cfg_field("element_last") == ((array >> 8) & 0x7F), "element_last not copied");
   for (uint32_t e = 0; e < JBF_ELEMENTS; e++) {
-    check(cfg_field("element_x", e, 21) == expect[JBF_ELEMENT_X(e)], "element_x not copied");
-    check(cfg_field("element_z", e, 21) == expect[JBF_ELEMENT_Z(e)], "element_z not copied");
+    check(cfg_field("element_x", e, 21) == JBF_FIELD_GET(JBF_ELEMENT_POS, expect[JBF_ELEMENT_X(e)]),
+          "element_x not copied");
+    check(cfg_field("element_z", e, 21) == JBF_FIELD_GET(JBF_ELEMENT_POS, expect[JBF_ELEMENT_Z(e)]),
+          "element_z not copied");
+    check(cfg_field("element_x_frac", e, 4) == JBF_FIELD_GET(JBF_ELEMENT_FRAC, expect[JBF_ELEMENT_X(e)]),
+          "element_x fraction not copied");
+    check(cfg_field("element_z_frac", e, 4) == JBF_FIELD_GET(JBF_ELEMENT_FRAC, expect[JBF_ELEMENT_Z(e)]),
+          "element_z fraction not copied");
     check(cfg_field("channel_map", e, 7) == ((expect[JBF_CHAN_MAP(e / 4)] >> (8 * (e % 4))) & 0x7F),
           "channel map not copied");
     check(cfg_field("dead_mask", e, 1) == ((expect[JBF_DEAD_MASK(e / 32)] >> (e % 32)) & 1),
