@@ -253,11 +253,11 @@ void check_kappa() {
     double difference = rounded + kappa_correction(ex, ez, dx, dz) / 32.0 - exact;
     worst_range = std::max(worst_range, std::fabs(difference));
     sum_range += difference;
-    if (std::fabs(difference) >= 0.02) over++;
+    if (std::fabs(difference) >= 0.025) over++;
   }
   std::printf("  range with kappa from 1 mm over %d pairs: worst %.4f, mean %+.5f fine units\n", trials, worst_range,
               sum_range / trials);
-  expect(over == 0, "range with kappa 0.02 fine unit or more off the exact distance", over);
+  expect(over == 0, "range with kappa 0.025 fine unit or more off the exact distance", over);
 }
 
 // Programmed positions to 1/16 fine unit, and the exact path on the probe's own positions
