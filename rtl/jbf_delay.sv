@@ -34,8 +34,8 @@ module jbf_delay
 );
 
   localparam int unsigned PairLatency = 21;
-  localparam int unsigned WindowStage = 15;
-  localparam int unsigned PhaseStage = 18;
+  localparam int unsigned WindowStage = 14;
+  localparam int unsigned PhaseStage = 17;
   localparam int unsigned SampleIndexW = 16;
   localparam int unsigned SinceW = 8;
   localparam int unsigned PairTagW = BeamW + LaneW + ChannelW;
@@ -157,6 +157,8 @@ module jbf_delay
   logic signed [SumW-1:0] slot_sum_z;
   logic signed [DeltaW-1:0] slot_delta_x;
   logic signed [DeltaW-1:0] slot_delta_z;
+  logic signed [FixFracW-1:0] slot_error_x;
+  logic signed [FixFracW-1:0] slot_error_z;
   logic signed [TimeW-1:0] slot_window;
   logic [SlotPhaseW-1:0] slot_phase;
 
@@ -170,6 +172,8 @@ module jbf_delay
   logic [ChannelW-1:0] element_channel;
   logic signed [CoordW-1:0] element_pos_x;
   logic signed [CoordW-1:0] element_pos_z;
+  logic [CoordFracW-1:0] element_frac_x;
+  logic [CoordFracW-1:0] element_frac_z;
 
   // Square-root unit
   logic root_valid_q;
@@ -441,6 +445,8 @@ module jbf_delay
       .channel_map    (regs_delay_cfg_q.channel_map),
       .element_x      (regs_delay_cfg_q.element_x),
       .element_z      (regs_delay_cfg_q.element_z),
+      .element_x_frac (regs_delay_cfg_q.element_x_frac),
+      .element_z_frac (regs_delay_cfg_q.element_z_frac),
       .origin_x       (origin_x),
       .origin_z       (origin_z),
       .mult_valid     (load_mult_valid),
@@ -454,6 +460,8 @@ module jbf_delay
       .element_channel(element_channel),
       .element_pos_x  (element_pos_x),
       .element_pos_z  (element_pos_z),
+      .element_frac_x (element_frac_x),
+      .element_frac_z (element_frac_z),
       .sqrt_valid     (load_sqrt_valid),
       .sqrt_tag       (load_sqrt_tag),
       .sqrt_operand   (load_sqrt_operand),
@@ -526,6 +534,8 @@ module jbf_delay
       .slot_sum_z         (slot_sum_z),
       .slot_delta_x       (slot_delta_x),
       .slot_delta_z       (slot_delta_z),
+      .slot_error_x       (slot_error_x),
+      .slot_error_z       (slot_error_z),
       .slot_window        (slot_window),
       .slot_phase         (slot_phase),
       .geom               (delay_apod_beam_q)
@@ -599,10 +609,14 @@ module jbf_delay
         .element_channel     (element_channel),
         .element_pos_x       (element_pos_x),
         .element_pos_z       (element_pos_z),
+        .element_frac_x      (element_frac_x),
+        .element_frac_z      (element_frac_z),
         .slot_sum_x          (slot_sum_x),
         .slot_sum_z          (slot_sum_z),
         .slot_delta_x        (slot_delta_x),
         .slot_delta_z        (slot_delta_z),
+        .slot_error_x        (slot_error_x),
+        .slot_error_z        (slot_error_z),
         .slot_window         (slot_window),
         .slot_phase          (slot_phase),
         .window_base         (window_base_q),

@@ -82,6 +82,8 @@ module jbf_delay_beam
     output logic signed [      SumW-1:0] slot_sum_z,
     output logic signed [    DeltaW-1:0] slot_delta_x,
     output logic signed [    DeltaW-1:0] slot_delta_z,
+    output logic signed [  FixFracW-1:0] slot_error_x,
+    output logic signed [  FixFracW-1:0] slot_error_z,
     output logic signed [     TimeW-1:0] slot_window,
     output logic        [SlotPhaseW-1:0] slot_phase,
 
@@ -99,7 +101,6 @@ module jbf_delay_beam
   localparam int unsigned WindowCentre = 1 << (TimeFracW - 3);
   localparam int unsigned PhaseCentre = 1 << (TimeFracW - 4);
   localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
-  localparam int unsigned NudgeW = 8;
 
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
@@ -123,6 +124,8 @@ module jbf_delay_beam
   logic signed [DeltaW-1:0] delta_z_q[NumBeams];
   logic signed [SumW-1:0] sum_x_q[NumBeams];
   logic signed [SumW-1:0] sum_z_q[NumBeams];
+  logic signed [FixFracW-1:0] error_x_q[NumBeams];
+  logic signed [FixFracW-1:0] error_z_q[NumBeams];
 
   // Stage 0: read the beam state and its increments
   logic valid_q0;
@@ -190,17 +193,9 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
 
-  // Rounding error of the point, P - Pi in Q14, and its projection towards the aperture centre
+  // Rounding error of the point, P - Pi in Q14
   logic signed [FixFracW-1:0] point_error_x_q3;
   logic signed [FixFracW-1:0] point_error_z_q3;
-  logic valid_q4;
-  logic [BeamW-1:0] beam_q4;
-  logic signed [FixFracW-1:0] point_error_x_q4;
-  logic signed [FixFracW-1:0] point_error_z_q4;
-  logic nudge_valid;
-  logic [BeamW-1:0] nudge_beam;
-  logic signed [NudgeW-1:0] nudge;
-  logic signed [TimeW-1:0] beam_offset_q[NumBeams];
 
   // Aperture geometry, held per beam
   logic signed [CoordW-1:0] geom_point_x_q[NumBeams];
@@ -238,6 +233,8 @@ module jbf_delay_beam
   logic signed [DeltaW-1:0] lane_delta_z_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_x_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_z_q[NumBeams];
+  logic signed [FixFracW-1:0] lane_error_x_q[NumBeams];
+  logic signed [FixFracW-1:0] lane_error_z_q[NumBeams];
   logic signed [TimeW-1:0] lane_delay_q[NumBeams];
   logic [BeamW-1:0] slot_beam_q;
 
@@ -392,11 +389,13 @@ module jbf_delay_beam
     end
   end
 
-  // Stage 4: step and sum for the lanes, aperture centre
+  // Stage 4: step, sum and rounding error for the lanes, aperture centre
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       previous_x_q[beam_q3] <= point_x_q3;
       previous_z_q[beam_q3] <= point_z_q3;
+      error_x_q[beam_q3] <= point_error_x_q3;
+      error_z_q[beam_q3] <= point_error_z_q3;
       if (first_q3) begin
         delta_x_q[beam_q3] <= '0;
         delta_z_q[beam_q3] <= '0;
@@ -475,49 +474,6 @@ module jbf_delay_beam
   assign mult_x_b   = MultW'(source_x_q3);
   assign mult_z_a   = MultW'(source_z_q3);
   assign mult_z_b   = MultW'(source_z_q3);
-
-  // Project the point error on the direction from the aperture centre
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q4 <= 1'b0;
-    end else begin
-      valid_q4 <= valid_q3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q3) begin
-      beam_q4 <= beam_q3;
-      point_error_x_q4 <= point_error_x_q3;
-      point_error_z_q4 <= point_error_z_q3;
-    end
-  end
-
-  // Read the point and centre written for this beam in the cycle before
-  jbf_delay_nudge #(
-      .NudgeW(NudgeW)
-  ) u_nudge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (valid_q4),
-      .in_beam    (beam_q4),
-      .in_point_x (previous_x_q[beam_q4]),
-      .in_point_z (previous_z_q[beam_q4]),
-      .in_center_x(geom_center_x_q[beam_q4]),
-      .in_center_z(geom_center_z_q[beam_q4]),
-      .in_error_x (point_error_x_q4),
-      .in_error_z (point_error_z_q4),
-      .out_valid  (nudge_valid),
-      .out_beam   (nudge_beam),
-      .out_nudge  (nudge)
-  );
-
-  // Add the correction to the line offset of the beam
-  always_ff @(posedge clk) begin
-    if (nudge_valid) begin
-      beam_offset_q[nudge_beam] <= signed'(time_offset) + TimeW'(nudge);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,7 +561,7 @@ module jbf_delay_beam
     end
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
-      delay_q <= beam_offset_q[time_beam_q] + time_q;
+      delay_q <= signed'(time_offset) + time_q;
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;
@@ -614,6 +570,8 @@ module jbf_delay_beam
       lane_delta_z_q[delay_beam_q] <= delta_z_q[delay_beam_q];
       lane_sum_x_q[delay_beam_q] <= sum_x_q[delay_beam_q];
       lane_sum_z_q[delay_beam_q] <= sum_z_q[delay_beam_q];
+      lane_error_x_q[delay_beam_q] <= error_x_q[delay_beam_q];
+      lane_error_z_q[delay_beam_q] <= error_z_q[delay_beam_q];
     end
   end
 
@@ -644,6 +602,8 @@ module jbf_delay_beam
     if (slot_rotate) begin
       slot_delta_x <= lane_delta_x_q[slot_beam_q];
       slot_delta_z <= lane_delta_z_q[slot_beam_q];
+      slot_error_x <= lane_error_x_q[slot_beam_q];
+      slot_error_z <= lane_error_z_q[slot_beam_q];
     end
     if (slot_window_valid) begin
       slot_window <= lane_delay_q[slot_window_beam] + residue_offset(slot_window_residue);

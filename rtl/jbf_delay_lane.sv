@@ -4,8 +4,8 @@ module jbf_delay_lane
   import jbf_pkg::*;
   import jbf_delay_pkg::*;
 #(
-    parameter int unsigned LaneIndex = 0,
-    localparam int unsigned PairTagW = BeamW + LaneW + ChannelW
+    parameter  int unsigned LaneIndex = 0,
+    localparam int unsigned PairTagW  = BeamW + LaneW + ChannelW
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,12 +25,16 @@ module jbf_delay_lane
     input logic        [  ChannelW-1:0] element_channel,
     input logic signed [    CoordW-1:0] element_pos_x,
     input logic signed [    CoordW-1:0] element_pos_z,
+    input logic        [CoordFracW-1:0] element_frac_x,
+    input logic        [CoordFracW-1:0] element_frac_z,
 
     // Slot values shared by every lane, each in the cycle its stage takes it
-    input logic signed [         SumW-1:0] slot_sum_x,
-    input logic signed [         SumW-1:0] slot_sum_z,
-    input logic signed [       DeltaW-1:0] slot_delta_x,
-    input logic signed [       DeltaW-1:0] slot_delta_z,
+    input logic signed [      SumW-1:0] slot_sum_x,
+    input logic signed [      SumW-1:0] slot_sum_z,
+    input logic signed [    DeltaW-1:0] slot_delta_x,
+    input logic signed [    DeltaW-1:0] slot_delta_z,
+    input logic signed [  FixFracW-1:0] slot_error_x,
+    input logic signed [  FixFracW-1:0] slot_error_z,
     input logic signed [     TimeW-1:0] slot_window,
     input logic        [SlotPhaseW-1:0] slot_phase,
 
@@ -58,8 +62,13 @@ module jbf_delay_lane
   localparam int unsigned FineRangeW = RangeW + 2;
   localparam int unsigned HalfRemainderW = RemainderW + 2;
   localparam int unsigned QuarterRemainderW = RemainderW + 3;
+  localparam int unsigned PairTurnW = SlotPhaseW - 2;
   localparam int unsigned TurnLowW = PhaseW;
-  localparam int unsigned TurnHighW = SlotPhaseW - 1 - TurnLowW;
+  localparam int unsigned TurnHighW = PairTurnW - 1 - TurnLowW;
+  localparam int unsigned DiffW = PointW + 1;
+  localparam int unsigned FracShift = FixFracW - CoordFracW;
+  localparam int unsigned KappaStage = 12;
+  localparam int unsigned KappaTurnW = PhaseW + KappaW + 1;
   localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
   localparam int unsigned FloorW = TimeW - SampleShift;
   localparam logic [ResidualW-1:0] SmallCorrection = ResidualW'(RangeStep * RangeStep);
@@ -71,6 +80,8 @@ module jbf_delay_lane
   // Element positions of this lane's channels
   logic signed [CoordW-1:0] element_x_q[LaneChannels];
   logic signed [CoordW-1:0] element_z_q[LaneChannels];
+  logic [CoordFracW-1:0] element_frac_x_q[LaneChannels];
+  logic [CoordFracW-1:0] element_frac_z_q[LaneChannels];
 
   // Pipeline control
   logic [LoopStages+3:0] valid_q;
@@ -81,6 +92,21 @@ module jbf_delay_lane
   logic [RemainderW-1:0] remainder_q0;
   logic signed [OffsetW-1:0] offset_x_q0;
   logic signed [OffsetW-1:0] offset_z_q0;
+  logic [CoordFracW-1:0] frac_x_q0;
+  logic [CoordFracW-1:0] frac_z_q0;
+
+  // Rounding correction of the pair, from stage 1 on
+  logic signed [DiffW-1:0] diff_x_q1;
+  logic signed [DiffW-1:0] diff_z_q1;
+  logic signed [PairErrorW-1:0] pair_error_x_q1;
+  logic signed [PairErrorW-1:0] pair_error_z_q1;
+  logic kappa_valid;
+  logic signed [KappaW-1:0] kappa;
+  logic signed [KappaW-1:0] kappa_q[KappaStage:LoopStages+1];
+  logic signed [KappaTurnW-1:0] kappa_turn;
+  logic signed [KappaTurnW-1:0] kappa_turn_q;
+  logic signed [TimeW-1:0] window_base_q;
+  logic [SlotPhaseW-1:0] phase_base_q;
 
   // Stage 1
   logic [RemainderW-1:0] remainder_q1;
@@ -124,13 +150,13 @@ module jbf_delay_lane
   logic [RangeW-1:0] range_out_q1;
   logic eighth_q;
   logic signed [TimeW-1:0] window_round_q;
-  logic [SlotPhaseW-2:0] turn_low_q;
+  logic [PairTurnW-2:0] turn_low_q;
   logic [TurnHighW-1:0] turn_high_q;
   logic [RangeW-1:0] range_out_q2;
   logic [RingIndexW-1:0] window_q;
   logic [TapCount-1:0] before_q;
   logic [FracW-1:0] fraction_q;
-  logic [SlotPhaseW-1:0] turn_q;
+  logic [PairTurnW-1:0] turn_q;
   logic [RangeW-1:0] range_out_q3;
   // The low bits of the phase sum only carry into the kept bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -149,7 +175,7 @@ module jbf_delay_lane
   logic [RemainderW-1:0] loop_remainder;
 
   // Take loads addressed to this lane
-  assign load_hit = load_valid && load_tag[ChannelW+:LaneW] == LaneW'(LaneIndex);
+  assign load_hit  = load_valid && load_tag[ChannelW+:LaneW] == LaneW'(LaneIndex);
   assign load_slot = {load_tag[ChannelW+LaneW+:BeamW], load_tag[ChannelW-1:0]};
 
   // Rotate the ring and write each updated pair back behind its old copy
@@ -176,6 +202,8 @@ module jbf_delay_lane
     if (element_valid && element_lane == LaneW'(LaneIndex)) begin
       element_x_q[element_channel] <= element_pos_x;
       element_z_q[element_channel] <= element_pos_z;
+      element_frac_x_q[element_channel] <= element_frac_x;
+      element_frac_z_q[element_channel] <= element_frac_z;
     end
   end
 
@@ -196,6 +224,45 @@ module jbf_delay_lane
       remainder_q0 <= ring_remainder_q[0];
       offset_x_q0 <= OffsetW'(slot_sum_x) - (OffsetW'(element_x_q[channel]) <<< 1);
       offset_z_q0 <= OffsetW'(slot_sum_z) - (OffsetW'(element_z_q[channel]) <<< 1);
+      frac_x_q0 <= element_frac_x_q[channel];
+      frac_z_q0 <= element_frac_z_q[channel];
+    end
+  end
+
+  // Stage 1: point less element, Pi - X = (Sigma + Delta - 2X) / 2, and the error of both
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      diff_x_q1 <= DiffW'((offset_x_q0 + OffsetW'(slot_delta_x)) >>> 1);
+      diff_z_q1 <= DiffW'((offset_z_q0 + OffsetW'(slot_delta_z)) >>> 1);
+      pair_error_x_q1 <= PairErrorW'(slot_error_x)
+          - signed'(PairErrorW'({frac_x_q0, FracShift'(0)}));
+      pair_error_z_q1 <= PairErrorW'(slot_error_z)
+          - signed'(PairErrorW'({frac_z_q0, FracShift'(0)}));
+    end
+  end
+
+  // Stages 2 to 11: projection of the error on the direction from the element
+  jbf_delay_nudge u_nudge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (valid_q[1]),
+      .in_diff_x (diff_x_q1),
+      .in_diff_z (diff_z_q1),
+      .in_error_x(pair_error_x_q1),
+      .in_error_z(pair_error_z_q1),
+      .out_valid (kappa_valid),
+      .out_nudge (kappa)
+  );
+
+  // Carry the correction to the window and phase stages
+  always_ff @(posedge clk) begin
+    if (kappa_valid) begin
+      kappa_q[KappaStage] <= kappa;
+    end
+    for (int k = KappaStage + 1; k <= LoopStages + 1; k++) begin
+      if (valid_q[k-1]) begin
+        kappa_q[k] <= kappa_q[k-1];
+      end
     end
   end
 
@@ -234,9 +301,9 @@ module jbf_delay_lane
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       change_q3 <= (ResidualW'(high_q2) << OffsetLowW) + ResidualW'(low_q2);
-      start_q3 <= ResidualW'(remainder_q2) + correction_q2;
-      base_q3 <= base_q2;
-      trial_q3 <= (ResidualW'(base_q2) << WindowBits) + (ResidualW'(1) << (2 * (WindowBits - 1)));
+      start_q3  <= ResidualW'(remainder_q2) + correction_q2;
+      base_q3   <= base_q2;
+      trial_q3  <= (ResidualW'(base_q2) << WindowBits) + (ResidualW'(1) << (2 * (WindowBits - 1)));
     end
   end
 
@@ -325,13 +392,20 @@ module jbf_delay_lane
     end
   end
 
+  // Stage 15 also adds the correction to the slot window
+  always_ff @(posedge clk) begin
+    if (valid_q[LoopStages-1]) begin
+      window_base_q <= slot_window + TimeW'(kappa_q[LoopStages-1]);
+    end
+  end
+
   // Add the range in 1/32 units, find the quarter-unit bit h' = E' > 2R + h
   assign half_trial = {2'b00, range_out_q0, half_q0};
   assign quarter = half_remainder_q0 > half_trial;
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages]) begin
-      window_sum_q <= slot_window + (TimeW'(range_out_q0) << TimeFracW);
+      window_sum_q <= window_base_q + (TimeW'(range_out_q0) << TimeFracW);
       half_q <= half_q0;
       quarter_q <= quarter;
       // 4E' - 4 (2R + h) - 1 when h' is set
@@ -347,38 +421,48 @@ module jbf_delay_lane
 
   // Add the half and quarter units to the window, multiply the phase term, find the eighth-unit bit
   assign fine_range = {range_out_q1, half_q, quarter_q};
-  assign turn_low = nco_step * fine_range[TurnLowW-1:0];
+  assign turn_low   = nco_step * fine_range[TurnLowW-1:0];
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+1]) begin
       window_round_q <= window_sum_q + TimeW'({half_q, quarter_q, 3'b000});
-      turn_low_q <= turn_low[SlotPhaseW-2:0];
+      turn_low_q <= turn_low[PairTurnW-2:0];
       turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * fine_range[FineRangeW-1:TurnLowW]);
       eighth_q <= quarter_remainder_q > QuarterRemainderW'(fine_range);
       range_out_q2 <= range_out_q1;
     end
   end
 
+  // Phase of the correction, 12 fraction bits
+  assign kappa_turn = signed'({1'b0, nco_step}) * kappa_q[LoopStages+1];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[LoopStages+1]) begin
+      kappa_turn_q <= kappa_turn;
+    end
+  end
+
   // Split the window position, sum the phase products. The eighth-unit bit adds
   // nco_step once, below the high product, so the sum stays one adder.
-  assign eighth_step = eighth_q ? nco_step : '0;
+  assign eighth_step  = eighth_q ? nco_step : '0;
 
   assign sample_floor = FloorW'(window_round_q >>> SampleShift);
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+2]) begin
-      window_q <= window_base + RingIndexW'(sample_floor);
+      window_q   <= window_base + RingIndexW'(sample_floor);
       fraction_q <= window_round_q[SampleShift-1:TimeFracW];
       for (int t = 0; t < TapCount; t++) begin
         before_q[t] <= sample_floor < FloorW'(1 - t);
       end
       turn_q <= {turn_low_q, 1'b0} + {turn_high_q, 1'b0, eighth_step};
       range_out_q3 <= range_out_q2;
+      phase_base_q <= slot_phase + SlotPhaseW'(kappa_turn_q);
     end
   end
 
   // Add the slot phase and register the results
-  assign phase_sum = slot_phase + turn_q;
+  assign phase_sum = phase_base_q + {turn_q, 2'b00};
 
   always_ff @(posedge clk) begin
     if (live_q[LoopStages+3]) begin

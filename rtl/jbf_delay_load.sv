@@ -7,16 +7,18 @@ module jbf_delay_load
     parameter int unsigned Lanes = NumLanes,
     parameter int unsigned Channels = LaneChannels
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        start,
-    input logic                                        stop,
-    input logic        [            2:0]               beam_count,
-    input logic        [NumElements-1:0][ElementW-1:0] channel_map,
-    input logic        [NumElements-1:0][  CoordW-1:0] element_x,
-    input logic        [NumElements-1:0][  CoordW-1:0] element_z,
-    input logic signed [     PointW-1:0]               origin_x   [NumBeams],
-    input logic signed [     PointW-1:0]               origin_z   [NumBeams],
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          start,
+    input logic                                          stop,
+    input logic        [            2:0]                 beam_count,
+    input logic        [NumElements-1:0][  ElementW-1:0] channel_map,
+    input logic        [NumElements-1:0][    CoordW-1:0] element_x,
+    input logic        [NumElements-1:0][    CoordW-1:0] element_z,
+    input logic        [NumElements-1:0][CoordFracW-1:0] element_x_frac,
+    input logic        [NumElements-1:0][CoordFracW-1:0] element_z_frac,
+    input logic signed [     PointW-1:0]                 origin_x      [NumBeams],
+    input logic signed [     PointW-1:0]                 origin_z      [NumBeams],
 
     // Shared multipliers
     output logic                       mult_valid,
@@ -27,11 +29,13 @@ module jbf_delay_load
     input  logic signed [ProductW-1:0] product_z,
 
     // Element positions for the lanes
-    output logic                       element_valid,
-    output logic        [   LaneW-1:0] element_lane,
-    output logic        [ChannelW-1:0] element_channel,
-    output logic signed [  CoordW-1:0] element_pos_x,
-    output logic signed [  CoordW-1:0] element_pos_z,
+    output logic                         element_valid,
+    output logic        [     LaneW-1:0] element_lane,
+    output logic        [  ChannelW-1:0] element_channel,
+    output logic signed [    CoordW-1:0] element_pos_x,
+    output logic signed [    CoordW-1:0] element_pos_z,
+    output logic        [CoordFracW-1:0] element_frac_x,
+    output logic        [CoordFracW-1:0] element_frac_z,
 
     // Square-root requests
     output logic                sqrt_valid,
@@ -62,6 +66,8 @@ module jbf_delay_load
   logic [PairTagW-1:0] tag_q2;
   logic signed [CoordW-1:0] x_q2;
   logic signed [CoordW-1:0] z_q2;
+  logic [CoordFracW-1:0] x_frac_q2;
+  logic [CoordFracW-1:0] z_frac_q2;
 
   logic valid_q3;
   logic [PairTagW-1:0] tag_q3;
@@ -132,8 +138,10 @@ module jbf_delay_load
     end
     if (valid_q1) begin
       tag_q2 <= tag_q1;
-      x_q2   <= element_x[element_q1];
-      z_q2   <= element_z[element_q1];
+      x_q2 <= element_x[element_q1];
+      z_q2 <= element_z[element_q1];
+      x_frac_q2 <= element_x_frac[element_q1];
+      z_frac_q2 <= element_z_frac[element_q1];
     end
   end
 
@@ -160,6 +168,8 @@ module jbf_delay_load
       element_channel <= tag_q2[ChannelW-1:0];
       element_pos_x <= x_q2;
       element_pos_z <= z_q2;
+      element_frac_x <= x_frac_q2;
+      element_frac_z <= z_frac_q2;
     end
   end
 

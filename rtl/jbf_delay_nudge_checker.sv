@@ -1,4 +1,4 @@
-// Point-rounding correction checker
+// Per-pair rounding correction checker
 
 `ifndef SYNTHESIS
 
@@ -11,36 +11,32 @@ module jbf_delay_nudge_checker
   import jbf_delay_pkg::*;
   import jbf_nudge_pkg::*;
 #(
-    parameter int unsigned NudgeW = 8,
-    parameter int unsigned Stages = 11
+    parameter int unsigned NudgeW = KappaW,
+    parameter int unsigned DiffW  = PointW + 1,
+    parameter int unsigned Stages = 10
 ) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             in_valid,
-    input logic        [         BeamW-1:0] in_beam,
-    input logic signed [        PointW-1:0] in_point_x,
-    input logic signed [        PointW-1:0] in_point_z,
-    input logic signed [        CoordW-1:0] in_center_x,
-    input logic signed [        CoordW-1:0] in_center_z,
+    input logic signed [         DiffW-1:0] in_diff_x,
+    input logic signed [         DiffW-1:0] in_diff_z,
     input logic        [        Stages-1:0] valid_q,
-    input logic        [  2*NudgeSpanW+1:0] square_q5,
+    input logic        [  2*NudgeSpanW+1:0] square_q4,
     input logic        [NudgeMantissaW+1:0] square_normal,
-    input logic signed [    NudgeUnitW+1:0] unit_x_q9,
-    input logic signed [    NudgeUnitW+1:0] unit_z_q9,
+    input logic signed [    NudgeUnitW+1:0] unit_x_q8,
+    input logic signed [    NudgeUnitW+1:0] unit_z_q8,
     input logic                             out_valid,
-    input logic        [         BeamW-1:0] out_beam,
     input logic signed [        NudgeW-1:0] out_nudge
 );
 
-  // 0.71 fine units in 1/32 unit, the largest |e| times the largest unit vector
-  localparam int NudgeLimit = 23;
+  // Twice the largest |delta| (2.03 fine units) in 1/32 unit, times the largest unit vector
+  localparam int NudgeLimit = 66;
 
   logic in_centre;
   logic [Stages-1:0] entry_valid_q;
   logic [Stages-1:0] entry_centre_q;
-  logic [BeamW-1:0] entry_beam_q[Stages];
 
-  assign in_centre = PointW'(in_center_x) == in_point_x && PointW'(in_center_z) == in_point_z;
+  assign in_centre = in_diff_x == '0 && in_diff_z == '0;
 
   // Keep what entered for as long as the pipeline takes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,20 +48,14 @@ module jbf_delay_nudge_checker
   end
 
   always_ff @(posedge clk) begin
-    entry_centre_q  <= {entry_centre_q[Stages-2:0], in_centre};
-    entry_beam_q[0] <= in_beam;
-    for (int k = 1; k < Stages; k++) begin
-      entry_beam_q[k] <= entry_beam_q[k-1];
-    end
+    entry_centre_q <= {entry_centre_q[Stages-2:0], in_centre};
   end
 
-  // Every result leaves a fixed number of cycles after its beam entered
+  // Every result leaves a fixed number of cycles after its pair entered
   a_nudge_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid == entry_valid_q[Stages-1]
-      && (!out_valid || out_beam == entry_beam_q[Stages-1]));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == entry_valid_q[Stages-1]);
 
-  // A point on the centre has no direction and no correction
+  // A point on the element has no direction and no correction
   a_centre_no_nudge :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && entry_centre_q[Stages-1] |-> out_nudge == '0);
@@ -73,15 +63,15 @@ module jbf_delay_nudge_checker
   // The normalized square addresses the table
   a_mantissa_in_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[4] && square_q5 != '0 |->
+      valid_q[3] && square_q4 != '0 |->
       square_normal >= (NudgeMantissaW + 2)'(1 << NudgeMantissaW));
 
   a_unit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[8] |-> unit_x_q9 <= signed'((NudgeUnitW + 2)'(NudgeUnitLimit))
-      && unit_x_q9 >= -signed'((NudgeUnitW + 2)'(NudgeUnitLimit))
-      && unit_z_q9 <= signed'((NudgeUnitW + 2)'(NudgeUnitLimit))
-      && unit_z_q9 >= -signed'((NudgeUnitW + 2)'(NudgeUnitLimit)));
+      valid_q[7] |-> unit_x_q8 <= signed'((NudgeUnitW + 2)'(NudgeUnitLimit))
+      && unit_x_q8 >= -signed'((NudgeUnitW + 2)'(NudgeUnitLimit))
+      && unit_z_q8 <= signed'((NudgeUnitW + 2)'(NudgeUnitLimit))
+      && unit_z_q8 >= -signed'((NudgeUnitW + 2)'(NudgeUnitLimit)));
 
   a_nudge_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,23 +84,20 @@ endmodule
 
 bind jbf_delay_nudge jbf_delay_nudge_checker #(
     .NudgeW(NudgeW),
+    .DiffW (DiffW),
     .Stages(Stages)
 ) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .in_valid     (in_valid),
-    .in_beam      (in_beam),
-    .in_point_x   (in_point_x),
-    .in_point_z   (in_point_z),
-    .in_center_x  (in_center_x),
-    .in_center_z  (in_center_z),
+    .in_diff_x    (in_diff_x),
+    .in_diff_z    (in_diff_z),
     .valid_q      (valid_q),
-    .square_q5    (square_q5),
+    .square_q4    (square_q4),
     .square_normal(square_normal),
-    .unit_x_q9    (unit_x_q9),
-    .unit_z_q9    (unit_z_q9),
+    .unit_x_q8    (unit_x_q8),
+    .unit_z_q8    (unit_z_q8),
     .out_valid    (out_valid),
-    .out_beam     (out_beam),
     .out_nudge    (out_nudge)
 );
 

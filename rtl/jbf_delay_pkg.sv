@@ -20,9 +20,13 @@ package jbf_delay_pkg;
   localparam int unsigned TimeFracW = 5;
   localparam int unsigned TimeW = 32;
 
-  // Rotation phase: 12 fraction bits at the beam, 10 in the slot phase
+  // Rotation phase with 12 fraction bits, at the beam and in the slot phase
   localparam int unsigned PhaseFracW = 12;
-  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + 10;
+  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + PhaseFracW;
+
+  // Per-pair rounding correction: point less element error in Q14, result in 1/32 unit
+  localparam int unsigned PairErrorW = FixFracW + 2;
+  localparam int unsigned KappaW = 8;
 
   // Transmit square roots
   localparam int unsigned TxOperandW = 52;

@@ -27,7 +27,6 @@ module jbf_delay_turn
 
   localparam int unsigned TurnW = PhaseW + PhaseFracW;
   localparam int unsigned TurnHighW = TurnW - PhaseW;
-  localparam int unsigned TurnDropW = TurnW - SlotPhaseW;
   localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
 
   logic [SlotPhaseW-1:0] lane_phase_q[NumBeams];
@@ -53,7 +52,7 @@ module jbf_delay_turn
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 2) / 2^12, less 2 bits
+  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 2) / 2^12
   always_ff @(posedge clk) begin
     if (delay_valid_q) begin
       turn_beam_q[0] <= delay_beam_q;
@@ -70,7 +69,7 @@ module jbf_delay_turn
     end
     if (turn_valid_q[2]) begin
       phase_beam <= turn_beam_q[2];
-      lane_phase_q[turn_beam_q[2]] <= turn_total[TurnW-1:TurnDropW];
+      lane_phase_q[turn_beam_q[2]] <= SlotPhaseW'(turn_total);
     end
   end
 

@@ -92,6 +92,10 @@ module jbf_regs_scan
   logic [NumElements-1:0][CoordW-1:0] active_element_x_q;
   logic [NumElements-1:0][CoordW-1:0] shadow_element_z_q;
   logic [NumElements-1:0][CoordW-1:0] active_element_z_q;
+  logic [NumElements-1:0][CoordFracW-1:0] shadow_element_x_frac_q;
+  logic [NumElements-1:0][CoordFracW-1:0] active_element_x_frac_q;
+  logic [NumElements-1:0][CoordFracW-1:0] shadow_element_z_frac_q;
+  logic [NumElements-1:0][CoordFracW-1:0] active_element_z_frac_q;
   scan_entry_t [ScanEntries-1:0] shadow_scan_q;
   scan_entry_t [ScanEntries-1:0] active_scan_q;
 
@@ -153,8 +157,10 @@ module jbf_regs_scan
       scan_read_word[16+:GainW] = shadow_gain_trim_q[{scan_word[5:0], 1'b1}];
     end else if (select_element_x) begin
       scan_read_word[CoordW-1:0] = shadow_element_x_q[element];
+      scan_read_word[CoordFracLsb+:CoordFracW] = shadow_element_x_frac_q[element];
     end else if (select_element_z) begin
       scan_read_word[CoordW-1:0] = shadow_element_z_q[element];
+      scan_read_word[CoordFracLsb+:CoordFracW] = shadow_element_z_frac_q[element];
     end else if (select_scan_table) begin
       if (scan_word[0]) begin
         scan_read_word = shadow_scan_q[scan][2*ScanWordW-1:ScanWordW];
@@ -248,16 +254,20 @@ module jbf_regs_scan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_element_x_q <= '0;
+      shadow_element_x_frac_q <= '0;
     end else if (scan_write && select_element_x) begin
       shadow_element_x_q[scan_word[ElementW-1:0]] <= write_word[CoordW-1:0];
+      shadow_element_x_frac_q[scan_word[ElementW-1:0]] <= write_word[CoordFracLsb+:CoordFracW];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_element_z_q <= '0;
+      shadow_element_z_frac_q <= '0;
     end else if (scan_write && select_element_z) begin
       shadow_element_z_q[scan_word[ElementW-1:0]] <= write_word[CoordW-1:0];
+      shadow_element_z_frac_q[scan_word[ElementW-1:0]] <= write_word[CoordFracLsb+:CoordFracW];
     end
   end
 
@@ -316,16 +326,20 @@ module jbf_regs_scan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_element_x_q <= '0;
+      active_element_x_frac_q <= '0;
     end else if (seq_regs_swap_apply_q) begin
       active_element_x_q <= shadow_element_x_q;
+      active_element_x_frac_q <= shadow_element_x_frac_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_element_z_q <= '0;
+      active_element_z_frac_q <= '0;
     end else if (seq_regs_swap_apply_q) begin
       active_element_z_q <= shadow_element_z_q;
+      active_element_z_frac_q <= shadow_element_z_frac_q;
     end
   end
 
@@ -337,6 +351,8 @@ module jbf_regs_scan
     regs_all_cfg_q.curve_radius = active_scalar_q.curve_radius;
     regs_all_cfg_q.element_x = active_element_x_q;
     regs_all_cfg_q.element_z = active_element_z_q;
+    regs_all_cfg_q.element_x_frac = active_element_x_frac_q;
+    regs_all_cfg_q.element_z_frac = active_element_z_frac_q;
     regs_all_cfg_q.channel_map = active_channel_map_q;
     regs_all_cfg_q.dead_mask = active_dead_mask_q;
     regs_all_cfg_q.nco_step = active_scalar_q.nco_step;

@@ -11,17 +11,19 @@ module tb_delay
     input logic two_lane,
 
     // Scan registers
-    input logic [            1:0]               array_type,
-    input logic [   ElementW-1:0]               element_last,
-    input logic [     CurveW-1:0]               curve_radius,
-    input logic [NumElements-1:0][  CoordW-1:0] element_x,
-    input logic [NumElements-1:0][  CoordW-1:0] element_z,
-    input logic [NumElements-1:0][ElementW-1:0] channel_map,
-    input logic [     PhaseW-1:0]               nco_step,
-    input logic [       LagW-1:0]               read_lag,
-    input logic [     DelayW-1:0]               sys_offset,
-    input logic [            1:0]               decim_log2,
-    input logic [            7:0]               fnumber,
+    input logic [            1:0]                 array_type,
+    input logic [   ElementW-1:0]                 element_last,
+    input logic [     CurveW-1:0]                 curve_radius,
+    input logic [NumElements-1:0][    CoordW-1:0] element_x,
+    input logic [NumElements-1:0][    CoordW-1:0] element_z,
+    input logic [NumElements-1:0][CoordFracW-1:0] element_x_frac,
+    input logic [NumElements-1:0][CoordFracW-1:0] element_z_frac,
+    input logic [NumElements-1:0][  ElementW-1:0] channel_map,
+    input logic [     PhaseW-1:0]                 nco_step,
+    input logic [       LagW-1:0]                 read_lag,
+    input logic [     DelayW-1:0]                 sys_offset,
+    input logic [            1:0]                 decim_log2,
+    input logic [            7:0]                 fnumber,
 
     // Schedule and line
     input logic [RoundCycleW-1:0] sched_cycle,
@@ -105,6 +107,8 @@ module tb_delay
     cfg.curve_radius = curve_radius;
     cfg.element_x = element_x;
     cfg.element_z = element_z;
+    cfg.element_x_frac = element_x_frac;
+    cfg.element_z_frac = element_z_frac;
     cfg.channel_map = channel_map;
     cfg.nco_step = nco_step;
     cfg.read_lag = read_lag;
