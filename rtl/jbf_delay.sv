@@ -34,6 +34,7 @@ module jbf_delay
 );
 
   localparam int unsigned PairLatency = 21;
+  localparam int unsigned ErrorStage = 8;
   localparam int unsigned WindowStage = 14;
   localparam int unsigned PhaseStage = 17;
   localparam int unsigned SampleIndexW = 16;
@@ -521,6 +522,8 @@ module jbf_delay
       .slot_enter         (slot_enter),
       .slot_enter_beam    (afe_all_sched_q.cycle[RoundCycleW-1-:BeamW]),
       .slot_rotate        (rotate_q),
+      .slot_error_valid   (kind_q[ErrorStage] != PairIdle),
+      .slot_error_beam    (meta_q[ErrorStage].beam),
       .slot_window_valid  (kind_q[WindowStage] != PairIdle),
       .slot_window_beam   (meta_q[WindowStage].beam),
       .slot_window_residue(meta_q[WindowStage].channel[1:0]),

@@ -65,6 +65,8 @@ module jbf_delay_beam
     input logic             slot_enter,
     input logic [BeamW-1:0] slot_enter_beam,
     input logic             slot_rotate,
+    input logic             slot_error_valid,
+    input logic [BeamW-1:0] slot_error_beam,
     input logic             slot_window_valid,
     input logic [BeamW-1:0] slot_window_beam,
     input logic [      1:0] slot_window_residue,
@@ -602,8 +604,10 @@ module jbf_delay_beam
     if (slot_rotate) begin
       slot_delta_x <= lane_delta_x_q[slot_beam_q];
       slot_delta_z <= lane_delta_z_q[slot_beam_q];
-      slot_error_x <= lane_error_x_q[slot_beam_q];
-      slot_error_z <= lane_error_z_q[slot_beam_q];
+    end
+    if (slot_error_valid) begin
+      slot_error_x <= lane_error_x_q[slot_error_beam];
+      slot_error_z <= lane_error_z_q[slot_error_beam];
     end
     if (slot_window_valid) begin
       slot_window <= lane_delay_q[slot_window_beam] + residue_offset(slot_window_residue);

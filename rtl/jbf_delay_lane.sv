@@ -67,6 +67,7 @@ module jbf_delay_lane
   localparam int unsigned TurnHighW = PairTurnW - 1 - TurnLowW;
   localparam int unsigned DiffW = PointW + 1;
   localparam int unsigned FracShift = FixFracW - CoordFracW;
+  localparam int unsigned ErrorStage = 8;
   localparam int unsigned KappaStage = 12;
   localparam int unsigned KappaTurnW = PhaseW + KappaW + 1;
   localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
@@ -92,14 +93,14 @@ module jbf_delay_lane
   logic [RemainderW-1:0] remainder_q0;
   logic signed [OffsetW-1:0] offset_x_q0;
   logic signed [OffsetW-1:0] offset_z_q0;
-  logic [CoordFracW-1:0] frac_x_q0;
-  logic [CoordFracW-1:0] frac_z_q0;
 
   // Rounding correction of the pair, from stage 1 on
+  logic [CoordFracW-1:0] frac_x_q[ErrorStage+1];
+  logic [CoordFracW-1:0] frac_z_q[ErrorStage+1];
   logic signed [DiffW-1:0] diff_x_q1;
   logic signed [DiffW-1:0] diff_z_q1;
-  logic signed [PairErrorW-1:0] pair_error_x_q1;
-  logic signed [PairErrorW-1:0] pair_error_z_q1;
+  logic signed [PairErrorW-1:0] pair_error_x_q;
+  logic signed [PairErrorW-1:0] pair_error_z_q;
   logic kappa_valid;
   logic signed [KappaW-1:0] kappa;
   logic signed [KappaW-1:0] kappa_q[KappaStage:LoopStages+1];
@@ -224,20 +225,32 @@ module jbf_delay_lane
       remainder_q0 <= ring_remainder_q[0];
       offset_x_q0 <= OffsetW'(slot_sum_x) - (OffsetW'(element_x_q[channel]) <<< 1);
       offset_z_q0 <= OffsetW'(slot_sum_z) - (OffsetW'(element_z_q[channel]) <<< 1);
-      frac_x_q0 <= element_frac_x_q[channel];
-      frac_z_q0 <= element_frac_z_q[channel];
+      frac_x_q[0] <= element_frac_x_q[channel];
+      frac_z_q[0] <= element_frac_z_q[channel];
     end
   end
 
-  // Stage 1: point less element, Pi - X = (Sigma + Delta - 2X) / 2, and the error of both
+  // Stage 1: point less element, Pi - X = (Sigma + Delta - 2X) / 2
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       diff_x_q1 <= DiffW'((offset_x_q0 + OffsetW'(slot_delta_x)) >>> 1);
       diff_z_q1 <= DiffW'((offset_z_q0 + OffsetW'(slot_delta_z)) >>> 1);
-      pair_error_x_q1 <= PairErrorW'(slot_error_x)
-          - signed'(PairErrorW'({frac_x_q0, FracShift'(0)}));
-      pair_error_z_q1 <= PairErrorW'(slot_error_z)
-          - signed'(PairErrorW'({frac_z_q0, FracShift'(0)}));
+    end
+  end
+
+  // Carry the element fractions to stage 9, where the slot error joins them
+  always_ff @(posedge clk) begin
+    for (int k = 1; k <= ErrorStage; k++) begin
+      if (valid_q[k-1]) begin
+        frac_x_q[k] <= frac_x_q[k-1];
+        frac_z_q[k] <= frac_z_q[k-1];
+      end
+    end
+    if (valid_q[ErrorStage]) begin
+      pair_error_x_q <= PairErrorW'(slot_error_x)
+          - signed'(PairErrorW'({frac_x_q[ErrorStage], FracShift'(0)}));
+      pair_error_z_q <= PairErrorW'(slot_error_z)
+          - signed'(PairErrorW'({frac_z_q[ErrorStage], FracShift'(0)}));
     end
   end
 
@@ -248,8 +261,8 @@ module jbf_delay_lane
       .in_valid  (valid_q[1]),
       .in_diff_x (diff_x_q1),
       .in_diff_z (diff_z_q1),
-      .in_error_x(pair_error_x_q1),
-      .in_error_z(pair_error_z_q1),
+      .in_error_x(pair_error_x_q),
+      .in_error_z(pair_error_z_q),
       .out_valid (kappa_valid),
       .out_nudge (kappa)
   );

@@ -12,10 +12,12 @@ module jbf_delay_nudge
     input logic clk,
     input logic rst_n,
 
-    // One pair per cycle: its rounded point less the element, and the error of both in Q14
-    input logic                     in_valid,
-    input logic signed [ DiffW-1:0] in_diff_x,
-    input logic signed [ DiffW-1:0] in_diff_z,
+    // One pair per cycle: its rounded point less the element
+    input logic                    in_valid,
+    input logic signed [DiffW-1:0] in_diff_x,
+    input logic signed [DiffW-1:0] in_diff_z,
+
+    // Error of the point and element in Q14, in the cycle of stage 9 of the same pair
     input logic signed [ErrorW-1:0] in_error_x,
     input logic signed [ErrorW-1:0] in_error_z,
 
@@ -25,7 +27,6 @@ module jbf_delay_nudge
 );
 
   localparam int unsigned Stages = 10;
-  localparam int unsigned ProjectStage = 9;
   localparam int unsigned ShiftW = $clog2(DiffW);
   localparam int unsigned SpanW = NudgeSpanW + 1;
   localparam int unsigned SquareW = 2 * NudgeSpanW + 2;
@@ -40,8 +41,6 @@ module jbf_delay_nudge
   localparam int unsigned NudgeShift = FixFracW + NudgeUnitW - TimeFracW;
 
   logic [Stages-1:0] valid_q;
-  logic signed [ErrorW-1:0] error_x_q[ProjectStage-1];
-  logic signed [ErrorW-1:0] error_z_q[ProjectStage-1];
 
   // Direction from the element, scaled to 12 bits
   logic signed [DiffW-1:0] diff_x_q1;
@@ -99,25 +98,11 @@ module jbf_delay_nudge
     end
   endfunction
 
-  // Pass the error along
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], in_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      error_x_q[0] <= in_error_x;
-      error_z_q[0] <= in_error_z;
-    end
-    for (int k = 1; k < ProjectStage - 1; k++) begin
-      if (valid_q[k-1]) begin
-        error_x_q[k] <= error_x_q[k-1];
-        error_z_q[k] <= error_z_q[k-1];
-      end
     end
   end
 
@@ -216,8 +201,8 @@ module jbf_delay_nudge
   end
 
   // Stage 9: project the error on the unit vector
-  assign project_x = error_x_q[ProjectStage-2] * unit_x_q8;
-  assign project_z = error_z_q[ProjectStage-2] * unit_z_q8;
+  assign project_x = in_error_x * unit_x_q8;
+  assign project_z = in_error_z * unit_z_q8;
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
