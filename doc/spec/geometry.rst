@@ -370,7 +370,7 @@ rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
 ``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
 
 The correction leaves the range short of the exact distance by at most
-\|delta\|^2 / (2R) plus the rounding of u and kappa, which is below 0.02 fine
+\|delta\|^2 / (2R) plus the rounding of u and kappa, which is below 0.025 fine
 unit from a range of 1 mm. It replaces the rounding of both the point and the
 element, so no part of either is left common to the channels of a beam.
 
@@ -692,7 +692,7 @@ below. The requirement is 1/16 RF sample (8 fine units).
    * - Range root to a quarter unit (an eighth for the phase), centred
      - 0.125
    * - Point and element rounded to whole units for the range, less the
-       projection kappa (0.02 from a range of 1 mm)
+       projection kappa (0.025 from a range of 1 mm)
      - 4.1
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
