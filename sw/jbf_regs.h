@@ -250,7 +250,7 @@
 #define JBF_ELEMENT_POS_SHIFT          0
 #define JBF_ELEMENT_POS_MASK           0x001FFFFFu
 #define JBF_ELEMENT_FRAC_SHIFT         24
-#define JBF_ELEMENT_FRAC_MASK          0x0F000000u
+#define JBF_ELEMENT_FRAC_MASK          0x3F000000u
 
 /* Scan table word 0 */
 #define JBF_SCAN_BEAMS_M1_SHIFT        0

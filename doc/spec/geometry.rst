@@ -307,9 +307,9 @@ Receive range
 ~~~~~~~~~~~~~
 
 The element of lane l, channel c is e = ``channel_map[16l + c]``. Its position
-is (x_e + f_x / 16, z_e + f_z / 16), with (x_e, z_e) the whole fine units
+is (x_e + f_x / 64, z_e + f_z / 64), with (x_e, z_e) the whole fine units
 (``ELEMENT_X[e]`` and ``ELEMENT_Z[e]`` bits 20:0) and (f_x, f_z) the fractions
-in 1/16 fine unit (bits 27:24, unsigned). The range is taken between the
+in 1/64 fine unit (bits 29:24, unsigned). The range is taken between the
 rounded point and the whole-unit position,
 
   R = isqrt((Pi_x - x_e)^2 + (Pi_z - z_e)^2)
@@ -344,15 +344,17 @@ Rounding correction
 
 The range R is measured from the whole-unit element position to the rounded
 point Pi. The exact point lies at Pi + e / 2^14, with e = P - 2^14 Pi (Q14,
-each coordinate in -2^13 to 2^13 - 1), and the element at (x_e, z_e) + f / 16.
+each coordinate in -2^13 to 2^13 - 1), and the element at (x_e, z_e) + f / 64.
 The distance vector of the pair therefore differs from d = Pi - (x_e, z_e) by
 
-  delta = e - 2^10 f (Q14, each coordinate in -23552 to 8191)
+  delta = e - 2^8 f (Q14, each coordinate in -24320 to 8191)
 
 which changes the range, to first order, by the projection of delta on the
 direction of d. This projection is different for every element, so the unit
-forms it per pair as kappa, in 1/32 fine unit. With dx = Pi_x - x_e and dz =
-Pi_z - z_e, kappa = 0 if dx = dz = 0, and otherwise:
+forms it per pair as kappa, in 1/256 fine unit. The same steps give the
+reciprocal of the length of d, which the unit also uses for the fraction of
+the root. With dx = Pi_x - x_e and dz = Pi_z - z_e, kappa = 0 if dx = dz =
+0, and otherwise:
 
 1. w is the bit length of \|dx\| OR \|dz\| (1 to 22), h = max(w - 11, 0),
    a_x = dx >> h and a_z = dz >> h.
@@ -362,40 +364,39 @@ Pi_z - z_e, kappa = 0 if dx = dz = 0, and otherwise:
 4. u_x = (a_x x g + 2^(k+4)) >> (k + 5) and u_z = (a_z x g + 2^(k+4)) >>
    (k + 5). This is the unit vector from the element to Pi in Q10, and
    \|u_x\| and \|u_z\| never exceed 1029.
-5. kappa = (delta_x x u_x + delta_z x u_z + 2^18) >> 19, which lies in -66 to
-   66.
+5. kappa = (delta_x x u_x + delta_z x u_z + 2^15) >> 16, which lies in -540
+   to 540.
 
 The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
 rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
 ``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
 
-The correction leaves the range short of the exact distance by at most
-\|delta\|^2 / (2R) plus the rounding of u and kappa, which is below 0.025 fine
-unit from a range of 1 mm. It replaces the rounding of both the point and the
-element, so no part of either is left common to the channels of a beam.
+The correction leaves the range within \|delta\|^2 / (2R) plus the rounding
+of u and kappa of the exact distance, which is below 0.015 fine unit from a
+range of 1 mm. It replaces the rounding of both the point and the element, so
+no part of either is left common to the channels of a beam.
 
 Window position and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The floor root R is short of the true range by up to one fine unit, half a
-unit on average. The remainder gives the next three bits of the root by three
-more restoring steps:
+The floor root R is short of the true range by up to one fine unit. The
+missing fraction is close to E / (2 sqrt(Q)), and g / 2^(15 + k + h) from
+steps 1 to 3 above is the reciprocal of sqrt(Q) to about 0.4%. The unit takes
+the fraction in 1/256 fine unit as
 
-* h = 1 if E > R, else 0, and E' = 4E - h (4R + 1)
-* h' = 1 if E' > 2R + h, else 0, and E'' = 4E' - h' (4 (2R + h) + 1)
-* h'' = 1 if E'' > 4R + 2h + h', else 0
+  F = min((E x floor(g / 32)) >> (3 + k + h), 255)
 
-so that 8R + 4h + 2h' + h'' = floor(8 sqrt(Q)). The delay of the pair is
-formed in 1/32 fine unit, to a quarter unit of range for the window position
-and to an eighth for the phase:
+with F = 0 if dx = dz = 0. E x floor(g / 32) is below 2^32. F / 256 lies
+within 0.021 fine unit of sqrt(Q) - R from a range of 30 fine units and within
+0.009 from a range of 1,000, with a mean of about -0.002 fine unit. The delay of the pair, with the correction
+kappa, is formed in 1/256 fine unit for the phase and rounded to 1/32 fine
+unit for the window position:
 
-  tau_w = Cb + 32R + 16h + 8h' + 4 + kappa
+  tau256 = 8 Cb + 256R + F + kappa
 
-  tau32 = Cb + 32R + 16h + 8h' + 4h'' + 2 + kappa
+  tau_w = Cb + 32R + ((F + kappa + 4) >> 3)
 
-Each centres the root in its last unit, so the root term has a mean error of
-zero and is within 1/8 (window) or 1/16 (phase) fine unit of sqrt(Q) either
-way. For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
+For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -418,8 +419,8 @@ way. For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
    * - ``tap_before_start[t]``
      - k_f - 1 + t < 0, for t = 0 to 3
    * - ``phase``
-     - ((nco_phase x 2^12 + ``nco_step`` x (tau32 - 16384 n) + 2^11) >> 12)
-       mod 2^16
+     - ((nco_phase x 2^15 + ``nco_step`` x (tau256 - 131072 n) + 2^14) >>
+       15) mod 2^16
    * - ``range``
      - R
 
@@ -429,8 +430,8 @@ the delay in fine units, and a baseband sample is 512 fine units, so
 Z mod 32 = 16 round up, which adds a mean of at most 1/64 fine unit to the
 window position and nothing to the phase. The phase is the NCO phase of the
 geometric residual tau - 512 n, the delay less the time of the output sample,
-at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only tau32
-- 16384 n modulo 2^28 affects it.
+at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only
+tau256 - 131072 n modulo 2^31 affects it.
 
 Read lag and line timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -689,22 +690,24 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - Bound, fine units
    * - Window position rounded to whole fine units
      - 0.5
-   * - Range root to a quarter unit (an eighth for the phase), centred
-     - 0.125
+   * - Root fraction F, and the window position to 1/32 unit
+     - 0.04
    * - Point and element rounded to whole units for the range, less the
-       projection kappa (0.025 from a range of 1 mm)
-     - 4.1
+       projection kappa (0.015 from a range of 1 mm)
+     - 4.2
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
 
-The third term reaches 4.1 (twice the largest \|delta\|) only where the point
-lies on the element. Every term except the sine and cosine error has a mean of
-zero, so the delay carries no bias that is common to the channels of a beam.
-The element fractions resolve the programmed position to 1/16 fine unit, which
-you should round the true element positions to. The phase is formed
-from tau32, so it carries the last four terms with 0.0625 for the second.
+The third term reaches 4.2 (twice the largest \|delta\|) only where the point
+lies on the element, and the second exceeds 0.04 only at ranges below 30 fine
+units. Apart from the sine and cosine error and the mean of -0.002 fine unit
+of F, every term has a mean of zero, so the delay carries no bias that is
+common to the channels of a beam. The element fractions resolve the programmed
+position to 1/64 fine unit, which you should round the true element positions
+to. The phase is formed from tau256, so it carries the last four terms with
+0.021 for the second.
 
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry. From 5 mm it measures the following.

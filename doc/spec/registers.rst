@@ -226,18 +226,18 @@ otherwise.
    * - 0x0400 + 4e
      - ``ELEMENT_X[e]``
      - 0
-     - [20:0] lateral position of element e, fine units. [27:24] fraction
-       of the position in 1/16 fine unit, unsigned, added to [20:0]
+     - [20:0] lateral position of element e, fine units. [29:24] fraction
+       of the position in 1/64 fine unit, unsigned, added to [20:0]
    * - 0x0600 + 4e
      - ``ELEMENT_Z[e]``
      - 0
-     - [20:0] axial position of element e, fine units. [27:24] fraction of
-       the position in 1/16 fine unit, unsigned, added to [20:0]
+     - [20:0] axial position of element e, fine units. [29:24] fraction of
+       the position in 1/64 fine unit, unsigned, added to [20:0]
 
-Element e lies at ``ELEMENT_X[e]`` [20:0] + [27:24] / 16 fine units, and
+Element e lies at ``ELEMENT_X[e]`` [20:0] + [29:24] / 64 fine units, and
 likewise in z. Only the receive focusing reads the fractions (see Geometry,
 Rounding correction). The transmit delays, the apodization and the read-lag
-bound use the whole units in [20:0], and software that leaves [27:24] at zero
+bound use the whole units in [20:0], and software that leaves [29:24] at zero
 gets whole-unit positions everywhere.
 
 Scan table
