@@ -35,7 +35,7 @@ module jbf_delay
 
   localparam int unsigned PairLatency = 21;
   localparam int unsigned ErrorStage = 8;
-  localparam int unsigned WindowStage = 14;
+  localparam int unsigned WindowStage = 15;
   localparam int unsigned PhaseStage = 17;
   localparam int unsigned SampleIndexW = 16;
   localparam int unsigned SinceW = 8;

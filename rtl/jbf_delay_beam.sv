@@ -100,8 +100,6 @@ module jbf_delay_beam
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
-  localparam int unsigned WindowCentre = 1 << (TimeFracW - 3);
-  localparam int unsigned PhaseCentre = 1 << (TimeFracW - 4);
   localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
 
   // Per-beam state
@@ -241,9 +239,9 @@ module jbf_delay_beam
   logic [BeamW-1:0] slot_beam_q;
 
 
-  // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 20 - 4096 (c mod 4)
+  // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 16 - 4096 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
-    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + WindowCentre + HalfTime)
+    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + HalfTime)
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
@@ -330,7 +328,7 @@ module jbf_delay_beam
       step_int_x_q1 <= step_int_x_q0;
       step_int_z_q1 <= step_int_z_q0;
       gain_int_q1 <= gain_int_q0;
-      sample_term_q[beam_q0] <= TimeW'(PhaseCentre) - (TimeW'(sample_q0) << SampleTimeShift);
+      sample_term_q[beam_q0] <= -(TimeW'(sample_q0) << SampleTimeShift);
     end
   end
 

@@ -59,17 +59,20 @@ module jbf_delay_lane
   localparam int unsigned LowProductW = DeltaW + OffsetLowW + 1;
   localparam int unsigned HighProductW = DeltaW + OffsetHighW;
   localparam int unsigned SmallRangeW = 9;
-  localparam int unsigned FineRangeW = RangeW + 2;
-  localparam int unsigned HalfRemainderW = RemainderW + 2;
-  localparam int unsigned QuarterRemainderW = RemainderW + 3;
-  localparam int unsigned PairTurnW = SlotPhaseW - 2;
-  localparam int unsigned TurnLowW = PhaseW;
-  localparam int unsigned TurnHighW = PairTurnW - 1 - TurnLowW;
   localparam int unsigned DiffW = PointW + 1;
   localparam int unsigned FracShift = FixFracW - CoordFracW;
   localparam int unsigned ErrorStage = 8;
   localparam int unsigned KappaStage = 12;
-  localparam int unsigned KappaTurnW = PhaseW + KappaW + 1;
+  localparam int unsigned GainStage = LoopStages - 1;
+  localparam int unsigned FineStage = LoopStages;
+  localparam int unsigned FineW = KappaW + 1;
+  localparam int unsigned RootProductW = RemainderW + RootGainW;
+  localparam int unsigned RootFracMax = (1 << PairFracW) - 1;
+  localparam int unsigned WindowRound = 1 << (PairFracW - TimeFracW - 1);
+  localparam int unsigned TurnLowW = PhaseW;
+  localparam int unsigned RangeTurnW = SlotPhaseW - PairFracW;
+  localparam int unsigned TurnHighW = RangeTurnW - TurnLowW;
+  localparam int unsigned FineTurnW = PhaseW + FineW + 1;
   localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
   localparam int unsigned FloorW = TimeW - SampleShift;
   localparam logic [ResidualW-1:0] SmallCorrection = ResidualW'(RangeStep * RangeStep);
@@ -103,11 +106,12 @@ module jbf_delay_lane
   logic signed [PairErrorW-1:0] pair_error_z_q;
   logic kappa_valid;
   logic signed [KappaW-1:0] kappa;
-  logic signed [KappaW-1:0] kappa_q[KappaStage:LoopStages+1];
-  logic signed [KappaTurnW-1:0] kappa_turn;
-  logic signed [KappaTurnW-1:0] kappa_turn_q;
-  logic signed [TimeW-1:0] window_base_q;
-  logic [SlotPhaseW-1:0] phase_base_q;
+  logic [RootGainW-1:0] root_gain;
+  logic [RootShiftW-1:0] root_shift;
+  logic signed [KappaW-1:0] kappa_q[KappaStage:FineStage];
+  logic signed [KappaW-1:0] kappa_round_q[KappaStage:FineStage];
+  logic [RootGainW-1:0] root_gain_q[KappaStage:GainStage];
+  logic [RootShiftW-1:0] root_shift_q[KappaStage:FineStage];
 
   // Stage 1
   logic [RemainderW-1:0] remainder_q1;
@@ -138,36 +142,35 @@ module jbf_delay_lane
   logic [RangeW-1:0] search_root_q;
   logic [ResidualW-1:0] search_trial_q;
 
-  // Half-unit bit of the root
+  // Root fraction and range turn
   logic [RangeW-1:0] range_out_q0;
-  logic half_q0;
-  logic [HalfRemainderW-1:0] half_remainder_q0;
+  logic [RootProductW-1:0] root_product_q;
+  logic [RangeTurnW-1:0] turn_low_q;
+  logic [TurnHighW-1:0] turn_high_q;
 
   // Window position and phase
   logic signed [TimeW-1:0] window_sum_q;
-  logic half_q;
-  logic quarter_q;
-  logic [QuarterRemainderW-1:0] quarter_remainder_q;
+  logic [RangeTurnW-1:0] range_turn_q1;
+  logic signed [FineW-1:0] fine_q;
+  logic signed [FineW-1:0] fine_round_q;
   logic [RangeW-1:0] range_out_q1;
-  logic eighth_q;
   logic signed [TimeW-1:0] window_round_q;
-  logic [PairTurnW-2:0] turn_low_q;
-  logic [TurnHighW-1:0] turn_high_q;
+  logic [RangeTurnW-1:0] range_turn_q2;
+  logic signed [FineTurnW-1:0] fine_turn_q;
   logic [RangeW-1:0] range_out_q2;
   logic [RingIndexW-1:0] window_q;
   logic [TapCount-1:0] before_q;
   logic [FracW-1:0] fraction_q;
-  logic [PairTurnW-1:0] turn_q;
+  logic [SlotPhaseW-1:0] phase_base_q;
+  logic signed [FineTurnW-1:0] fine_turn_q3;
   logic [RangeW-1:0] range_out_q3;
   // The low bits of the phase sum only carry into the kept bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SlotPhaseW-1:0] phase_sum;
+  logic [RootProductW-1:0] root_scaled;
   logic [2*PhaseW-1:0] turn_low;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FineRangeW-1:0] fine_range;
-  logic [HalfRemainderW-1:0] half_trial;
-  logic quarter;
-  logic [PhaseW-1:0] eighth_step;
+  logic [PairFracW-1:0] root_frac;
   logic signed [FloorW-1:0] sample_floor;
 
   logic load_hit;
@@ -264,17 +267,29 @@ module jbf_delay_lane
       .in_error_x(pair_error_x_q),
       .in_error_z(pair_error_z_q),
       .out_valid (kappa_valid),
-      .out_nudge (kappa)
+      .out_nudge (kappa),
+      .out_gain  (root_gain),
+      .out_shift (root_shift)
   );
 
-  // Carry the correction to the window and phase stages
+  // Carry the correction and the reciprocal length to the fraction stages
   always_ff @(posedge clk) begin
     if (kappa_valid) begin
       kappa_q[KappaStage] <= kappa;
+      kappa_round_q[KappaStage] <= kappa + KappaW'(WindowRound);
+      root_gain_q[KappaStage] <= root_gain;
+      root_shift_q[KappaStage] <= root_shift;
     end
-    for (int k = KappaStage + 1; k <= LoopStages + 1; k++) begin
+    for (int k = KappaStage + 1; k <= FineStage; k++) begin
       if (valid_q[k-1]) begin
         kappa_q[k] <= kappa_q[k-1];
+        kappa_round_q[k] <= kappa_round_q[k-1];
+        root_shift_q[k] <= root_shift_q[k-1];
+      end
+    end
+    for (int k = KappaStage + 1; k <= GainStage; k++) begin
+      if (valid_q[k-1]) begin
+        root_gain_q[k] <= root_gain_q[k-1];
       end
     end
   end
@@ -389,76 +404,44 @@ module jbf_delay_lane
   assign loop_range = g_search[WindowBits-1].root_q;
   assign loop_remainder = g_search[WindowBits-1].residual_q;
 
-  // Stage 15: half-unit bit of the root, h = E > R, and the remainder of 2R + h against 4Q
+  assign turn_low = nco_step * loop_range[TurnLowW-1:0];
+
+  // Stage 15: remainder times the reciprocal length, partial products of the range turn
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages-1]) begin
       range_out_q0 <= loop_range;
-      if (loop_remainder > RemainderW'(loop_range)) begin
-        half_q0 <= 1'b1;
-        // 4E - 4R - 1
-        half_remainder_q0 <= (HalfRemainderW'(loop_remainder) << 2)
-            + ~(HalfRemainderW'(loop_range) << 2);
-      end else begin
-        half_q0 <= 1'b0;
-        half_remainder_q0 <= HalfRemainderW'(loop_remainder) << 2;
-      end
+      root_product_q <= loop_remainder * root_gain_q[GainStage];
+      turn_low_q <= turn_low[RangeTurnW-1:0];
+      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * loop_range[RangeW-1:TurnLowW]);
     end
   end
 
-  // Stage 15 also adds the correction to the slot window
-  always_ff @(posedge clk) begin
-    if (valid_q[LoopStages-1]) begin
-      window_base_q <= slot_window + TimeW'(kappa_q[LoopStages-1]);
-    end
-  end
-
-  // Add the range in 1/32 units, find the quarter-unit bit h' = E' > 2R + h
-  assign half_trial = {2'b00, range_out_q0, half_q0};
-  assign quarter = half_remainder_q0 > half_trial;
+  // Stage 16: root fraction F and the correction, the range in 1/32 units, the range turn
+  assign root_scaled = root_product_q >> root_shift_q[FineStage];
+  assign root_frac = (root_scaled > RootProductW'(RootFracMax)) ? PairFracW'(RootFracMax)
+      : root_scaled[PairFracW-1:0];
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages]) begin
-      window_sum_q <= window_base_q + (TimeW'(range_out_q0) << TimeFracW);
-      half_q <= half_q0;
-      quarter_q <= quarter;
-      // 4E' - 4 (2R + h) - 1 when h' is set
-      if (quarter) begin
-        quarter_remainder_q <= (QuarterRemainderW'(half_remainder_q0) << 2)
-            + ~(QuarterRemainderW'(half_trial) << 2);
-      end else begin
-        quarter_remainder_q <= QuarterRemainderW'(half_remainder_q0) << 2;
-      end
+      window_sum_q <= slot_window + (TimeW'(range_out_q0) << TimeFracW);
+      fine_q <= signed'(FineW'(root_frac)) + FineW'(kappa_q[FineStage]);
+      fine_round_q <= signed'(FineW'(root_frac)) + FineW'(kappa_round_q[FineStage]);
+      range_turn_q1 <= turn_low_q + {turn_high_q, TurnLowW'(0)};
       range_out_q1 <= range_out_q0;
     end
   end
 
-  // Add the half and quarter units to the window, multiply the phase term, find the eighth-unit bit
-  assign fine_range = {range_out_q1, half_q, quarter_q};
-  assign turn_low   = nco_step * fine_range[TurnLowW-1:0];
-
+  // Stage 17: round the fraction into the window, phase of the fraction
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+1]) begin
-      window_round_q <= window_sum_q + TimeW'({half_q, quarter_q, 3'b000});
-      turn_low_q <= turn_low[PairTurnW-2:0];
-      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * fine_range[FineRangeW-1:TurnLowW]);
-      eighth_q <= quarter_remainder_q > QuarterRemainderW'(fine_range);
+      window_round_q <= window_sum_q + TimeW'(fine_round_q >>> (PairFracW - TimeFracW));
+      fine_turn_q <= signed'({1'b0, nco_step}) * fine_q;
+      range_turn_q2 <= range_turn_q1;
       range_out_q2 <= range_out_q1;
     end
   end
 
-  // Phase of the correction, 12 fraction bits
-  assign kappa_turn = signed'({1'b0, nco_step}) * kappa_q[LoopStages+1];
-
-  always_ff @(posedge clk) begin
-    if (valid_q[LoopStages+1]) begin
-      kappa_turn_q <= kappa_turn;
-    end
-  end
-
-  // Split the window position, sum the phase products. The eighth-unit bit adds
-  // nco_step once, below the high product, so the sum stays one adder.
-  assign eighth_step  = eighth_q ? nco_step : '0;
-
+  // Stage 18: split the window position, add the range turn to the slot phase
   assign sample_floor = FloorW'(window_round_q >>> SampleShift);
 
   always_ff @(posedge clk) begin
@@ -468,14 +451,14 @@ module jbf_delay_lane
       for (int t = 0; t < TapCount; t++) begin
         before_q[t] <= sample_floor < FloorW'(1 - t);
       end
-      turn_q <= {turn_low_q, 1'b0} + {turn_high_q, 1'b0, eighth_step};
+      phase_base_q <= slot_phase + {range_turn_q2, PairFracW'(0)};
+      fine_turn_q3 <= fine_turn_q;
       range_out_q3 <= range_out_q2;
-      phase_base_q <= slot_phase + SlotPhaseW'(kappa_turn_q);
     end
   end
 
-  // Add the slot phase and register the results
-  assign phase_sum = phase_base_q + {turn_q, 2'b00};
+  // Add the fraction turn and register the results
+  assign phase_sum = phase_base_q + SlotPhaseW'(fine_turn_q3);
 
   always_ff @(posedge clk) begin
     if (live_q[LoopStages+3]) begin

@@ -21,9 +21,12 @@ module jbf_delay_nudge
     input logic signed [ErrorW-1:0] in_error_x,
     input logic signed [ErrorW-1:0] in_error_z,
 
-    // Projection of the error on the direction from the element, 1/32 fine unit
-    output logic                     out_valid,
-    output logic signed [NudgeW-1:0] out_nudge
+    // Projection of the error on the direction from the element, 1/256 fine unit, and the
+    // reciprocal length of the difference as a gain and a right shift
+    output logic                         out_valid,
+    output logic signed [    NudgeW-1:0] out_nudge,
+    output logic        [ RootGainW-1:0] out_gain,
+    output logic        [RootShiftW-1:0] out_shift
 );
 
   localparam int unsigned Stages = 10;
@@ -38,7 +41,9 @@ module jbf_delay_nudge
   localparam int unsigned ProjectSumW = ProjectW + 1;
   localparam int unsigned UnitShift = NudgeGainW - 1 - NudgeUnitW;
   localparam int unsigned UnitShiftW = ScaleW + 1;
-  localparam int unsigned NudgeShift = FixFracW + NudgeUnitW - TimeFracW;
+  localparam int unsigned NudgeShift = FixFracW + NudgeUnitW - PairFracW;
+  localparam int unsigned GainDrop = NudgeGainW - 1 - RootGainW;
+  localparam int unsigned RootShiftBase = 3;
 
   logic [Stages-1:0] valid_q;
 
@@ -47,6 +52,7 @@ module jbf_delay_nudge
   logic signed [DiffW-1:0] diff_z_q1;
   logic [DiffW-1:0] magnitude_q1;
   logic [ShiftW-1:0] span_shift;
+  logic [ShiftW-1:0] span_shift_q[2:8];
   logic signed [SpanW-1:0] span_x_q[2:7];
   logic signed [SpanW-1:0] span_z_q[2:7];
 
@@ -77,6 +83,11 @@ module jbf_delay_nudge
   logic signed [ProjectW-1:0] project_z_q9;
   logic signed [ProjectSumW-1:0] project_sum;
   logic signed [NudgeW-1:0] nudge_q10;
+
+  // Reciprocal length for the root fraction
+  logic [RootGainW-1:0] root_gain_q[7:10];
+  logic [RootShiftW-1:0] root_shift_q9;
+  logic [RootShiftW-1:0] root_shift_q10;
 
   // Shift that leaves the larger coordinate with at most NudgeSpanW magnitude bits
   function automatic logic [ShiftW-1:0] find_span_shift(input logic [DiffW-1:0] magnitude);
@@ -123,11 +134,17 @@ module jbf_delay_nudge
     if (valid_q[0]) begin
       span_x_q[2] <= SpanW'(diff_x_q1 >>> span_shift);
       span_z_q[2] <= SpanW'(diff_z_q1 >>> span_shift);
+      span_shift_q[2] <= span_shift;
     end
     for (int k = 3; k <= 7; k++) begin
       if (valid_q[k-2]) begin
         span_x_q[k] <= span_x_q[k-1];
         span_z_q[k] <= span_z_q[k-1];
+      end
+    end
+    for (int k = 3; k <= 8; k++) begin
+      if (valid_q[k-2]) begin
+        span_shift_q[k] <= span_shift_q[k-1];
       end
     end
   end
@@ -178,6 +195,26 @@ module jbf_delay_nudge
     end
   end
 
+  // Carry the reciprocal root and the total shift for the root fraction
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      // The table's top bit is always clear, so the gain keeps the next ten
+      root_gain_q[7] <= gain_q6[NudgeGainW-2:GainDrop];
+    end
+    for (int k = 8; k <= 10; k++) begin
+      if (valid_q[k-2]) begin
+        root_gain_q[k] <= root_gain_q[k-1];
+      end
+    end
+    if (valid_q[7]) begin
+      root_shift_q9 <= RootShiftW'(RootShiftBase) + RootShiftW'(scale_q[8])
+          + RootShiftW'(span_shift_q[8]);
+    end
+    if (valid_q[8]) begin
+      root_shift_q10 <= root_shift_q9;
+    end
+  end
+
   // Stage 7: scale the direction by the reciprocal root
   assign scaled_x = span_x_q[6] * signed'({1'b0, gain_q6});
   assign scaled_z = span_z_q[6] * signed'({1'b0, gain_q6});
@@ -223,5 +260,7 @@ module jbf_delay_nudge
 
   assign out_valid = valid_q[Stages-1];
   assign out_nudge = nudge_q10;
+  assign out_gain  = root_gain_q[10];
+  assign out_shift = root_shift_q10;
 
 endmodule

@@ -29,8 +29,8 @@ module jbf_delay_nudge_checker
     input logic signed [        NudgeW-1:0] out_nudge
 );
 
-  // Twice the largest |delta| (2.03 fine units) in 1/32 unit, times the largest unit vector
-  localparam int NudgeLimit = 66;
+  // Largest |delta| (2.1 fine units) in 1/256 unit, times the largest unit vector
+  localparam int NudgeLimit = 540;
 
   logic in_centre;
   logic [Stages-1:0] entry_valid_q;

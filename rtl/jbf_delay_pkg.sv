@@ -20,13 +20,17 @@ package jbf_delay_pkg;
   localparam int unsigned TimeFracW = 5;
   localparam int unsigned TimeW = 32;
 
-  // Rotation phase with 12 fraction bits, at the beam and in the slot phase
+  // Rotation phase: 12 fraction bits at the beam, 15 in the slot phase
   localparam int unsigned PhaseFracW = 12;
-  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + PhaseFracW;
+  localparam int unsigned PairPhaseFracW = 15;
+  localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + PairPhaseFracW;
 
-  // Per-pair rounding correction: point less element error in Q14, result in 1/32 unit
+  // Per-pair rounding correction and root fraction, in 1/256 fine unit
   localparam int unsigned PairErrorW = FixFracW + 2;
-  localparam int unsigned KappaW = 8;
+  localparam int unsigned PairFracW = 8;
+  localparam int unsigned KappaW = 11;
+  localparam int unsigned RootGainW = 10;
+  localparam int unsigned RootShiftW = 5;
 
   // Transmit square roots
   localparam int unsigned TxOperandW = 52;

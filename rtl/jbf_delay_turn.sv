@@ -29,7 +29,7 @@ module jbf_delay_turn
   localparam int unsigned TurnHighW = TurnW - PhaseW;
   localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
 
-  logic [SlotPhaseW-1:0] lane_phase_q[NumBeams];
+  logic [TurnW-1:0] lane_phase_q[NumBeams];
   logic [TurnW-1:0] turn_arg_q;
   logic [2:0] turn_valid_q;
   logic [BeamW-1:0] turn_beam_q[3];
@@ -52,7 +52,7 @@ module jbf_delay_turn
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n + 2) / 2^12
+  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n) / 2^12
   always_ff @(posedge clk) begin
     if (delay_valid_q) begin
       turn_beam_q[0] <= delay_beam_q;
@@ -69,7 +69,7 @@ module jbf_delay_turn
     end
     if (turn_valid_q[2]) begin
       phase_beam <= turn_beam_q[2];
-      lane_phase_q[turn_beam_q[2]] <= SlotPhaseW'(turn_total);
+      lane_phase_q[turn_beam_q[2]] <= turn_total;
     end
   end
 
@@ -79,7 +79,7 @@ module jbf_delay_turn
   // Hand the slot its beam's phase
   always_ff @(posedge clk) begin
     if (slot_phase_valid) begin
-      slot_phase <= lane_phase_q[slot_phase_beam];
+      slot_phase <= {lane_phase_q[slot_phase_beam], (PairPhaseFracW - PhaseFracW)'(0)};
     end
   end
 

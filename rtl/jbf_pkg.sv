@@ -32,7 +32,7 @@ package jbf_pkg;
   // Geometry: fine unit is 1/128 of the one-way travel time of one RF sample
   localparam int unsigned FineFracW = 7;
   localparam int unsigned CoordW = 21;
-  localparam int unsigned CoordFracW = 4;
+  localparam int unsigned CoordFracW = 6;
   localparam int unsigned CoordFracLsb = 24;
   localparam int unsigned RangeW = 21;
   localparam int unsigned DelayW = 24;
