@@ -300,8 +300,13 @@ arrays eps_b = eps = 0, and D_0 = A >> 8.
      - \|P - V\| - \|O - V\|
      - r - 32F
 
-The beam term is Cb = 32 (t0 + ``sys_offset``) + T32, kept as a 32-bit two's
-complement number in 1/32 fine unit.
+The beam term of the window position is Cb = 32 (t0 + ``sys_offset``) + T32,
+kept as a 32-bit two's complement number in 1/32 fine unit. The phase takes
+the transmit time in 1/256 fine unit, T256 = (D + 2^5) >> 6 for plane firings
+and T256 = 8 T32 for the others, and its beam term is Cp = 256 (t0 +
+``sys_offset``) + T256 modulo 2^31. On a plane firing D grows by the same
+amount on every sample of a beam whose angle is the firing angle, so the
+rounding of T32 would stay the same along the whole beam.
 
 Receive range
 ~~~~~~~~~~~~~
@@ -392,7 +397,7 @@ within 0.021 fine unit of sqrt(Q) - R from a range of 30 fine units and within
 kappa, is formed in 1/256 fine unit for the phase and rounded to 1/32 fine
 unit for the window position:
 
-  tau256 = 8 Cb + 256R + F + kappa
+  tau256 = Cp + 256R + F + kappa (modulo 2^31)
 
   tau_w = Cb + 32R + ((F + kappa + 4) >> 3)
 
