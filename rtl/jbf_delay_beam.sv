@@ -97,9 +97,12 @@ module jbf_delay_beam
   localparam int unsigned SourceW = MultW;
   localparam int unsigned SquareSplit = TxOperandW / 2;
   localparam int unsigned TimeRoundW = FixFracW - TimeFracW;
+  localparam int unsigned PhaseTimeW = SlotPhaseW;
+  localparam int unsigned PhaseRoundW = FixFracW - PairFracW;
+  localparam int unsigned PhaseScale = PairFracW - TimeFracW;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
-  localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
+  localparam int unsigned SampleTimeShift = FineFracW + 2 + PairFracW;
   localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
 
   // Per-beam state
@@ -118,8 +121,9 @@ module jbf_delay_beam
 
   // Held between the square-root request and its result
   logic signed [TimeW-1:0] plane_time_q[NumBeams];
+  logic [PhaseTimeW-1:0] plane_phase_q[NumBeams];
   logic [NumBeams-1:0] before_focus_q;
-  logic signed [TimeW-1:0] sample_term_q[NumBeams];
+  logic [PhaseTimeW-1:0] sample_term_q[NumBeams];
   logic signed [DeltaW-1:0] delta_x_q[NumBeams];
   logic signed [DeltaW-1:0] delta_z_q[NumBeams];
   logic signed [SumW-1:0] sum_x_q[NumBeams];
@@ -227,6 +231,7 @@ module jbf_delay_beam
   logic delay_valid_q;
   logic [BeamW-1:0] delay_beam_q;
   logic signed [TimeW-1:0] delay_q;
+  logic [PhaseTimeW-1:0] phase_delay_q;
 
   // Beam values the lanes read in this round
   logic signed [DeltaW-1:0] lane_delta_x_q[NumBeams];
@@ -250,6 +255,13 @@ module jbf_delay_beam
                                                          input logic [FixFracW-1:0] fraction);
     round_time = TimeW'(signed'({whole, fraction[FixFracW-1-:TimeFracW]}))
         + TimeW'(fraction[TimeRoundW-1]);
+  endfunction
+
+  // Round a Q14 value to 1/256 unit, modulo the phase width
+  function automatic logic [PhaseTimeW-1:0] round_phase_time(input logic signed [FixIntW-1:0] whole,
+                                                             input logic [FixFracW-1:0] fraction);
+    round_phase_time = PhaseTimeW'({whole, fraction[FixFracW-1-:PairFracW]})
+        + PhaseTimeW'(fraction[PhaseRoundW-1]);
   endfunction
 
   // Stage 0
@@ -328,7 +340,7 @@ module jbf_delay_beam
       step_int_x_q1 <= step_int_x_q0;
       step_int_z_q1 <= step_int_z_q0;
       gain_int_q1 <= gain_int_q0;
-      sample_term_q[beam_q0] <= -(TimeW'(sample_q0) << SampleTimeShift);
+      sample_term_q[beam_q0] <= -(PhaseTimeW'(sample_q0) << SampleTimeShift);
     end
   end
 
@@ -381,6 +393,7 @@ module jbf_delay_beam
       source_x_q3 <= SourceW'(round_time(source_int_x_q2, source_frac_x_q2));
       source_z_q3 <= SourceW'(round_time(source_int_z_q2, source_frac_z_q2));
       plane_time_q[beam_q2] <= round_time(project_int_q2, project_frac_q2);
+      plane_phase_q[beam_q2] <= round_phase_time(project_int_q2, project_frac_q2);
       point_error_x_q3 <= signed'(point_frac_x_q2);
       point_error_z_q3 <= signed'(point_frac_z_q2);
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
@@ -562,6 +575,11 @@ module jbf_delay_beam
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
       delay_q <= signed'(time_offset) + time_q;
+      if (mode == TxPlane) begin
+        phase_delay_q <= (PhaseTimeW'(time_offset) << PhaseScale) + plane_phase_q[time_beam_q];
+      end else begin
+        phase_delay_q <= PhaseTimeW'((time_offset + time_q) << PhaseScale);
+      end
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;
@@ -581,7 +599,7 @@ module jbf_delay_beam
       .rst_n           (rst_n),
       .delay_valid_q   (delay_valid_q),
       .delay_beam_q    (delay_beam_q),
-      .delay_q         (delay_q),
+      .delay_q         (phase_delay_q),
       .sample_term_q   (sample_term_q),
       .nco_phase       (nco_phase),
       .nco_step        (nco_step),

@@ -20,8 +20,7 @@ package jbf_delay_pkg;
   localparam int unsigned TimeFracW = 5;
   localparam int unsigned TimeW = 32;
 
-  // Rotation phase: 12 fraction bits at the beam, 15 in the slot phase
-  localparam int unsigned PhaseFracW = 12;
+  // Rotation phase with 15 fraction bits
   localparam int unsigned PairPhaseFracW = 15;
   localparam int unsigned SlotPhaseW = jbf_pkg::PhaseW + PairPhaseFracW;
 

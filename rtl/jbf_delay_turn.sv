@@ -8,10 +8,10 @@ module jbf_delay_turn
     input logic rst_n,
 
     // Delay of a beam for the current round
-    input logic                    delay_valid_q,
-    input logic        [BeamW-1:0] delay_beam_q,
-    input logic signed [TimeW-1:0] delay_q,
-    input logic signed [TimeW-1:0] sample_term_q[NumBeams],
+    input logic                  delay_valid_q,
+    input logic [     BeamW-1:0] delay_beam_q,
+    input logic [SlotPhaseW-1:0] delay_q,
+    input logic [SlotPhaseW-1:0] sample_term_q[NumBeams],
 
     // NCO of the line
     input logic [PhaseW-1:0] nco_phase,
@@ -25,9 +25,9 @@ module jbf_delay_turn
     output logic [SlotPhaseW-1:0] slot_phase
 );
 
-  localparam int unsigned TurnW = PhaseW + PhaseFracW;
+  localparam int unsigned TurnW = PhaseW + PairPhaseFracW;
   localparam int unsigned TurnHighW = TurnW - PhaseW;
-  localparam logic [PhaseFracW-1:0] TurnHalf = PhaseFracW'(1) << (PhaseFracW - 1);
+  localparam logic [PairPhaseFracW-1:0] TurnHalf = PairPhaseFracW'(1) << (PairPhaseFracW - 1);
 
   logic [TurnW-1:0] lane_phase_q[NumBeams];
   logic [TurnW-1:0] turn_arg_q;
@@ -52,7 +52,7 @@ module jbf_delay_turn
     end
   end
 
-  // Form the phase of the beam, nco_phase + nco_step (Cb - 16384 n) / 2^12
+  // Form the phase of the beam, nco_phase + nco_step (Cp - 131072 n) / 2^15
   always_ff @(posedge clk) begin
     if (delay_valid_q) begin
       turn_beam_q[0] <= delay_beam_q;
@@ -79,7 +79,7 @@ module jbf_delay_turn
   // Hand the slot its beam's phase
   always_ff @(posedge clk) begin
     if (slot_phase_valid) begin
-      slot_phase <= {lane_phase_q[slot_phase_beam], (PairPhaseFracW - PhaseFracW)'(0)};
+      slot_phase <= lane_phase_q[slot_phase_beam];
     end
   end
 
