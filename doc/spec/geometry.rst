@@ -376,9 +376,9 @@ The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
 rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
 ``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
 
-The correction leaves the range within \|delta\|^2 / (2R) plus the rounding
-of u and kappa of the exact distance, which is below 0.015 fine unit from a
-range of 1 mm. It replaces the rounding of both the point and the element, so
+With the correction, the range differs from the exact distance by at most
+\|delta\|^2 / (2R) plus the rounding of u and kappa, which is below 0.015 fine
+unit from a range of 1 mm. It replaces the rounding of both the point and the element, so
 no part of either is left common to the channels of a beam.
 
 Window position and phase
@@ -392,10 +392,10 @@ the fraction in 1/256 fine unit as
   F = min((E x floor(g / 32)) >> (3 + k + h), 255)
 
 with F = 0 if dx = dz = 0. E x floor(g / 32) is below 2^32. F / 256 lies
-within 0.021 fine unit of sqrt(Q) - R from a range of 30 fine units and within
-0.009 from a range of 1,000, with a mean of about -0.002 fine unit. The delay of the pair, with the correction
-kappa, is formed in 1/256 fine unit for the phase and rounded to 1/32 fine
-unit for the window position:
+within 0.021 fine unit of sqrt(Q) - R from a range of 30 fine units and
+within 0.009 from a range of 1,000, with a mean of about -0.002 fine unit.
+The delay of the pair, with the correction kappa, is formed in 1/256 fine
+unit for the phase and rounded to 1/32 fine unit for the window position:
 
   tau256 = Cp + 256R + F + kappa (modulo 2^31)
 
