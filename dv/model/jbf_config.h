@@ -59,7 +59,7 @@ struct Config {
   std::array<uint16_t, 128> gain_trim{};  // 2.10, by lane-channel slot
   std::array<int32_t, 128> element_x{};  // whole fine units, ELEMENT_X [20:0]
   std::array<int32_t, 128> element_z{};
-  std::array<uint8_t, 128> element_x_frac{};  // 1/16 fine unit, ELEMENT_X [27:24]
+  std::array<uint8_t, 128> element_x_frac{};  // 1/64 fine unit, ELEMENT_X [29:24]
   std::array<uint8_t, 128> element_z_frac{};
   // Element positions of the probe itself in fine units, NaN where only the programmed one is known
   std::array<double, 128> probe_x{};
@@ -78,9 +78,9 @@ struct Config {
 };
 
 // Fraction bits of ELEMENT_X and ELEMENT_Z below the fine unit
-constexpr int kElementFractionBits = 4;
+constexpr int kElementFractionBits = 6;
 
-// Lay element e of the probe at (x, z) fine units and program the nearest position in 1/16 fine unit
+// Lay element e of the probe at (x, z) fine units and program the nearest position in 1/64 fine unit
 void place_element(Config& config, int element, double x, double z);
 
 // Physical constants used to lay out a probe in fine units

@@ -88,8 +88,8 @@ const std::array<int64_t, kKappaTableSize>& kappa_table() {
   return table;
 }
 
-int64_t kappa_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t dz) {
-  if (dx == 0 && dz == 0) return 0;
+RootCorrection root_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t dz, int64_t remainder) {
+  if (dx == 0 && dz == 0) return {0, 0};
 
   // Keep the top 11 bits of the direction
   uint64_t magnitude = uint64_t(std::llabs(dx)) | uint64_t(std::llabs(dz));
@@ -111,7 +111,14 @@ int64_t kappa_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t d
   int64_t ux = (ax * g + (int64_t{1} << (k + 4))) >> (k + 5);
   int64_t uz = (az * g + (int64_t{1} << (k + 4))) >> (k + 5);
   if (std::llabs(ux) > 1029 || std::llabs(uz) > 1029) throw std::logic_error("kappa unit vector beyond 1029");
-  return (delta_x * ux + delta_z * uz + (int64_t{1} << 18)) >> 19;
+  RootCorrection out;
+  out.kappa = (delta_x * ux + delta_z * uz + (int64_t{1} << 15)) >> 16;
+
+  // Root fraction from the remainder and the reciprocal length
+  int64_t product = remainder * (g / 32);
+  if (product < 0 || product >= (int64_t{1} << 32)) throw std::logic_error("root fraction product beyond 32 bits");
+  out.fraction = std::min<int64_t>(product >> (3 + k + shift), 255);
+  return out;
 }
 
 struct BeamExcess {
@@ -164,6 +171,7 @@ BeamExcess beam_excess(const Config& config, int64_t origin_x, int64_t origin_z,
 struct LineGeometry::State {
   unsigned beams = 1;
   int64_t cb_base = 0;  // 32 (t0 + sys_offset)
+  int64_t cp_base = 0;  // 256 (t0 + sys_offset)
   int64_t focus = 0;    // F, fine units
   int64_t origin_ix = 0, origin_iz = 0;
   int64_t nco_phase = 0;
@@ -279,6 +287,7 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   excess_lower_ = lower;
 
   st.cb_base = 32 * (t0 + int64_t(config.sys_offset));
+  st.cp_base = 256 * (t0 + int64_t(config.sys_offset));
   st.nco_phase = int64_t((uint64_t(config.nco_step) * uint64_t(4 * fire_round)) & 0xFFFF);
   st.center_low = std::min(e0x, elx);
   st.center_high = std::max(e0x, elx);
@@ -302,11 +311,13 @@ void LineGeometry::step(unsigned n) {
     int64_t pix = round_q14(px);
     int64_t piz = round_q14(pz);
 
-    // Transmit time in 1/32 fine unit
+    // Transmit time in 1/32 fine unit, and in 1/256 for the phase
     int64_t t32 = 0;
+    int64_t t256 = 0;
     int64_t projection = st.projection0[b] + int64_t(n) * st.projection_step[b];
     if (line_.firing.mode == kPlane) {
       t32 = (projection + (1 << 8)) >> 9;
+      t256 = (projection + (1 << 5)) >> 6;
     } else {
       int64_t w32x = (px - st.source_x[b] + (1 << 8)) >> 9;
       int64_t w32z = (pz - st.source_z[b] + (1 << 8)) >> 9;
@@ -318,6 +329,7 @@ void LineGeometry::step(unsigned n) {
       else
         t32 = r - 32 * st.focus;
     }
+    if (line_.firing.mode != kPlane) t256 = 8 * t32;
 
     // Aperture centre reported to the apodization
     BeamPoint& point = beams_[b];
@@ -334,6 +346,7 @@ void LineGeometry::step(unsigned n) {
     point.error_x = px - (pix << 14);
     point.error_z = pz - (piz << 14);
     int64_t cb = wrap32(st.cb_base + t32);
+    int64_t cp = wrap_signed(st.cp_base + t256, 31);
 
     // Exact point and transmit time
     Point exact = beam_point(st.ideal_beam[b], double(n));
@@ -379,19 +392,13 @@ void LineGeometry::step(unsigned n) {
 
       int c = slot % 16;
 
-      // Three more root bits from the remainder
-      int64_t bit1 = remainder > range ? 1 : 0;
-      int64_t rest1 = 4 * remainder - bit1 * (4 * range + 1);
-      int64_t bit2 = rest1 > 2 * range + bit1 ? 1 : 0;
-      int64_t rest2 = 4 * rest1 - bit2 * (4 * (2 * range + bit1) + 1);
-      int64_t bit3 = rest2 > 4 * range + 2 * bit1 + bit2 ? 1 : 0;
-
       // Rounding of point and element projected on the pair's own direction
-      int64_t delta_x = point.error_x - 1024 * int64_t(config.element_x_frac[element] & 15);
-      int64_t delta_z = point.error_z - 1024 * int64_t(config.element_z_frac[element] & 15);
-      int64_t kappa = kappa_correction(delta_x, delta_z, dx, dz);
-      int64_t tau_window = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4 + kappa;
-      int64_t tau32 = cb + 32 * range + 16 * bit1 + 8 * bit2 + 4 * bit3 + 2 + kappa;
+      int64_t delta_x = point.error_x - 256 * int64_t(config.element_x_frac[element] & 63);
+      int64_t delta_z = point.error_z - 256 * int64_t(config.element_z_frac[element] & 63);
+      RootCorrection correction = root_correction(delta_x, delta_z, dx, dz, remainder);
+      int64_t kappa = correction.kappa;
+      int64_t tau256 = wrap_signed(cp + 256 * range + correction.fraction + kappa, 31);
+      int64_t tau_window = cb + 32 * range + ((correction.fraction + kappa + 4) >> 3);
 
       int64_t z = wrap32(tau_window + 32 * kDemodDelayFine + 16 - 4096 * (c % 4));
       int64_t k = z >> 5;
@@ -402,11 +409,12 @@ void LineGeometry::step(unsigned n) {
       pair.tap_before_start = 0;
       for (int t = 0; t < 4; t++)
         if (kf - 1 + t < 0) pair.tap_before_start |= 1u << t;
-      int64_t residual = tau32 - 16384 * int64_t(n);
+      int64_t residual = tau256 - 131072 * int64_t(n);
       pair.phase =
-          unsigned(((st.nco_phase * 4096 + int64_t(config.nco_step) * residual + 2048) >> 12) & 0xFFFF);
+          unsigned(((st.nco_phase * 32768 + int64_t(config.nco_step) * residual + 16384) >> 15) & 0xFFFF);
       pair.range = range;
       pair.kappa = kappa;
+      pair.root_fraction = correction.fraction;
 
       // Exact delay, window position and phase
       Point probe = element_position(config, element);
@@ -417,7 +425,7 @@ void LineGeometry::step(unsigned n) {
                          double(config.nco_step) * (tau - 512.0 * n) / 128.0 / 65536.0;
       pair.reference_position = double(fire_round_) + double(z - 16) / 16384.0;
       pair.reference_phase =
-          double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 4096.0 / 65536.0;
+          double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 32768.0 / 65536.0;
     }
     st.last_px[b] = pix;
     st.last_pz[b] = piz;

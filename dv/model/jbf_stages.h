@@ -103,9 +103,13 @@ std::complex<int64_t> renormalize(std::complex<int64_t> sum, int64_t all, int64_
 constexpr int kKappaTableSize = 192;
 const std::array<int64_t, kKappaTableSize>& kappa_table();
 
-// Rounding of point and element (delta, Q14) projected on the direction from the element to the point,
-// 1/32 fine unit
-int64_t kappa_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t dz);
+// Rounding of point and element (delta, Q14) projected on the direction from the element to the point, and the
+// fraction of the floor root from its remainder, both in 1/256 fine unit
+struct RootCorrection {
+  int64_t kappa = 0;
+  int64_t fraction = 0;
+};
+RootCorrection root_correction(int64_t delta_x, int64_t delta_z, int64_t dx, int64_t dz, int64_t remainder);
 
 // Geometry of one line, stepped through its output samples in order
 struct PairGeometry {
@@ -113,7 +117,8 @@ struct PairGeometry {
   unsigned fraction = 0;
   unsigned phase = 0;
   int64_t range = 0;
-  int64_t kappa = 0;  // rounding correction, 1/32 fine unit
+  int64_t kappa = 0;  // rounding correction, 1/256 fine unit
+  int64_t root_fraction = 0;  // F, 1/256 fine unit
   unsigned tap_before_start = 0;
   double ideal_position = 0.0;      // exact geometry: window position in rounds, absolute, tap 1 at floor
   double ideal_phase = 0.0;         // exact geometry: rotation in cycles
