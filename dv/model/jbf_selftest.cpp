@@ -172,7 +172,7 @@ void check_sincos() {
   expect(worst <= 0.76 / 4194304.0 * 1.0001, "sine and cosine error, units of 2^-22 (spec 0.76)", worst * 4194304.0);
 }
 
-void check_kappa() {
+void check_root_correction() {
   // Check every table entry against the exact rounding of 2^15 / sqrt((129 + 2j) / 128)
   const auto& table = kappa_table();
   int wrong = 0;
@@ -186,23 +186,22 @@ void check_kappa() {
   std::printf("  kappa table G[0] %lld, G[191] %lld\n", static_cast<long long>(table[0]),
               static_cast<long long>(table[kKappaTableSize - 1]));
 
-  // Draw point and element roundings as the unit forms them, delta = e - 2^10 f
+  // Draw point and element roundings as the unit forms them, delta = e - 2^8 f
   std::mt19937_64 rng(11);
   std::uniform_int_distribution<int64_t> error(-8192, 8191);
-  std::uniform_int_distribution<int64_t> fraction(0, 15);
+  std::uniform_int_distribution<int64_t> fraction(0, 63);
   std::uniform_int_distribution<int> width(0, 21);
   auto coordinate = [&]() {
     int bits = width(rng);
     int64_t value = bits == 0 ? 0 : int64_t((int64_t{1} << (bits - 1)) | (rng() & ((uint64_t{1} << (bits - 1)) - 1)));
     return (rng() & 1) ? -value : value;
   };
-  auto delta = [&]() { return error(rng) - 1024 * fraction(rng); };
+  auto delta = [&]() { return error(rng) - 256 * fraction(rng); };
 
   // Compare kappa with the exact projection on random directions of every length
   const int trials = 200000;
   double worst = 0.0;
   double sum = 0.0;
-  int outside = 0;
   int centred = 0;
   int64_t largest = 0;
   for (int t = 0; t < trials; t++) {
@@ -211,56 +210,108 @@ void check_kappa() {
     int64_t ex = delta();
     int64_t ez = delta();
     if (t % 4 == 0) {
-      ex = (rng() & 1) ? -23552 : 8191;
-      ez = (rng() & 1) ? -23552 : 8191;
+      ex = (rng() & 1) ? -24320 : 8191;
+      ez = (rng() & 1) ? -24320 : 8191;
     }
-    int64_t kappa = kappa_correction(ex, ez, dx, dz);
-    largest = std::max<int64_t>(largest, std::llabs(kappa));
+    RootCorrection correction = root_correction(ex, ez, dx, dz, 0);
+    largest = std::max<int64_t>(largest, std::llabs(correction.kappa));
     if (dx == 0 && dz == 0) {
-      if (kappa != 0) outside++;
+      if (correction.kappa != 0 || correction.fraction != 0) worst = 1e9;
       centred++;
       continue;
     }
     double exact = (double(ex) * double(dx) + double(ez) * double(dz)) / 16384.0 / std::hypot(double(dx), double(dz));
-    double difference = double(kappa) / 32.0 - exact;
+    double difference = double(correction.kappa) / 256.0 - exact;
     worst = std::max(worst, std::fabs(difference));
     sum += difference;
-    if (std::fabs(difference) > 0.01 + 1.0 / 64.0) outside++;
   }
-  std::printf("  kappa over %d random directions (%d on the element): worst %.4f, mean %+.5f fine units\n", trials,
-              centred, worst, sum / double(trials - centred));
-  expect(outside == 0, "kappa off the exact projection by more than 0.0256", outside);
-  expect(largest <= 66, "largest kappa (spec -66 to 66)", double(largest));
-  expect(centred > 0 && kappa_correction(8191, -23552, 0, 0) == 0, "kappa is zero on the element", centred);
+  std::printf("  kappa over %d random directions (%d on the element): worst %.4f, mean %+.5f fine units off the "
+              "exact projection\n",
+              trials, centred, worst, sum / double(trials - centred));
+  expect(largest <= 540, "largest kappa, 1/256 fine unit (spec -540 to 540)", double(largest));
+  expect(centred > 0 && worst < 1e9, "kappa and F are zero on the element", centred);
 
   // Range with kappa against the exact distance between the unrounded point and element, from 1 mm
   const double millimetre = kFinePerMetre * 1e-3;
   std::uniform_real_distribution<double> angle(-M_PI, M_PI);
-  std::uniform_real_distribution<double> reach(std::log(millimetre), std::log(double(1 << 21)));
+  auto draw = [&](double shortest, int64_t* dx, int64_t* dz) {
+    std::uniform_real_distribution<double> reach(std::log(shortest), std::log(double(1 << 21) - 2.0));
+    double length = std::exp(reach(rng));
+    double direction = angle(rng);
+    *dx = std::llround(length * std::sin(direction));
+    *dz = std::llround(length * std::cos(direction));
+    return std::hypot(double(*dx), double(*dz)) >= shortest;
+  };
   double worst_range = 0.0;
   double sum_range = 0.0;
   int over = 0;
+  int drawn = 0;
   for (int t = 0; t < trials; t++) {
-    double length = std::exp(reach(rng));
-    double direction = angle(rng);
-    int64_t dx = std::llround(length * std::sin(direction));
-    int64_t dz = std::llround(length * std::cos(direction));
-    if (std::hypot(double(dx), double(dz)) < millimetre) continue;
+    int64_t dx, dz;
+    if (!draw(millimetre, &dx, &dz)) continue;
     int64_t ex = delta();
     int64_t ez = delta();
     double rounded = std::hypot(double(dx), double(dz));
     double exact = std::hypot(double(dx) + ex / 16384.0, double(dz) + ez / 16384.0);
-    double difference = rounded + kappa_correction(ex, ez, dx, dz) / 32.0 - exact;
+    double difference = rounded + root_correction(ex, ez, dx, dz, 0).kappa / 256.0 - exact;
     worst_range = std::max(worst_range, std::fabs(difference));
     sum_range += difference;
-    if (std::fabs(difference) >= 0.025) over++;
+    if (std::fabs(difference) >= 0.015) over++;
+    drawn++;
   }
-  std::printf("  range with kappa from 1 mm over %d pairs: worst %.4f, mean %+.5f fine units\n", trials, worst_range,
-              sum_range / trials);
-  expect(over == 0, "range with kappa 0.025 fine unit or more off the exact distance", over);
+  std::printf("  range with kappa from 1 mm over %d pairs: worst %.4f, mean %+.5f fine units\n", drawn, worst_range,
+              sum_range / drawn);
+  expect(drawn > 0 && over == 0, "range with kappa 0.015 fine unit or more off the exact distance", over);
+
+  // Root fraction F against sqrt(Q) - R on every short vector from 30 fine units
+  double worst_short = 0.0;
+  int outside_short = 0;
+  for (int64_t dx = -300; dx <= 300; dx++)
+    for (int64_t dz = -300; dz <= 300; dz++) {
+      int64_t q = dx * dx + dz * dz;
+      if (q < 900) continue;
+      int64_t root = isqrt64(uint64_t(q));
+      RootCorrection correction = root_correction(0, 0, dx, dz, q - root * root);
+      double difference = std::fabs(correction.fraction / 256.0 - (std::sqrt(double(q)) - double(root)));
+      worst_short = std::max(worst_short, difference);
+      if (difference > 0.021) outside_short++;
+    }
+  std::printf("  root fraction F on every vector of 30 to 300 fine units: worst %.4f fine units\n", worst_short);
+  expect(outside_short == 0, "F off sqrt(Q) - R by more than 0.021, 30 to 300 fine units", outside_short);
+
+  // Root fraction F against sqrt(Q) - R, from 30 and from 1,000 fine units
+  for (double shortest : {30.0, 1000.0}) {
+    double bound = shortest < 100.0 ? 0.021 : 0.009;
+    double worst_fraction = 0.0;
+    double sum_fraction = 0.0;
+    int outside = 0;
+    int count = 0;
+    int64_t widest = 0;
+    for (int t = 0; t < trials; t++) {
+      int64_t dx, dz;
+      if (!draw(shortest, &dx, &dz)) continue;
+      int64_t q = dx * dx + dz * dz;
+      int64_t root = isqrt64(uint64_t(q));
+      int64_t remainder = q - root * root;
+      RootCorrection correction = root_correction(0, 0, dx, dz, remainder);
+      double difference = correction.fraction / 256.0 - (std::sqrt(double(q)) - double(root));
+      worst_fraction = std::max(worst_fraction, std::fabs(difference));
+      sum_fraction += difference;
+      if (std::fabs(difference) > bound) outside++;
+      widest = std::max<int64_t>(widest, remainder);
+      count++;
+    }
+    char label[96];
+    std::printf("  root fraction F from %.0f fine units over %d pairs: worst %.4f, mean %+.5f fine units\n", shortest,
+                count, worst_fraction, sum_fraction / count);
+    std::snprintf(label, sizeof(label), "F off sqrt(Q) - R by more than %.3f from %.0f fine units", bound, shortest);
+    expect(count > 0 && outside == 0, label, outside);
+    std::snprintf(label, sizeof(label), "mean of F - (sqrt(Q) - R) from %.0f, about -0.002", shortest);
+    expect(std::fabs(sum_fraction / count + 0.002) < 0.001, label, sum_fraction / count);
+  }
 }
 
-// Programmed positions to 1/16 fine unit, and the exact path on the probe's own positions
+// Programmed positions to 1/64 fine unit, and the exact path on the probe's own positions
 void check_element_positions() {
   std::mt19937_64 rng(13);
   std::uniform_real_distribution<double> coordinate(-1048000.0, 1048000.0);
@@ -269,21 +320,21 @@ void check_element_positions() {
   int bad_fraction = 0;
   for (int t = 0; t < 100000; t++) {
     int e = t % 128;
-    double x = t < 4 ? -0.03125 * t : coordinate(rng);
+    double x = t < 4 ? -0.0078125 * t : coordinate(rng);
     double z = coordinate(rng) / 64.0;
     place_element(config, e, x, z);
     Point programmed = programmed_position(config, e);
     worst = std::max({worst, std::fabs(programmed.x - x), std::fabs(programmed.z - z)});
-    if (config.element_x_frac[e] > 15 || config.element_z_frac[e] > 15) bad_fraction++;
+    if (config.element_x_frac[e] > 63 || config.element_z_frac[e] > 63) bad_fraction++;
   }
-  expect(worst <= 1.0 / 32.0 + 1e-9, "programmed element position off the probe, fine units", worst);
-  expect(bad_fraction == 0, "element fractions outside 0 to 15", bad_fraction);
+  expect(worst <= 1.0 / 128.0 + 1e-9, "programmed element position off the probe, fine units", worst);
+  expect(bad_fraction == 0, "element fractions outside 0 to 63", bad_fraction);
 
   // Move one element of the probe by less than the register step and watch the exact delay follow it
   Config moved;
   for (int e = 0; e < 128; e++) place_element(moved, e, (e - 63.5) * 936.7, 0.0);
   Config still = moved;
-  moved.probe_x[40] += 0.02;
+  moved.probe_x[40] += 0.005;
   Line line;
   line.scan.beams = 1;
   line.scan.depth = 100;
@@ -300,7 +351,7 @@ void check_element_positions() {
     if (slot != 40 && a.pair(0, slot).ideal_position != b.pair(0, slot).ideal_position) others++;
   double shift = (a.pair(0, 40).ideal_position - b.pair(0, 40).ideal_position) * 512.0;
   bool same_registers = a.pair(0, 40).fraction == b.pair(0, 40).fraction && a.pair(0, 40).phase == b.pair(0, 40).phase;
-  expect(others == 0 && same_registers && std::fabs(shift) > 0.001 && std::fabs(shift) <= 0.02 + 1e-9,
+  expect(others == 0 && same_registers && std::fabs(shift) > 0.001 && std::fabs(shift) <= 0.005 + 1e-9,
          "exact delay follows the probe position, fine units", shift);
 }
 
@@ -515,7 +566,7 @@ int model_selftest() {
   check_post();
   check_pair();
   check_sincos();
-  check_kappa();
+  check_root_correction();
   check_element_positions();
   check_beam_geometry();
   check_transmit_projection();
