@@ -68,7 +68,7 @@ void program_config(Env& env, const jbf::Config& config) {
     env.write(JBF_GAIN_TRIM(w), JBF_FIELD(JBF_GAIN_TRIM_EVEN, config.gain_trim[2 * w]) |
                                     JBF_FIELD(JBF_GAIN_TRIM_ODD, config.gain_trim[2 * w + 1]));
 
-  // Element positions, whole fine units and sixteenths
+  // Element positions, whole fine units and 1/64
   for (unsigned e = 0; e < JBF_ELEMENTS; e++) {
     env.write(JBF_ELEMENT_X(e), JBF_FIELD(JBF_ELEMENT_POS, uint32_t(config.element_x[e])) |
                                     JBF_FIELD(JBF_ELEMENT_FRAC, config.element_x_frac[e]));

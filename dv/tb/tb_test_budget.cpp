@@ -400,7 +400,7 @@ SharedDelay shared_delay(const jbf::Config& config) {
           double rounded = std::hypot(double(point.x - config.element_x[element]),
                                       double(point.z - config.element_z[element]));
           double exact = std::hypot(px - programmed.x, pz - programmed.z);
-          double residual = rounded + double(pair.kappa) / 32.0 - exact;
+          double residual = rounded + double(pair.kappa) / 256.0 - exact;
           sum += apod.ideal_weight;
           error += apod.ideal_weight * 512.0 * (pair.reference_position - pair.ideal_position);
           left += apod.ideal_weight * residual;

@@ -85,7 +85,7 @@ struct CfgLayout {
   CfgLayout() {
     const std::vector<std::pair<std::string, int>> fields = {
         {"firing_count", 11}, {"array_type", 2},  {"element_last", 7},  {"curve_radius", 24},
-        {"element_x", 2688},  {"element_z", 2688}, {"element_x_frac", 512}, {"element_z_frac", 512},
+        {"element_x", 2688},  {"element_z", 2688}, {"element_x_frac", 768}, {"element_z_frac", 768},
         {"channel_map", 896}, {"dead_mask", 128},
         {"nco_step", 16},     {"dc_shift", 4},     {"gain_trim", 1536},  {"fnumber", 8},
         {"window", 2},        {"tukey_taper", 8},  {"cos_limit", 16},    {"read_lag", 12},
@@ -388,9 +388,9 @@ void test_access() {
           "element_x not copied");
     check(cfg_field("element_z", e, 21) == JBF_FIELD_GET(JBF_ELEMENT_POS, expect[JBF_ELEMENT_Z(e)]),
           "element_z not copied");
-    check(cfg_field("element_x_frac", e, 4) == JBF_FIELD_GET(JBF_ELEMENT_FRAC, expect[JBF_ELEMENT_X(e)]),
+    check(cfg_field("element_x_frac", e, 6) == JBF_FIELD_GET(JBF_ELEMENT_FRAC, expect[JBF_ELEMENT_X(e)]),
           "element_x fraction not copied");
-    check(cfg_field("element_z_frac", e, 4) == JBF_FIELD_GET(JBF_ELEMENT_FRAC, expect[JBF_ELEMENT_Z(e)]),
+    check(cfg_field("element_z_frac", e, 6) == JBF_FIELD_GET(JBF_ELEMENT_FRAC, expect[JBF_ELEMENT_Z(e)]),
           "element_z fraction not copied");
     check(cfg_field("channel_map", e, 7) == ((expect[JBF_CHAN_MAP(e / 4)] >> (8 * (e % 4))) & 0x7F),
           "channel map not copied");
