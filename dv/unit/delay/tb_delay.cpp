@@ -125,7 +125,7 @@ struct ArrayConfig {
   int64_t radius = 0;
   int64_t element_x[kElements] = {};  // whole fine units
   int64_t element_z[kElements] = {};
-  int element_x_frac[kElements] = {};  // 1/16 fine unit
+  int element_x_frac[kElements] = {};  // 1/64 fine unit
   int element_z_frac[kElements] = {};
   double probe_x[kElements] = {};  // element positions of the probe, fine units
   double probe_z[kElements] = {};
@@ -137,17 +137,23 @@ struct ArrayConfig {
   std::string name;
 };
 
-// Lay element e at (x, z) fine units and program it to the nearest 1/16 fine unit
+// Lay element e at (x, z) fine units and program it to the nearest 1/64 fine unit
 void Place(ArrayConfig &array, int e, double x, double z) {
   array.probe_x[e] = x;
   array.probe_z[e] = z;
-  int64_t sixteenths_x = std::llround(16.0 * x);
-  int64_t sixteenths_z = std::llround(16.0 * z);
-  array.element_x[e] = FloorShift(sixteenths_x, 4);
-  array.element_z[e] = FloorShift(sixteenths_z, 4);
-  array.element_x_frac[e] = static_cast<int>(sixteenths_x & 15);
-  array.element_z_frac[e] = static_cast<int>(sixteenths_z & 15);
+  int64_t steps_x = std::llround(64.0 * x);
+  int64_t steps_z = std::llround(64.0 * z);
+  array.element_x[e] = FloorShift(steps_x, 6);
+  array.element_z[e] = FloorShift(steps_z, 6);
+  array.element_x_frac[e] = static_cast<int>(steps_x & 63);
+  array.element_z_frac[e] = static_cast<int>(steps_z & 63);
 }
+
+// Rounding correction and root fraction of one pair, 1/256 fine unit
+struct Correction {
+  int64_t kappa = 0;
+  int64_t fraction = 0;
+};
 
 struct LineConfig {
   int mode = kFocused;
@@ -202,9 +208,10 @@ class BitModel {
     int64_t dx = px - array_.element_x[element];
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
-    int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
-    int64_t delay = 32 * (line_.t0 + array_.sys_offset) + Kappa(n, b, element) + Transmit(n, b);
-    return (delay + 8 * quarter + 4) / 32.0 - 512.0 * n;
+    int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
+    Correction fix = Correct(n, b, element);
+    int64_t delay = 32 * (line_.t0 + array_.sys_offset) + Transmit(n, b);
+    return (delay + 32 * range + FloorShift(fix.fraction + fix.kappa + 4, 3)) / 32.0 - 512.0 * n;
   }
 
   // Weighted pairs whose last tap is stored after the round that reads it
@@ -250,15 +257,20 @@ class BitModel {
     return g;
   }
 
-  // Rounding of point and element projected on the direction from the element to the point, 1/32 fine units
-  int64_t Kappa(int n, int b, int element) const {
+  // Rounding of point and element projected on the direction from the element to the point, and the
+  // fraction of the floor root from the reciprocal length, 1/256 fine units
+  Correction Correct(int n, int b, int element) const {
     int64_t px = point_x_[b] + n * step_x_[b];
     int64_t pz = point_z_[b] + n * step_z_[b];
-    int64_t delta_x = px - (RoundFix(px) << 14) - 1024 * array_.element_x_frac[element];
-    int64_t delta_z = pz - (RoundFix(pz) << 14) - 1024 * array_.element_z_frac[element];
+    int64_t delta_x = px - (RoundFix(px) << 14) - 256 * array_.element_x_frac[element];
+    int64_t delta_z = pz - (RoundFix(pz) << 14) - 256 * array_.element_z_frac[element];
     int64_t dx = RoundFix(px) - array_.element_x[element];
     int64_t dz = RoundFix(pz) - array_.element_z[element];
-    if (dx == 0 && dz == 0) return 0;
+    Correction out;
+    if (dx == 0 && dz == 0) return out;
+    int64_t squared_length = dx * dx + dz * dz;
+    int64_t root = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared_length)));
+    int64_t remainder = squared_length - root * root;
 
     // Top 11 bits of the direction
     uint64_t either = static_cast<uint64_t>(std::llabs(dx)) | static_cast<uint64_t>(std::llabs(dz));
@@ -278,9 +290,20 @@ class BitModel {
     int64_t unit_x = FloorShift(ax * gain + (int64_t{1} << (k + 4)), k + 5);
     int64_t unit_z = FloorShift(az * gain + (int64_t{1} << (k + 4)), k + 5);
     if (std::llabs(unit_x) > 1029 || std::llabs(unit_z) > 1029) Fail("kappa unit vector beyond 1029");
-    int64_t kappa = FloorShift(delta_x * unit_x + delta_z * unit_z + (int64_t{1} << 18), 19);
-    if (std::llabs(kappa) > 66) Fail("kappa beyond 66");
-    return kappa;
+    out.kappa = FloorShift(delta_x * unit_x + delta_z * unit_z + (int64_t{1} << 15), 16);
+    if (std::llabs(out.kappa) > 540) Fail("kappa beyond 540");
+
+    // Root fraction E / (2 sqrt(Q)) from the same reciprocal
+    int64_t product = remainder * (gain / 32);
+    if (product >= (int64_t{1} << 32)) Fail("root fraction product beyond 32 bits");
+    out.fraction = std::min<int64_t>(FloorShift(product, 3 + k + drop), 255);
+    return out;
+  }
+
+  // Transmit time of the phase, 1/256 fine units: plane firings from D, the others from the 1/32 time
+  int64_t Transmit256(int n, int b) const {
+    if (line_.mode != kPlane) return 8 * Transmit(n, b);
+    return FloorShift(project_[b] + n * gain_[b] + 32, 6);
   }
 
   // Transmit time of beam b at sample n, 1/32 fine units
@@ -314,12 +337,12 @@ class BitModel {
     int64_t dz = pz - array_.element_z[element];
     int64_t squared = dx * dx + dz * dz;
     int64_t range = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(squared)));
-    // Root in quarter units for the window and in eighth units for the phase, each centred
-    int64_t quarter = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(16 * squared)));
-    int64_t eighth = static_cast<int64_t>(IntegerSqrt(static_cast<uint64_t>(64 * squared)));
-    int64_t kappa = Kappa(n, b, element);
+    // Window delay in 1/32 fine units, phase delay in 1/256
+    Correction fix = Correct(n, b, element);
     int64_t delay = Wrap(32 * (line_.t0 + array_.sys_offset) + Transmit(n, b), 32);
-    int64_t tau = delay + 8 * quarter + 4 + kappa;
+    int64_t tau = delay + 32 * range + FloorShift(fix.fraction + fix.kappa + 4, 3);
+    int64_t phase_delay =
+        Wrap(256 * (line_.t0 + array_.sys_offset) + Transmit256(n, b) + 256 * range + fix.fraction + fix.kappa, 31);
     int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
     int64_t floor_k = FloorShift(window_sum, 14);
     PairFields f{};
@@ -329,9 +352,9 @@ class BitModel {
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
     }
-    int64_t residual = delay + 4 * eighth + 2 + kappa - 16384 * static_cast<int64_t>(n);
+    int64_t residual = phase_delay - 131072 * static_cast<int64_t>(n);
     int64_t product = static_cast<int64_t>(array_.nco_step) * residual;
-    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 12) + product + 2048, 12);
+    int64_t rounded = FloorShift((static_cast<int64_t>(line_.nco_phase) << 15) + product + 16384, 15);
     f.phase = static_cast<int>(rounded & 0xffff);
     f.range = static_cast<int>(range & 0x1fffff);
     return f;
@@ -697,8 +720,8 @@ class Bench {
     for (int e = 0; e < kElements; ++e) {
       SetBits(top_->element_x, 21 * e, 21, static_cast<uint64_t>(array.element_x[e]));
       SetBits(top_->element_z, 21 * e, 21, static_cast<uint64_t>(array.element_z[e]));
-      SetBits(top_->element_x_frac, 4 * e, 4, static_cast<uint64_t>(array.element_x_frac[e]));
-      SetBits(top_->element_z_frac, 4 * e, 4, static_cast<uint64_t>(array.element_z_frac[e]));
+      SetBits(top_->element_x_frac, 6 * e, 6, static_cast<uint64_t>(array.element_x_frac[e]));
+      SetBits(top_->element_z_frac, 6 * e, 6, static_cast<uint64_t>(array.element_z_frac[e]));
       SetBits(top_->channel_map, 7 * e, 7, static_cast<uint64_t>(array.channel_map[e]));
     }
     top_->nco_step = array.nco_step;
@@ -1110,7 +1133,7 @@ class Bench {
           coherent_key_ = key;
         }
         coherent_sum_ += phase_fine;
-        plain_sum_ += phase_fine - record.model->Kappa(n, b, element) / 32.0;
+        plain_sum_ += phase_fine - record.model->Correct(n, b, element).kappa / 256.0;
         ++coherent_count_;
         stats_.window_sum += used - exact;
         stats_.phase_sum += phase_fine;
