@@ -251,9 +251,9 @@ module jbf_delay_lane
     end
     if (valid_q[ErrorStage]) begin
       pair_error_x_q <= PairErrorW'(slot_error_x)
-          - signed'(PairErrorW'({frac_x_q[ErrorStage], FracShift'(0)}));
+          - PairErrorW'(signed'({frac_x_q[ErrorStage], FracShift'(0)}));
       pair_error_z_q <= PairErrorW'(slot_error_z)
-          - signed'(PairErrorW'({frac_z_q[ErrorStage], FracShift'(0)}));
+          - PairErrorW'(signed'({frac_z_q[ErrorStage], FracShift'(0)}));
     end
   end
 

@@ -29,8 +29,8 @@ module jbf_delay_nudge_checker
     input logic signed [        NudgeW-1:0] out_nudge
 );
 
-  // Largest |delta| (2.1 fine units) in 1/256 unit, times the largest unit vector
-  localparam int NudgeLimit = 540;
+  // Largest |delta| (1.42 fine units) in 1/256 unit, times the largest unit vector
+  localparam int NudgeLimit = 364;
 
   logic in_centre;
   logic [Stages-1:0] entry_valid_q;

@@ -314,8 +314,8 @@ Receive range
 The element of lane l, channel c is e = ``channel_map[16l + c]``. Its position
 is (x_e + f_x / 64, z_e + f_z / 64), with (x_e, z_e) the whole fine units
 (``ELEMENT_X[e]`` and ``ELEMENT_Z[e]`` bits 20:0) and (f_x, f_z) the fractions
-in 1/64 fine unit (bits 29:24, unsigned). The range is taken between the
-rounded point and the whole-unit position,
+in 1/64 fine unit (bits 29:24, signed, -32 to 31). The range is taken
+between the rounded point and the whole-unit position,
 
   R = isqrt((Pi_x - x_e)^2 + (Pi_z - z_e)^2)
 
@@ -352,7 +352,7 @@ point Pi. The exact point lies at Pi + e / 2^14, with e = P - 2^14 Pi (Q14,
 each coordinate in -2^13 to 2^13 - 1), and the element at (x_e, z_e) + f / 64.
 The distance vector of the pair therefore differs from d = Pi - (x_e, z_e) by
 
-  delta = e - 2^8 f (Q14, each coordinate in -24320 to 8191)
+  delta = e - 2^8 f (Q14, each coordinate in -16128 to 16383)
 
 which changes the range, to first order, by the projection of delta on the
 direction of d. This projection is different for every element, so the unit
@@ -369,8 +369,8 @@ the root. With dx = Pi_x - x_e and dz = Pi_z - z_e, kappa = 0 if dx = dz =
 4. u_x = (a_x x g + 2^(k+4)) >> (k + 5) and u_z = (a_z x g + 2^(k+4)) >>
    (k + 5). This is the unit vector from the element to Pi in Q10, and
    \|u_x\| and \|u_z\| never exceed 1029.
-5. kappa = (delta_x x u_x + delta_z x u_z + 2^15) >> 16, which lies in -540
-   to 540.
+5. kappa = (delta_x x u_x + delta_z x u_z + 2^15) >> 16, which lies in -364
+   to 364.
 
 The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
 rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
@@ -699,13 +699,13 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - 0.04
    * - Point and element rounded to whole units for the range, less the
        projection kappa (0.015 from a range of 1 mm)
-     - 4.2
+     - 2.9
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
 
-The third term reaches 4.2 (twice the largest \|delta\|) only where the point
+The third term reaches 2.9 (twice the largest \|delta\|) only where the point
 lies on the element, and the second exceeds 0.04 only at ranges below 30 fine
 units. Apart from the sine and cosine error and the mean of -0.002 fine unit
 of F, every term has a mean of zero, so the delay carries no bias that is

@@ -227,15 +227,16 @@ otherwise.
      - ``ELEMENT_X[e]``
      - 0
      - [20:0] lateral position of element e, fine units. [29:24] fraction
-       of the position in 1/64 fine unit, unsigned, added to [20:0]
+       of the position in 1/64 fine unit, signed, added to [20:0]
    * - 0x0600 + 4e
      - ``ELEMENT_Z[e]``
      - 0
      - [20:0] axial position of element e, fine units. [29:24] fraction of
-       the position in 1/64 fine unit, unsigned, added to [20:0]
+       the position in 1/64 fine unit, signed, added to [20:0]
 
 Element e lies at ``ELEMENT_X[e]`` [20:0] + [29:24] / 64 fine units, and
-likewise in z. Only the receive focusing reads the fractions (see Geometry,
+likewise in z. The fraction runs from -32 to 31, so [20:0] holds the position
+rounded to whole fine units, as it did before the fraction was added. Only the receive focusing reads the fractions (see Geometry,
 Rounding correction). The transmit delays, the apodization and the read-lag
 bound use the whole units in [20:0], and software that leaves [29:24] at zero
 gets whole-unit positions everywhere.
