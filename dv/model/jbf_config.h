@@ -59,8 +59,8 @@ struct Config {
   std::array<uint16_t, 128> gain_trim{};  // 2.10, by lane-channel slot
   std::array<int32_t, 128> element_x{};  // whole fine units, ELEMENT_X [20:0]
   std::array<int32_t, 128> element_z{};
-  std::array<uint8_t, 128> element_x_frac{};  // 1/64 fine unit, ELEMENT_X [29:24]
-  std::array<uint8_t, 128> element_z_frac{};
+  std::array<int8_t, 128> element_x_frac{};  // 1/64 fine unit, signed, ELEMENT_X [29:24]
+  std::array<int8_t, 128> element_z_frac{};
   // Element positions of the probe itself in fine units, NaN where only the programmed one is known
   std::array<double, 128> probe_x{};
   std::array<double, 128> probe_z{};

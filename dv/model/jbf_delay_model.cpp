@@ -393,8 +393,8 @@ void LineGeometry::step(unsigned n) {
       int c = slot % 16;
 
       // Rounding of point and element projected on the pair's own direction
-      int64_t delta_x = point.error_x - 256 * int64_t(config.element_x_frac[element] & 63);
-      int64_t delta_z = point.error_z - 256 * int64_t(config.element_z_frac[element] & 63);
+      int64_t delta_x = point.error_x - 256 * int64_t(config.element_x_frac[element]);
+      int64_t delta_z = point.error_z - 256 * int64_t(config.element_z_frac[element]);
       RootCorrection correction = root_correction(delta_x, delta_z, dx, dz, remainder);
       int64_t kappa = correction.kappa;
       int64_t tau256 = wrap_signed(cp + 256 * range + correction.fraction + kappa, 31);

@@ -10,12 +10,13 @@ double degrees_to_radians(double degrees) { return degrees * M_PI / 180.0; }
 
 double distance(const Point& a, const Point& b) { return std::hypot(a.x - b.x, a.z - b.z); }
 
-// Split a position into whole fine units and an unsigned fraction, as ELEMENT_X holds it
-static void program_coordinate(double fine, int32_t* whole, uint8_t* fraction) {
+// Split a position into the nearest whole fine unit and a signed fraction, as ELEMENT_X holds it
+static void program_coordinate(double fine, int32_t* whole, int8_t* fraction) {
   int64_t steps = std::llround(std::ldexp(fine, kElementFractionBits));
   int64_t one = int64_t{1} << kElementFractionBits;
-  *whole = int32_t(steps >= 0 ? steps / one : -((-steps + one - 1) / one));
-  *fraction = uint8_t(steps - int64_t(*whole) * one);
+  int64_t shifted = steps + one / 2;
+  *whole = int32_t(shifted >= 0 ? shifted / one : -((-shifted + one - 1) / one));
+  *fraction = int8_t(steps - int64_t(*whole) * one);
 }
 
 void place_element(Config& config, int element, double x, double z) {

@@ -186,10 +186,10 @@ void check_root_correction() {
   std::printf("  kappa table G[0] %lld, G[191] %lld\n", static_cast<long long>(table[0]),
               static_cast<long long>(table[kKappaTableSize - 1]));
 
-  // Draw point and element roundings as the unit forms them, delta = e - 2^8 f
+  // Draw point and element roundings as the unit forms them, delta = e - 2^8 f with f signed
   std::mt19937_64 rng(11);
   std::uniform_int_distribution<int64_t> error(-8192, 8191);
-  std::uniform_int_distribution<int64_t> fraction(0, 63);
+  std::uniform_int_distribution<int64_t> fraction(-32, 31);
   std::uniform_int_distribution<int> width(0, 21);
   auto coordinate = [&]() {
     int bits = width(rng);
@@ -210,8 +210,8 @@ void check_root_correction() {
     int64_t ex = delta();
     int64_t ez = delta();
     if (t % 4 == 0) {
-      ex = (rng() & 1) ? -24320 : 8191;
-      ez = (rng() & 1) ? -24320 : 8191;
+      ex = (rng() & 1) ? -16128 : 16383;
+      ez = (rng() & 1) ? -16128 : 16383;
     }
     RootCorrection correction = root_correction(ex, ez, dx, dz, 0);
     largest = std::max<int64_t>(largest, std::llabs(correction.kappa));
@@ -228,7 +228,7 @@ void check_root_correction() {
   std::printf("  kappa over %d random directions (%d on the element): worst %.4f, mean %+.5f fine units off the "
               "exact projection\n",
               trials, centred, worst, sum / double(trials - centred));
-  expect(largest <= 540, "largest kappa, 1/256 fine unit (spec -540 to 540)", double(largest));
+  expect(largest <= 364, "largest kappa, 1/256 fine unit (spec -364 to 364)", double(largest));
   expect(centred > 0 && worst < 1e9, "kappa and F are zero on the element", centred);
 
   // Range with kappa against the exact distance between the unrounded point and element, from 1 mm
@@ -318,6 +318,7 @@ void check_element_positions() {
   Config config;
   double worst = 0.0;
   int bad_fraction = 0;
+  int not_rounded = 0;
   for (int t = 0; t < 100000; t++) {
     int e = t % 128;
     double x = t < 4 ? -0.0078125 * t : coordinate(rng);
@@ -325,10 +326,13 @@ void check_element_positions() {
     place_element(config, e, x, z);
     Point programmed = programmed_position(config, e);
     worst = std::max({worst, std::fabs(programmed.x - x), std::fabs(programmed.z - z)});
-    if (config.element_x_frac[e] > 63 || config.element_z_frac[e] > 63) bad_fraction++;
+    if (std::fabs(config.element_x[e] - x) > 0.5 + 1.0 / 128.0 || std::fabs(config.element_z[e] - z) > 0.5 + 1.0 / 128.0)
+      not_rounded++;
+    if (std::abs(config.element_x_frac[e] + 0.5) > 32 || std::abs(config.element_z_frac[e] + 0.5) > 32) bad_fraction++;
   }
   expect(worst <= 1.0 / 128.0 + 1e-9, "programmed element position off the probe, fine units", worst);
-  expect(bad_fraction == 0, "element fractions outside 0 to 63", bad_fraction);
+  expect(bad_fraction == 0, "element fractions outside -32 to 31", bad_fraction);
+  expect(not_rounded == 0, "whole part of a position not its nearest whole unit", not_rounded);
 
   // Move one element of the probe by less than the register step and watch the exact delay follow it
   Config moved;
