@@ -51,7 +51,7 @@ struct Line {
   int channel_map[128] = {};
   int element_x[128] = {};  // whole fine units
   int element_z[128] = {};
-  int element_x_frac[128] = {};  // 1/64 fine unit
+  int element_x_frac[128] = {};  // 1/64 fine unit, signed
   int element_z_frac[128] = {};
   bool dead[128] = {};
 

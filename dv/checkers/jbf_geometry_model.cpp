@@ -294,8 +294,8 @@ void jbf_geometry_line_element(int handle, int index, int element, int x, int z,
 void jbf_geometry_line_element_fraction(int handle, int index, int x_frac, int z_frac) {
   jbf_checker::Line* line = jbf_checker::line_get(handle);
   if (line == nullptr || index < 0 || index >= 128) return;
-  line->element_x_frac[index] = x_frac & 63;
-  line->element_z_frac[index] = z_frac & 63;
+  line->element_x_frac[index] = ((x_frac & 63) ^ 32) - 32;
+  line->element_z_frac[index] = ((z_frac & 63) ^ 32) - 32;
 }
 
 void jbf_geometry_line_apod(int handle, int fnumber, int window, int tukey_taper, int cos_limit) {
