@@ -71,9 +71,9 @@ void program_config(Env& env, const jbf::Config& config) {
   // Element positions, whole fine units and 1/64
   for (unsigned e = 0; e < JBF_ELEMENTS; e++) {
     env.write(JBF_ELEMENT_X(e), JBF_FIELD(JBF_ELEMENT_POS, uint32_t(config.element_x[e])) |
-                                    JBF_FIELD(JBF_ELEMENT_FRAC, config.element_x_frac[e]));
+                                    JBF_FIELD(JBF_ELEMENT_FRAC, uint32_t(config.element_x_frac[e])));
     env.write(JBF_ELEMENT_Z(e), JBF_FIELD(JBF_ELEMENT_POS, uint32_t(config.element_z[e])) |
-                                    JBF_FIELD(JBF_ELEMENT_FRAC, config.element_z_frac[e]));
+                                    JBF_FIELD(JBF_ELEMENT_FRAC, uint32_t(config.element_z_frac[e])));
   }
 
   // Scan and firing tables

@@ -125,7 +125,7 @@ struct ArrayConfig {
   int64_t radius = 0;
   int64_t element_x[kElements] = {};  // whole fine units
   int64_t element_z[kElements] = {};
-  int element_x_frac[kElements] = {};  // 1/64 fine unit
+  int element_x_frac[kElements] = {};  // 1/64 fine unit, signed
   int element_z_frac[kElements] = {};
   double probe_x[kElements] = {};  // element positions of the probe, fine units
   double probe_z[kElements] = {};
@@ -143,10 +143,10 @@ void Place(ArrayConfig &array, int e, double x, double z) {
   array.probe_z[e] = z;
   int64_t steps_x = std::llround(64.0 * x);
   int64_t steps_z = std::llround(64.0 * z);
-  array.element_x[e] = FloorShift(steps_x, 6);
-  array.element_z[e] = FloorShift(steps_z, 6);
-  array.element_x_frac[e] = static_cast<int>(steps_x & 63);
-  array.element_z_frac[e] = static_cast<int>(steps_z & 63);
+  array.element_x[e] = FloorShift(steps_x + 32, 6);
+  array.element_z[e] = FloorShift(steps_z + 32, 6);
+  array.element_x_frac[e] = static_cast<int>(steps_x - 64 * array.element_x[e]);
+  array.element_z_frac[e] = static_cast<int>(steps_z - 64 * array.element_z[e]);
 }
 
 // Rounding correction and root fraction of one pair, 1/256 fine unit
@@ -291,7 +291,7 @@ class BitModel {
     int64_t unit_z = FloorShift(az * gain + (int64_t{1} << (k + 4)), k + 5);
     if (std::llabs(unit_x) > 1029 || std::llabs(unit_z) > 1029) Fail("kappa unit vector beyond 1029");
     out.kappa = FloorShift(delta_x * unit_x + delta_z * unit_z + (int64_t{1} << 15), 16);
-    if (std::llabs(out.kappa) > 540) Fail("kappa beyond 540");
+    if (std::llabs(out.kappa) > 364) Fail("kappa beyond 364");
 
     // Root fraction E / (2 sqrt(Q)) from the same reciprocal
     int64_t product = remainder * (gain / 32);
@@ -720,8 +720,8 @@ class Bench {
     for (int e = 0; e < kElements; ++e) {
       SetBits(top_->element_x, 21 * e, 21, static_cast<uint64_t>(array.element_x[e]));
       SetBits(top_->element_z, 21 * e, 21, static_cast<uint64_t>(array.element_z[e]));
-      SetBits(top_->element_x_frac, 6 * e, 6, static_cast<uint64_t>(array.element_x_frac[e]));
-      SetBits(top_->element_z_frac, 6 * e, 6, static_cast<uint64_t>(array.element_z_frac[e]));
+      SetBits(top_->element_x_frac, 6 * e, 6, static_cast<uint64_t>(array.element_x_frac[e]) & 63);
+      SetBits(top_->element_z_frac, 6 * e, 6, static_cast<uint64_t>(array.element_z_frac[e]) & 63);
       SetBits(top_->channel_map, 7 * e, 7, static_cast<uint64_t>(array.channel_map[e]));
     }
     top_->nco_step = array.nco_step;
