@@ -302,11 +302,15 @@ arrays eps_b = eps = 0, and D_0 = A >> 8.
 
 The beam term of the window position is Cb = 32 (t0 + ``sys_offset``) + T32,
 kept as a 32-bit two's complement number in 1/32 fine unit. The phase takes
-the transmit time in 1/256 fine unit, T256 = (D + 2^5) >> 6 for plane firings
-and T256 = 8 T32 for the others, and its beam term is Cp = 256 (t0 +
-``sys_offset``) + T256 modulo 2^31. On a plane firing D grows by the same
-amount on every sample of a beam whose angle is the firing angle, so the
-rounding of T32 would stay the same along the whole beam.
+the transmit time T256 in 1/256 fine unit and its beam term is Cp = 256 (t0 +
+``sys_offset``) + T256 modulo 2^31. For plane firings T256 = (D + 2^5) >> 6.
+For focused and diverging firings the transmit distance is taken from the same
+q as r8 = isqrt(64 q), and rr = r8 + 1 if 64 q - r8^2 > r8, else rr = r8, which
+is 8 sqrt(q) rounded to the nearest integer. T256 is then 256F - rr if (D >>
+14) < F and 256F + rr otherwise for focused firings, and rr - 256F for
+diverging firings. On a plane firing D grows by the same amount on every
+sample of a beam whose angle is the firing angle, and the rounding of T32
+would stay the same along the whole beam.
 
 Receive range
 ~~~~~~~~~~~~~
