@@ -181,6 +181,7 @@ module jbf_delay
   logic [BeamW-1:0] root_beam_q;
   logic [TxRootW-1:0] root_q;
   logic root_up_q;
+  logic [TxRootW:0] root_remainder_q;
   logic range_valid_q;
   logic [PairTagW-1:0] range_tag_q;
   logic [RangeW-1:0] range_root_q;
@@ -517,6 +518,7 @@ module jbf_delay
       .root_beam          (root_beam_q),
       .root               (root_q),
       .root_up            (root_up_q),
+      .root_remainder     (root_remainder_q),
       .nco_phase          (nco_phase_q),
       .nco_step           (nco_step_q),
       .slot_enter         (slot_enter),
@@ -586,6 +588,7 @@ module jbf_delay
       .root_beam_q        (root_beam_q),
       .root_q             (root_q),
       .root_up_q          (root_up_q),
+      .root_remainder_q   (root_remainder_q),
       .range_valid_q      (range_valid_q),
       .range_tag_q        (range_tag_q),
       .range_root_q       (range_root_q),

@@ -56,6 +56,7 @@ module jbf_delay_beam
     input  logic [     BeamW-1:0] root_beam,
     input  logic [   TxRootW-1:0] root,
     input  logic                  root_up,
+    input  logic [     TxRootW:0] root_remainder,
 
     // Line constants of the phase
     input logic [PhaseW-1:0] nco_phase,
@@ -100,6 +101,10 @@ module jbf_delay_beam
   localparam int unsigned PhaseTimeW = SlotPhaseW;
   localparam int unsigned PhaseRoundW = FixFracW - PairFracW;
   localparam int unsigned PhaseScale = PairFracW - TimeFracW;
+  localparam int unsigned FineSteps = PairFracW - TimeFracW;
+  localparam int unsigned FineRootW = TxRootW + FineSteps;
+  localparam int unsigned FineRemW = TxRootW + FineSteps + 2;
+  localparam int unsigned FineStages = FineSteps + 2;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned SampleTimeShift = FineFracW + 2 + PairFracW;
@@ -231,7 +236,24 @@ module jbf_delay_beam
   logic delay_valid_q;
   logic [BeamW-1:0] delay_beam_q;
   logic signed [TimeW-1:0] delay_q;
+  logic phase_valid_q;
+  logic [BeamW-1:0] phase_beam_q;
   logic [PhaseTimeW-1:0] phase_delay_q;
+
+  // Transmit distance in 1/256 unit for the phase
+  logic [FineStages-1:0] fine_valid_q;
+  logic [BeamW-1:0] fine_beam_q[FineStages];
+  logic [FineStages-1:0] fine_before_q;
+  logic [FineRootW-1:0] fine_root_q[FineSteps+1];
+  logic [FineRemW-1:0] fine_rem_q[FineSteps+1];
+  logic fine_up_q;
+  logic [FineRootW-1:0] fine_round_root_q;
+  logic [PhaseTimeW-1:0] phase_offset_q;
+  logic [PhaseTimeW-1:0] phase_focus_q;
+  logic [PhaseTimeW-1:0] phase_source_q;
+  logic [PhaseTimeW-1:0] phase_base;
+  logic [PhaseTimeW-1:0] phase_term;
+  logic phase_carry;
 
   // Beam values the lanes read in this round
   logic signed [DeltaW-1:0] lane_delta_x_q[NumBeams];
@@ -575,11 +597,6 @@ module jbf_delay_beam
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
       delay_q <= signed'(time_offset) + time_q;
-      if (mode == TxPlane) begin
-        phase_delay_q <= (PhaseTimeW'(time_offset) << PhaseScale) + plane_phase_q[time_beam_q];
-      end else begin
-        phase_delay_q <= PhaseTimeW'((time_offset + time_q) << PhaseScale);
-      end
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;
@@ -593,12 +610,110 @@ module jbf_delay_beam
     end
   end
 
+  // Line constants of the phase transmit time
+  always_ff @(posedge clk) begin
+    phase_offset_q <= PhaseTimeW'(time_offset) << PhaseScale;
+    phase_focus_q  <= (PhaseTimeW'(time_offset) << PhaseScale) + (PhaseTimeW'(focus_fine) << PairFracW);
+    phase_source_q <= (PhaseTimeW'(time_offset) << PhaseScale) - (PhaseTimeW'(focus_fine) << PairFracW);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_valid_q <= '0;
+    end else begin
+      fine_valid_q <= {fine_valid_q[FineStages-2:0], root_valid};
+    end
+  end
+
+  // Stage 1: take the root and its remainder with the beam and its branch
+  always_ff @(posedge clk) begin
+    if (root_valid) begin
+      fine_beam_q[0] <= root_beam;
+      fine_before_q[0] <= before_focus_q[root_beam];
+      fine_root_q[0] <= FineRootW'(root);
+      fine_rem_q[0] <= FineRemW'(root_remainder);
+    end
+    for (int k = 1; k < FineStages; k++) begin
+      if (fine_valid_q[k-1]) begin
+        fine_beam_q[k]   <= fine_beam_q[k-1];
+        fine_before_q[k] <= fine_before_q[k-1];
+      end
+    end
+  end
+
+  // Stages 2 to 4: one more root bit each, h = E > r, E' = 4E - h (4r + 1)
+  for (genvar i = 0; i < FineSteps; i++) begin : g_fine
+    logic raise;
+
+    assign raise = fine_rem_q[i] > FineRemW'(fine_root_q[i]);
+
+    always_ff @(posedge clk) begin
+      if (fine_valid_q[i]) begin
+        fine_root_q[i+1] <= {fine_root_q[i][FineRootW-2:0], raise};
+        if (raise) begin
+          fine_rem_q[i+1] <= (fine_rem_q[i] << 2) + ~(FineRemW'(fine_root_q[i]) << 2);
+        end else begin
+          fine_rem_q[i+1] <= fine_rem_q[i] << 2;
+        end
+      end
+    end
+  end
+
+  // Stage 5: the rounding bit of 8 sqrt(q)
+  always_ff @(posedge clk) begin
+    if (fine_valid_q[FineSteps]) begin
+      fine_up_q <= fine_rem_q[FineSteps] > FineRemW'(fine_root_q[FineSteps]);
+      fine_round_root_q <= fine_root_q[FineSteps];
+    end
+  end
+
+  // Stage 6: beam term of the phase, rr entering with its rounding bit as the carry
+  always_comb begin
+    unique case (mode)
+      TxFocused: begin
+        phase_base = phase_focus_q;
+        if (fine_before_q[FineStages-1]) begin
+          phase_term  = ~PhaseTimeW'(fine_round_root_q);
+          phase_carry = !fine_up_q;
+        end else begin
+          phase_term  = PhaseTimeW'(fine_round_root_q);
+          phase_carry = fine_up_q;
+        end
+      end
+      TxDiverging: begin
+        phase_base  = phase_source_q;
+        phase_term  = PhaseTimeW'(fine_round_root_q);
+        phase_carry = fine_up_q;
+      end
+      default: begin
+        phase_base  = phase_offset_q;
+        phase_term  = plane_phase_q[fine_beam_q[FineStages-1]];
+        phase_carry = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_valid_q <= 1'b0;
+    end else begin
+      phase_valid_q <= fine_valid_q[FineStages-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fine_valid_q[FineStages-1]) begin
+      phase_beam_q  <= fine_beam_q[FineStages-1];
+      phase_delay_q <= phase_base + phase_term + PhaseTimeW'(phase_carry);
+    end
+  end
+
   // Form the phase of each beam
   jbf_delay_turn u_turn (
       .clk             (clk),
       .rst_n           (rst_n),
-      .delay_valid_q   (delay_valid_q),
-      .delay_beam_q    (delay_beam_q),
+      .delay_valid_q   (phase_valid_q),
+      .delay_beam_q    (phase_beam_q),
       .delay_q         (phase_delay_q),
       .sample_term_q   (sample_term_q),
       .nco_phase       (nco_phase),

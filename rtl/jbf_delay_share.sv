@@ -53,6 +53,7 @@ module jbf_delay_share
     output logic [     BeamW-1:0] root_beam_q,
     output logic [   TxRootW-1:0] root_q,
     output logic                  root_up_q,
+    output logic [     TxRootW:0] root_remainder_q,
     output logic                  range_valid_q,
     output logic [  PairTagW-1:0] range_tag_q,
     output logic [    RangeW-1:0] range_root_q,
@@ -200,6 +201,7 @@ module jbf_delay_share
       bound_tag_q <= sqrt_rsp_tag[BoundTagW-1:0];
       root_q <= sqrt_root;
       root_up_q <= sqrt_remainder > {1'b0, sqrt_root};
+      root_remainder_q <= sqrt_remainder;
       range_tag_q <= sqrt_rsp_tag[PairTagW-1:0];
       range_root_q <= sqrt_root[RangeW-1:0];
       range_remainder_q <= sqrt_remainder[RemainderW-1:0];
