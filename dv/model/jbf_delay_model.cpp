@@ -324,12 +324,19 @@ void LineGeometry::step(unsigned n) {
       int64_t q = std::min(w32x * w32x + w32z * w32z, (int64_t{1} << 52) - 1);
       int64_t r = isqrt64(uint64_t(q));
       if (q - r * r > r) r++;
-      if (line_.firing.mode == kFocused)
-        t32 = (projection >> 14) < st.focus ? 32 * st.focus - r : 32 * st.focus + r;
-      else
+
+      // Same distance to 1/256 fine unit for the phase
+      int64_t r8 = isqrt64(uint64_t(64 * q));
+      if (64 * q - r8 * r8 > r8) r8++;
+      bool before = (projection >> 14) < st.focus;
+      if (line_.firing.mode == kFocused) {
+        t32 = before ? 32 * st.focus - r : 32 * st.focus + r;
+        t256 = before ? 256 * st.focus - r8 : 256 * st.focus + r8;
+      } else {
         t32 = r - 32 * st.focus;
+        t256 = r8 - 256 * st.focus;
+      }
     }
-    if (line_.firing.mode != kPlane) t256 = 8 * t32;
 
     // Aperture centre reported to the apodization
     BeamPoint& point = beams_[b];
