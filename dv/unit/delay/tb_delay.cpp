@@ -300,10 +300,22 @@ class BitModel {
     return out;
   }
 
-  // Transmit time of the phase, 1/256 fine units: plane firings from D, the others from the 1/32 time
+  // Transmit time of the phase, 1/256 fine units
   int64_t Transmit256(int n, int b) const {
-    if (line_.mode != kPlane) return 8 * Transmit(n, b);
-    return FloorShift(project_[b] + n * gain_[b] + 32, 6);
+    int64_t d = project_[b] + n * gain_[b];
+    if (line_.mode == kPlane) return FloorShift(d + 32, 6);
+    int64_t fine_x = FloorShift(source_x_[b] + n * step_x_[b] + 256, 9);
+    int64_t fine_z = FloorShift(source_z_[b] + n * step_z_[b] + 256, 9);
+    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
+    if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
+    uint64_t scaled = 64 * q;
+    int64_t root = static_cast<int64_t>(std::sqrt(static_cast<double>(scaled)));
+    while (static_cast<uint64_t>(root) * static_cast<uint64_t>(root) > scaled) --root;
+    while (static_cast<uint64_t>(root + 1) * static_cast<uint64_t>(root + 1) <= scaled) ++root;
+    if (static_cast<int64_t>(scaled - static_cast<uint64_t>(root) * static_cast<uint64_t>(root)) > root) ++root;
+    int64_t focus = static_cast<int64_t>(line_.focus) << 21;
+    if (line_.mode == kDiverging) return root - focus;
+    return (FloorShift(d, 14) < (focus >> 8)) ? focus - root : focus + root;
   }
 
   // Transmit time of beam b at sample n, 1/32 fine units
