@@ -719,7 +719,9 @@ to. The phase is formed from tau256, so it carries the last four terms with
 0.021 for the second.
 
 The unit testbench compares every pair of its sweeps with a double-precision
-model of the exact geometry. From 5 mm it measures the following.
+model of the exact geometry, with the elements at their exact positions before
+they are rounded to 1/64 fine unit. From 5 mm it measures the following
+(``make test UNIT=delay``).
 
 .. list-table::
    :header-rows: 1
@@ -728,14 +730,20 @@ model of the exact geometry. From 5 mm it measures the following.
    * - Figure
      - Measured
    * - Worst delay error (window position), also from range zero
-     - 0.0126 RF sample (1.6 fine units)
+     - 0.0061 RF sample (0.78 fine unit)
    * - Mean error of the window position and of the phase, per sweep of
        100,000 pairs or more
      - within 0.073 fine unit
    * - Rms error of the phase, per pair
-     - 0.10 to 0.29 fine unit
+     - 0.012 to 0.104 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
-     - 0.09 to 0.24 fine unit
+     - 0.008 to 0.103 fine unit
+
+Almost all of the phase error is common to the channels of a beam. It grows
+with the depth of the line from the 22-bit sine and cosine of the beam step
+and of the firing direction, and is largest on the full-depth sweeps at the
+edge of the sector. The mean window error includes the half unit that Z mod 32
+= 16 rounds up.
 
 The geometry must satisfy the following.
 
