@@ -742,8 +742,7 @@ they are rounded to 1/64 fine unit. From 5 mm it measures the following
 Almost all of the phase error is common to the channels of a beam. It grows
 with the depth of the line from the 22-bit sine and cosine of the beam step
 and of the firing direction, and is largest on the full-depth sweeps at the
-edge of the sector. The mean window error includes the half unit that Z mod 32
-= 16 rounds up.
+edge of the sector.
 
 The geometry must satisfy the following.
 
