@@ -56,6 +56,7 @@ module jbf_delay_beam
     input  logic [     BeamW-1:0] root_beam,
     input  logic [   TxRootW-1:0] root,
     input  logic                  root_up,
+    input  logic [     TxRootW:0] root_remainder,
 
     // Line constants of the phase
     input logic [PhaseW-1:0] nco_phase,
@@ -65,6 +66,8 @@ module jbf_delay_beam
     input logic             slot_enter,
     input logic [BeamW-1:0] slot_enter_beam,
     input logic             slot_rotate,
+    input logic             slot_error_valid,
+    input logic [BeamW-1:0] slot_error_beam,
     input logic             slot_window_valid,
     input logic [BeamW-1:0] slot_window_beam,
     input logic [      1:0] slot_window_residue,
@@ -82,6 +85,8 @@ module jbf_delay_beam
     output logic signed [      SumW-1:0] slot_sum_z,
     output logic signed [    DeltaW-1:0] slot_delta_x,
     output logic signed [    DeltaW-1:0] slot_delta_z,
+    output logic signed [  FixFracW-1:0] slot_error_x,
+    output logic signed [  FixFracW-1:0] slot_error_z,
     output logic signed [     TimeW-1:0] slot_window,
     output logic        [SlotPhaseW-1:0] slot_phase,
 
@@ -93,13 +98,17 @@ module jbf_delay_beam
   localparam int unsigned SourceW = MultW;
   localparam int unsigned SquareSplit = TxOperandW / 2;
   localparam int unsigned TimeRoundW = FixFracW - TimeFracW;
+  localparam int unsigned PhaseTimeW = SlotPhaseW;
+  localparam int unsigned PhaseRoundW = FixFracW - PairFracW;
+  localparam int unsigned PhaseScale = PairFracW - TimeFracW;
+  localparam int unsigned FineSteps = PairFracW - TimeFracW;
+  localparam int unsigned FineRootW = TxRootW + FineSteps;
+  localparam int unsigned FineRemW = TxRootW + FineSteps + 2;
+  localparam int unsigned FineStages = FineSteps + 2;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
-  localparam int unsigned SampleTimeShift = FineFracW + 2 + TimeFracW;
-  localparam int unsigned WindowCentre = 1 << (TimeFracW - 3);
-  localparam int unsigned PhaseCentre = 1 << (TimeFracW - 4);
+  localparam int unsigned SampleTimeShift = FineFracW + 2 + PairFracW;
   localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
-  localparam int unsigned NudgeW = 8;
 
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
@@ -117,12 +126,15 @@ module jbf_delay_beam
 
   // Held between the square-root request and its result
   logic signed [TimeW-1:0] plane_time_q[NumBeams];
+  logic [PhaseTimeW-1:0] plane_phase_q[NumBeams];
   logic [NumBeams-1:0] before_focus_q;
-  logic signed [TimeW-1:0] sample_term_q[NumBeams];
+  logic [PhaseTimeW-1:0] sample_term_q[NumBeams];
   logic signed [DeltaW-1:0] delta_x_q[NumBeams];
   logic signed [DeltaW-1:0] delta_z_q[NumBeams];
   logic signed [SumW-1:0] sum_x_q[NumBeams];
   logic signed [SumW-1:0] sum_z_q[NumBeams];
+  logic signed [FixFracW-1:0] error_x_q[NumBeams];
+  logic signed [FixFracW-1:0] error_z_q[NumBeams];
 
   // Stage 0: read the beam state and its increments
   logic valid_q0;
@@ -190,17 +202,9 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
 
-  // Rounding error of the point, P - Pi in Q14, and its projection towards the aperture centre
+  // Rounding error of the point, P - Pi in Q14
   logic signed [FixFracW-1:0] point_error_x_q3;
   logic signed [FixFracW-1:0] point_error_z_q3;
-  logic valid_q4;
-  logic [BeamW-1:0] beam_q4;
-  logic signed [FixFracW-1:0] point_error_x_q4;
-  logic signed [FixFracW-1:0] point_error_z_q4;
-  logic nudge_valid;
-  logic [BeamW-1:0] nudge_beam;
-  logic signed [NudgeW-1:0] nudge;
-  logic signed [TimeW-1:0] beam_offset_q[NumBeams];
 
   // Aperture geometry, held per beam
   logic signed [CoordW-1:0] geom_point_x_q[NumBeams];
@@ -232,19 +236,39 @@ module jbf_delay_beam
   logic delay_valid_q;
   logic [BeamW-1:0] delay_beam_q;
   logic signed [TimeW-1:0] delay_q;
+  logic phase_valid_q;
+  logic [BeamW-1:0] phase_beam_q;
+  logic [PhaseTimeW-1:0] phase_delay_q;
+
+  // Transmit distance in 1/256 unit for the phase
+  logic [FineStages-1:0] fine_valid_q;
+  logic [BeamW-1:0] fine_beam_q[FineStages];
+  logic [FineStages-1:0] fine_before_q;
+  logic [FineRootW-1:0] fine_root_q[FineSteps+1];
+  logic [FineRemW-1:0] fine_rem_q[FineSteps+1];
+  logic fine_up_q;
+  logic [FineRootW-1:0] fine_round_root_q;
+  logic [PhaseTimeW-1:0] phase_offset_q;
+  logic [PhaseTimeW-1:0] phase_focus_q;
+  logic [PhaseTimeW-1:0] phase_source_q;
+  logic [PhaseTimeW-1:0] phase_base;
+  logic [PhaseTimeW-1:0] phase_term;
+  logic phase_carry;
 
   // Beam values the lanes read in this round
   logic signed [DeltaW-1:0] lane_delta_x_q[NumBeams];
   logic signed [DeltaW-1:0] lane_delta_z_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_x_q[NumBeams];
   logic signed [SumW-1:0] lane_sum_z_q[NumBeams];
+  logic signed [FixFracW-1:0] lane_error_x_q[NumBeams];
+  logic signed [FixFracW-1:0] lane_error_z_q[NumBeams];
   logic signed [TimeW-1:0] lane_delay_q[NumBeams];
   logic [BeamW-1:0] slot_beam_q;
 
 
-  // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 20 - 4096 (c mod 4)
+  // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 16 - 4096 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
-    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + WindowCentre + HalfTime)
+    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + HalfTime)
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
@@ -253,6 +277,13 @@ module jbf_delay_beam
                                                          input logic [FixFracW-1:0] fraction);
     round_time = TimeW'(signed'({whole, fraction[FixFracW-1-:TimeFracW]}))
         + TimeW'(fraction[TimeRoundW-1]);
+  endfunction
+
+  // Round a Q14 value to 1/256 unit, modulo the phase width
+  function automatic logic [PhaseTimeW-1:0] round_phase_time(input logic signed [FixIntW-1:0] whole,
+                                                             input logic [FixFracW-1:0] fraction);
+    round_phase_time = PhaseTimeW'({whole, fraction[FixFracW-1-:PairFracW]})
+        + PhaseTimeW'(fraction[PhaseRoundW-1]);
   endfunction
 
   // Stage 0
@@ -331,7 +362,7 @@ module jbf_delay_beam
       step_int_x_q1 <= step_int_x_q0;
       step_int_z_q1 <= step_int_z_q0;
       gain_int_q1 <= gain_int_q0;
-      sample_term_q[beam_q0] <= TimeW'(PhaseCentre) - (TimeW'(sample_q0) << SampleTimeShift);
+      sample_term_q[beam_q0] <= -(PhaseTimeW'(sample_q0) << SampleTimeShift);
     end
   end
 
@@ -384,6 +415,7 @@ module jbf_delay_beam
       source_x_q3 <= SourceW'(round_time(source_int_x_q2, source_frac_x_q2));
       source_z_q3 <= SourceW'(round_time(source_int_z_q2, source_frac_z_q2));
       plane_time_q[beam_q2] <= round_time(project_int_q2, project_frac_q2);
+      plane_phase_q[beam_q2] <= round_phase_time(project_int_q2, project_frac_q2);
       point_error_x_q3 <= signed'(point_frac_x_q2);
       point_error_z_q3 <= signed'(point_frac_z_q2);
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
@@ -392,11 +424,13 @@ module jbf_delay_beam
     end
   end
 
-  // Stage 4: step and sum for the lanes, aperture centre
+  // Stage 4: step, sum and rounding error for the lanes, aperture centre
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       previous_x_q[beam_q3] <= point_x_q3;
       previous_z_q[beam_q3] <= point_z_q3;
+      error_x_q[beam_q3] <= point_error_x_q3;
+      error_z_q[beam_q3] <= point_error_z_q3;
       if (first_q3) begin
         delta_x_q[beam_q3] <= '0;
         delta_z_q[beam_q3] <= '0;
@@ -475,49 +509,6 @@ module jbf_delay_beam
   assign mult_x_b   = MultW'(source_x_q3);
   assign mult_z_a   = MultW'(source_z_q3);
   assign mult_z_b   = MultW'(source_z_q3);
-
-  // Project the point error on the direction from the aperture centre
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q4 <= 1'b0;
-    end else begin
-      valid_q4 <= valid_q3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q3) begin
-      beam_q4 <= beam_q3;
-      point_error_x_q4 <= point_error_x_q3;
-      point_error_z_q4 <= point_error_z_q3;
-    end
-  end
-
-  // Read the point and centre written for this beam in the cycle before
-  jbf_delay_nudge #(
-      .NudgeW(NudgeW)
-  ) u_nudge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (valid_q4),
-      .in_beam    (beam_q4),
-      .in_point_x (previous_x_q[beam_q4]),
-      .in_point_z (previous_z_q[beam_q4]),
-      .in_center_x(geom_center_x_q[beam_q4]),
-      .in_center_z(geom_center_z_q[beam_q4]),
-      .in_error_x (point_error_x_q4),
-      .in_error_z (point_error_z_q4),
-      .out_valid  (nudge_valid),
-      .out_beam   (nudge_beam),
-      .out_nudge  (nudge)
-  );
-
-  // Add the correction to the line offset of the beam
-  always_ff @(posedge clk) begin
-    if (nudge_valid) begin
-      beam_offset_q[nudge_beam] <= signed'(time_offset) + TimeW'(nudge);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,7 +596,7 @@ module jbf_delay_beam
     end
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
-      delay_q <= beam_offset_q[time_beam_q] + time_q;
+      delay_q <= signed'(time_offset) + time_q;
     end
     if (delay_valid_q) begin
       lane_beam <= delay_beam_q;
@@ -614,6 +605,106 @@ module jbf_delay_beam
       lane_delta_z_q[delay_beam_q] <= delta_z_q[delay_beam_q];
       lane_sum_x_q[delay_beam_q] <= sum_x_q[delay_beam_q];
       lane_sum_z_q[delay_beam_q] <= sum_z_q[delay_beam_q];
+      lane_error_x_q[delay_beam_q] <= error_x_q[delay_beam_q];
+      lane_error_z_q[delay_beam_q] <= error_z_q[delay_beam_q];
+    end
+  end
+
+  // Line constants of the phase transmit time
+  always_ff @(posedge clk) begin
+    phase_offset_q <= PhaseTimeW'(time_offset) << PhaseScale;
+    phase_focus_q  <= (PhaseTimeW'(time_offset) << PhaseScale) + (PhaseTimeW'(focus_fine) << PairFracW);
+    phase_source_q <= (PhaseTimeW'(time_offset) << PhaseScale) - (PhaseTimeW'(focus_fine) << PairFracW);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_valid_q <= '0;
+    end else begin
+      fine_valid_q <= {fine_valid_q[FineStages-2:0], root_valid};
+    end
+  end
+
+  // Stage 1: take the root and its remainder with the beam and its branch
+  always_ff @(posedge clk) begin
+    if (root_valid) begin
+      fine_beam_q[0] <= root_beam;
+      fine_before_q[0] <= before_focus_q[root_beam];
+      fine_root_q[0] <= FineRootW'(root);
+      fine_rem_q[0] <= FineRemW'(root_remainder);
+    end
+    for (int k = 1; k < FineStages; k++) begin
+      if (fine_valid_q[k-1]) begin
+        fine_beam_q[k]   <= fine_beam_q[k-1];
+        fine_before_q[k] <= fine_before_q[k-1];
+      end
+    end
+  end
+
+  // Stages 2 to 4: one more root bit each, h = E > r, E' = 4E - h (4r + 1)
+  for (genvar i = 0; i < FineSteps; i++) begin : g_fine
+    logic raise;
+
+    assign raise = fine_rem_q[i] > FineRemW'(fine_root_q[i]);
+
+    always_ff @(posedge clk) begin
+      if (fine_valid_q[i]) begin
+        fine_root_q[i+1] <= {fine_root_q[i][FineRootW-2:0], raise};
+        if (raise) begin
+          fine_rem_q[i+1] <= (fine_rem_q[i] << 2) + ~(FineRemW'(fine_root_q[i]) << 2);
+        end else begin
+          fine_rem_q[i+1] <= fine_rem_q[i] << 2;
+        end
+      end
+    end
+  end
+
+  // Stage 5: the rounding bit of 8 sqrt(q)
+  always_ff @(posedge clk) begin
+    if (fine_valid_q[FineSteps]) begin
+      fine_up_q <= fine_rem_q[FineSteps] > FineRemW'(fine_root_q[FineSteps]);
+      fine_round_root_q <= fine_root_q[FineSteps];
+    end
+  end
+
+  // Stage 6: beam term of the phase, rr entering with its rounding bit as the carry
+  always_comb begin
+    unique case (mode)
+      TxFocused: begin
+        phase_base = phase_focus_q;
+        if (fine_before_q[FineStages-1]) begin
+          phase_term  = ~PhaseTimeW'(fine_round_root_q);
+          phase_carry = !fine_up_q;
+        end else begin
+          phase_term  = PhaseTimeW'(fine_round_root_q);
+          phase_carry = fine_up_q;
+        end
+      end
+      TxDiverging: begin
+        phase_base  = phase_source_q;
+        phase_term  = PhaseTimeW'(fine_round_root_q);
+        phase_carry = fine_up_q;
+      end
+      default: begin
+        phase_base  = phase_offset_q;
+        phase_term  = plane_phase_q[fine_beam_q[FineStages-1]];
+        phase_carry = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_valid_q <= 1'b0;
+    end else begin
+      phase_valid_q <= fine_valid_q[FineStages-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fine_valid_q[FineStages-1]) begin
+      phase_beam_q  <= fine_beam_q[FineStages-1];
+      phase_delay_q <= phase_base + phase_term + PhaseTimeW'(phase_carry);
     end
   end
 
@@ -621,9 +712,9 @@ module jbf_delay_beam
   jbf_delay_turn u_turn (
       .clk             (clk),
       .rst_n           (rst_n),
-      .delay_valid_q   (delay_valid_q),
-      .delay_beam_q    (delay_beam_q),
-      .delay_q         (delay_q),
+      .delay_valid_q   (phase_valid_q),
+      .delay_beam_q    (phase_beam_q),
+      .delay_q         (phase_delay_q),
       .sample_term_q   (sample_term_q),
       .nco_phase       (nco_phase),
       .nco_step        (nco_step),
@@ -644,6 +735,10 @@ module jbf_delay_beam
     if (slot_rotate) begin
       slot_delta_x <= lane_delta_x_q[slot_beam_q];
       slot_delta_z <= lane_delta_z_q[slot_beam_q];
+    end
+    if (slot_error_valid) begin
+      slot_error_x <= lane_error_x_q[slot_error_beam];
+      slot_error_z <= lane_error_z_q[slot_error_beam];
     end
     if (slot_window_valid) begin
       slot_window <= lane_delay_q[slot_window_beam] + residue_offset(slot_window_residue);

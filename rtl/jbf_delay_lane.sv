@@ -4,8 +4,8 @@ module jbf_delay_lane
   import jbf_pkg::*;
   import jbf_delay_pkg::*;
 #(
-    parameter int unsigned LaneIndex = 0,
-    localparam int unsigned PairTagW = BeamW + LaneW + ChannelW
+    parameter  int unsigned LaneIndex = 0,
+    localparam int unsigned PairTagW  = BeamW + LaneW + ChannelW
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,12 +25,16 @@ module jbf_delay_lane
     input logic        [  ChannelW-1:0] element_channel,
     input logic signed [    CoordW-1:0] element_pos_x,
     input logic signed [    CoordW-1:0] element_pos_z,
+    input logic        [CoordFracW-1:0] element_frac_x,
+    input logic        [CoordFracW-1:0] element_frac_z,
 
     // Slot values shared by every lane, each in the cycle its stage takes it
-    input logic signed [         SumW-1:0] slot_sum_x,
-    input logic signed [         SumW-1:0] slot_sum_z,
-    input logic signed [       DeltaW-1:0] slot_delta_x,
-    input logic signed [       DeltaW-1:0] slot_delta_z,
+    input logic signed [      SumW-1:0] slot_sum_x,
+    input logic signed [      SumW-1:0] slot_sum_z,
+    input logic signed [    DeltaW-1:0] slot_delta_x,
+    input logic signed [    DeltaW-1:0] slot_delta_z,
+    input logic signed [  FixFracW-1:0] slot_error_x,
+    input logic signed [  FixFracW-1:0] slot_error_z,
     input logic signed [     TimeW-1:0] slot_window,
     input logic        [SlotPhaseW-1:0] slot_phase,
 
@@ -55,11 +59,20 @@ module jbf_delay_lane
   localparam int unsigned LowProductW = DeltaW + OffsetLowW + 1;
   localparam int unsigned HighProductW = DeltaW + OffsetHighW;
   localparam int unsigned SmallRangeW = 9;
-  localparam int unsigned FineRangeW = RangeW + 2;
-  localparam int unsigned HalfRemainderW = RemainderW + 2;
-  localparam int unsigned QuarterRemainderW = RemainderW + 3;
+  localparam int unsigned DiffW = PointW + 1;
+  localparam int unsigned FracShift = FixFracW - CoordFracW;
+  localparam int unsigned ErrorStage = 8;
+  localparam int unsigned KappaStage = 12;
+  localparam int unsigned GainStage = LoopStages - 1;
+  localparam int unsigned FineStage = LoopStages;
+  localparam int unsigned FineW = KappaW + 1;
+  localparam int unsigned RootProductW = RemainderW + RootGainW;
+  localparam int unsigned RootFracMax = (1 << PairFracW) - 1;
+  localparam int unsigned WindowRound = 1 << (PairFracW - TimeFracW - 1);
   localparam int unsigned TurnLowW = PhaseW;
-  localparam int unsigned TurnHighW = SlotPhaseW - 1 - TurnLowW;
+  localparam int unsigned RangeTurnW = SlotPhaseW - PairFracW;
+  localparam int unsigned TurnHighW = RangeTurnW - TurnLowW;
+  localparam int unsigned FineTurnW = PhaseW + FineW + 1;
   localparam int unsigned SampleShift = FineFracW + 2 + TimeFracW;
   localparam int unsigned FloorW = TimeW - SampleShift;
   localparam logic [ResidualW-1:0] SmallCorrection = ResidualW'(RangeStep * RangeStep);
@@ -71,6 +84,8 @@ module jbf_delay_lane
   // Element positions of this lane's channels
   logic signed [CoordW-1:0] element_x_q[LaneChannels];
   logic signed [CoordW-1:0] element_z_q[LaneChannels];
+  logic [CoordFracW-1:0] element_frac_x_q[LaneChannels];
+  logic [CoordFracW-1:0] element_frac_z_q[LaneChannels];
 
   // Pipeline control
   logic [LoopStages+3:0] valid_q;
@@ -81,6 +96,22 @@ module jbf_delay_lane
   logic [RemainderW-1:0] remainder_q0;
   logic signed [OffsetW-1:0] offset_x_q0;
   logic signed [OffsetW-1:0] offset_z_q0;
+
+  // Rounding correction of the pair, from stage 1 on
+  logic [CoordFracW-1:0] frac_x_q[ErrorStage+1];
+  logic [CoordFracW-1:0] frac_z_q[ErrorStage+1];
+  logic signed [DiffW-1:0] diff_x_q1;
+  logic signed [DiffW-1:0] diff_z_q1;
+  logic signed [PairErrorW-1:0] pair_error_x_q;
+  logic signed [PairErrorW-1:0] pair_error_z_q;
+  logic kappa_valid;
+  logic signed [KappaW-1:0] kappa;
+  logic [RootGainW-1:0] root_gain;
+  logic [RootShiftW-1:0] root_shift;
+  logic signed [KappaW-1:0] kappa_q[KappaStage:FineStage];
+  logic signed [KappaW-1:0] kappa_round_q[KappaStage:FineStage];
+  logic [RootGainW-1:0] root_gain_q[KappaStage:GainStage];
+  logic [RootShiftW-1:0] root_shift_q[KappaStage:FineStage];
 
   // Stage 1
   logic [RemainderW-1:0] remainder_q1;
@@ -111,36 +142,35 @@ module jbf_delay_lane
   logic [RangeW-1:0] search_root_q;
   logic [ResidualW-1:0] search_trial_q;
 
-  // Half-unit bit of the root
+  // Root fraction and range turn
   logic [RangeW-1:0] range_out_q0;
-  logic half_q0;
-  logic [HalfRemainderW-1:0] half_remainder_q0;
+  logic [RootProductW-1:0] root_product_q;
+  logic [RangeTurnW-1:0] turn_low_q;
+  logic [TurnHighW-1:0] turn_high_q;
 
   // Window position and phase
   logic signed [TimeW-1:0] window_sum_q;
-  logic half_q;
-  logic quarter_q;
-  logic [QuarterRemainderW-1:0] quarter_remainder_q;
+  logic [RangeTurnW-1:0] range_turn_q1;
+  logic signed [FineW-1:0] fine_q;
+  logic signed [FineW-1:0] fine_round_q;
   logic [RangeW-1:0] range_out_q1;
-  logic eighth_q;
   logic signed [TimeW-1:0] window_round_q;
-  logic [SlotPhaseW-2:0] turn_low_q;
-  logic [TurnHighW-1:0] turn_high_q;
+  logic [RangeTurnW-1:0] range_turn_q2;
+  logic signed [FineTurnW-1:0] fine_turn_q;
   logic [RangeW-1:0] range_out_q2;
   logic [RingIndexW-1:0] window_q;
   logic [TapCount-1:0] before_q;
   logic [FracW-1:0] fraction_q;
-  logic [SlotPhaseW-1:0] turn_q;
+  logic [SlotPhaseW-1:0] phase_base_q;
+  logic signed [FineTurnW-1:0] fine_turn_q3;
   logic [RangeW-1:0] range_out_q3;
   // The low bits of the phase sum only carry into the kept bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SlotPhaseW-1:0] phase_sum;
+  logic [RootProductW-1:0] root_scaled;
   logic [2*PhaseW-1:0] turn_low;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FineRangeW-1:0] fine_range;
-  logic [HalfRemainderW-1:0] half_trial;
-  logic quarter;
-  logic [PhaseW-1:0] eighth_step;
+  logic [PairFracW-1:0] root_frac;
   logic signed [FloorW-1:0] sample_floor;
 
   logic load_hit;
@@ -149,7 +179,7 @@ module jbf_delay_lane
   logic [RemainderW-1:0] loop_remainder;
 
   // Take loads addressed to this lane
-  assign load_hit = load_valid && load_tag[ChannelW+:LaneW] == LaneW'(LaneIndex);
+  assign load_hit  = load_valid && load_tag[ChannelW+:LaneW] == LaneW'(LaneIndex);
   assign load_slot = {load_tag[ChannelW+LaneW+:BeamW], load_tag[ChannelW-1:0]};
 
   // Rotate the ring and write each updated pair back behind its old copy
@@ -176,6 +206,8 @@ module jbf_delay_lane
     if (element_valid && element_lane == LaneW'(LaneIndex)) begin
       element_x_q[element_channel] <= element_pos_x;
       element_z_q[element_channel] <= element_pos_z;
+      element_frac_x_q[element_channel] <= element_frac_x;
+      element_frac_z_q[element_channel] <= element_frac_z;
     end
   end
 
@@ -196,6 +228,69 @@ module jbf_delay_lane
       remainder_q0 <= ring_remainder_q[0];
       offset_x_q0 <= OffsetW'(slot_sum_x) - (OffsetW'(element_x_q[channel]) <<< 1);
       offset_z_q0 <= OffsetW'(slot_sum_z) - (OffsetW'(element_z_q[channel]) <<< 1);
+      frac_x_q[0] <= element_frac_x_q[channel];
+      frac_z_q[0] <= element_frac_z_q[channel];
+    end
+  end
+
+  // Stage 1: point less element, Pi - X = (Sigma + Delta - 2X) / 2
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      diff_x_q1 <= DiffW'((offset_x_q0 + OffsetW'(slot_delta_x)) >>> 1);
+      diff_z_q1 <= DiffW'((offset_z_q0 + OffsetW'(slot_delta_z)) >>> 1);
+    end
+  end
+
+  // Carry the element fractions to stage 9, where the slot error joins them
+  always_ff @(posedge clk) begin
+    for (int k = 1; k <= ErrorStage; k++) begin
+      if (valid_q[k-1]) begin
+        frac_x_q[k] <= frac_x_q[k-1];
+        frac_z_q[k] <= frac_z_q[k-1];
+      end
+    end
+    if (valid_q[ErrorStage]) begin
+      pair_error_x_q <= PairErrorW'(slot_error_x)
+          - PairErrorW'(signed'({frac_x_q[ErrorStage], FracShift'(0)}));
+      pair_error_z_q <= PairErrorW'(slot_error_z)
+          - PairErrorW'(signed'({frac_z_q[ErrorStage], FracShift'(0)}));
+    end
+  end
+
+  // Stages 2 to 11: projection of the error on the direction from the element
+  jbf_delay_nudge u_nudge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (valid_q[1]),
+      .in_diff_x (diff_x_q1),
+      .in_diff_z (diff_z_q1),
+      .in_error_x(pair_error_x_q),
+      .in_error_z(pair_error_z_q),
+      .out_valid (kappa_valid),
+      .out_nudge (kappa),
+      .out_gain  (root_gain),
+      .out_shift (root_shift)
+  );
+
+  // Carry the correction and the reciprocal length to the fraction stages
+  always_ff @(posedge clk) begin
+    if (kappa_valid) begin
+      kappa_q[KappaStage] <= kappa;
+      kappa_round_q[KappaStage] <= kappa + KappaW'(WindowRound);
+      root_gain_q[KappaStage] <= root_gain;
+      root_shift_q[KappaStage] <= root_shift;
+    end
+    for (int k = KappaStage + 1; k <= FineStage; k++) begin
+      if (valid_q[k-1]) begin
+        kappa_q[k] <= kappa_q[k-1];
+        kappa_round_q[k] <= kappa_round_q[k-1];
+        root_shift_q[k] <= root_shift_q[k-1];
+      end
+    end
+    for (int k = KappaStage + 1; k <= GainStage; k++) begin
+      if (valid_q[k-1]) begin
+        root_gain_q[k] <= root_gain_q[k-1];
+      end
     end
   end
 
@@ -234,9 +329,9 @@ module jbf_delay_lane
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       change_q3 <= (ResidualW'(high_q2) << OffsetLowW) + ResidualW'(low_q2);
-      start_q3 <= ResidualW'(remainder_q2) + correction_q2;
-      base_q3 <= base_q2;
-      trial_q3 <= (ResidualW'(base_q2) << WindowBits) + (ResidualW'(1) << (2 * (WindowBits - 1)));
+      start_q3  <= ResidualW'(remainder_q2) + correction_q2;
+      base_q3   <= base_q2;
+      trial_q3  <= (ResidualW'(base_q2) << WindowBits) + (ResidualW'(1) << (2 * (WindowBits - 1)));
     end
   end
 
@@ -309,76 +404,61 @@ module jbf_delay_lane
   assign loop_range = g_search[WindowBits-1].root_q;
   assign loop_remainder = g_search[WindowBits-1].residual_q;
 
-  // Stage 15: half-unit bit of the root, h = E > R, and the remainder of 2R + h against 4Q
+  assign turn_low = nco_step * loop_range[TurnLowW-1:0];
+
+  // Stage 15: remainder times the reciprocal length, partial products of the range turn
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages-1]) begin
       range_out_q0 <= loop_range;
-      if (loop_remainder > RemainderW'(loop_range)) begin
-        half_q0 <= 1'b1;
-        // 4E - 4R - 1
-        half_remainder_q0 <= (HalfRemainderW'(loop_remainder) << 2)
-            + ~(HalfRemainderW'(loop_range) << 2);
-      end else begin
-        half_q0 <= 1'b0;
-        half_remainder_q0 <= HalfRemainderW'(loop_remainder) << 2;
-      end
+      root_product_q <= loop_remainder * root_gain_q[GainStage];
+      turn_low_q <= turn_low[RangeTurnW-1:0];
+      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * loop_range[RangeW-1:TurnLowW]);
     end
   end
 
-  // Add the range in 1/32 units, find the quarter-unit bit h' = E' > 2R + h
-  assign half_trial = {2'b00, range_out_q0, half_q0};
-  assign quarter = half_remainder_q0 > half_trial;
+  // Stage 16: root fraction F and the correction, the range in 1/32 units, the range turn
+  assign root_scaled = root_product_q >> root_shift_q[FineStage];
+  assign root_frac = (root_scaled > RootProductW'(RootFracMax)) ? PairFracW'(RootFracMax)
+      : root_scaled[PairFracW-1:0];
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages]) begin
       window_sum_q <= slot_window + (TimeW'(range_out_q0) << TimeFracW);
-      half_q <= half_q0;
-      quarter_q <= quarter;
-      // 4E' - 4 (2R + h) - 1 when h' is set
-      if (quarter) begin
-        quarter_remainder_q <= (QuarterRemainderW'(half_remainder_q0) << 2)
-            + ~(QuarterRemainderW'(half_trial) << 2);
-      end else begin
-        quarter_remainder_q <= QuarterRemainderW'(half_remainder_q0) << 2;
-      end
+      fine_q <= signed'(FineW'(root_frac)) + FineW'(kappa_q[FineStage]);
+      fine_round_q <= signed'(FineW'(root_frac)) + FineW'(kappa_round_q[FineStage]);
+      range_turn_q1 <= turn_low_q + {turn_high_q, TurnLowW'(0)};
       range_out_q1 <= range_out_q0;
     end
   end
 
-  // Add the half and quarter units to the window, multiply the phase term, find the eighth-unit bit
-  assign fine_range = {range_out_q1, half_q, quarter_q};
-  assign turn_low = nco_step * fine_range[TurnLowW-1:0];
-
+  // Stage 17: round the fraction into the window, phase of the fraction
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+1]) begin
-      window_round_q <= window_sum_q + TimeW'({half_q, quarter_q, 3'b000});
-      turn_low_q <= turn_low[SlotPhaseW-2:0];
-      turn_high_q <= TurnHighW'(nco_step[TurnHighW-1:0] * fine_range[FineRangeW-1:TurnLowW]);
-      eighth_q <= quarter_remainder_q > QuarterRemainderW'(fine_range);
+      window_round_q <= window_sum_q + TimeW'(fine_round_q >>> (PairFracW - TimeFracW));
+      fine_turn_q <= signed'({1'b0, nco_step}) * fine_q;
+      range_turn_q2 <= range_turn_q1;
       range_out_q2 <= range_out_q1;
     end
   end
 
-  // Split the window position, sum the phase products. The eighth-unit bit adds
-  // nco_step once, below the high product, so the sum stays one adder.
-  assign eighth_step = eighth_q ? nco_step : '0;
-
+  // Stage 18: split the window position, add the range turn to the slot phase
   assign sample_floor = FloorW'(window_round_q >>> SampleShift);
 
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+2]) begin
-      window_q <= window_base + RingIndexW'(sample_floor);
+      window_q   <= window_base + RingIndexW'(sample_floor);
       fraction_q <= window_round_q[SampleShift-1:TimeFracW];
       for (int t = 0; t < TapCount; t++) begin
         before_q[t] <= sample_floor < FloorW'(1 - t);
       end
-      turn_q <= {turn_low_q, 1'b0} + {turn_high_q, 1'b0, eighth_step};
+      phase_base_q <= slot_phase + {range_turn_q2, PairFracW'(0)};
+      fine_turn_q3 <= fine_turn_q;
       range_out_q3 <= range_out_q2;
     end
   end
 
-  // Add the slot phase and register the results
-  assign phase_sum = slot_phase + turn_q;
+  // Add the fraction turn and register the results
+  assign phase_sum = phase_base_q + SlotPhaseW'(fine_turn_q3);
 
   always_ff @(posedge clk) begin
     if (live_q[LoopStages+3]) begin

@@ -85,7 +85,7 @@ Line parameters
 At ``seq_all_fire_q`` the unit takes the firing entry and the scan entry from
 ``seq_all_line_q``, ``tx_delay_t0_q`` as t0, and from the configuration the
 array type, ``curve_radius`` (Rc), ``sys_offset``, ``read_lag``,
-``decim_log2`` and the positions of element 0 and of element
+``decim_log2`` and the whole-unit positions of element 0 and of element
 ``element_last``. ``nco_step`` and
 ``demod_delay_nco_phase_q`` are sampled 129 cycles after the fire. The element
 positions and the channel map are read during the line-start loads, so the
@@ -300,40 +300,26 @@ arrays eps_b = eps = 0, and D_0 = A >> 8.
      - \|P - V\| - \|O - V\|
      - r - 32F
 
-The receive range below is taken from the rounded point Pi. Its rounding
-error e = P - 2^14 Pi (Q14, each coordinate in -2^13 to 2^13 - 1) moves the
-range of every element by about the projection of e on the direction from
-that element to the point. That part is common to the channels and does not
-average over the aperture. On linear and phased arrays the aperture is
-centred under the point, so the mean of these directions is close to the
-direction from the aperture centre C to Pi, not to the beam direction. C is
-exactly the centre that the unit reports to ``jbf_apod`` for the same beam
-and sample (see Line events). The unit adds the projection of e on that
-direction to the beam term, in 1/32 fine unit. With dx = Pi_x - C_x and dz =
-Pi_z - C_z, nu = 0 if dx = dz = 0, and otherwise:
-
-1. w is the bit length of \|dx\| OR \|dz\| (1 to 22), h = max(w - 11, 0),
-   a_x = dx >> h and a_z = dz >> h.
-2. s = a_x^2 + a_z^2 (1 to 2^23), and k is the integer with 4^k <= s <
-   4^(k+1) (0 to 11).
-3. m = floor(s x 2^6 / 4^k), which lies in 64 to 255, and g = G[m - 64].
-4. u_x = (a_x x g + 2^(k+4)) >> (k + 5) and u_z = (a_z x g + 2^(k+4)) >>
-   (k + 5). This is the unit vector from C to Pi in Q10, and \|u_x\| and
-   \|u_z\| never exceed 1029.
-5. nu = (e_x x u_x + e_z x u_z + 2^18) >> 19.
-
-The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
-rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
-``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
-
-The beam term is Cb = 32 (t0 + ``sys_offset``) + nu + T32, kept as a 32-bit
-two's complement number in 1/32 fine unit.
+The beam term of the window position is Cb = 32 (t0 + ``sys_offset``) + T32,
+kept as a 32-bit two's complement number in 1/32 fine unit. The phase takes
+the transmit time T256 in 1/256 fine unit and its beam term is Cp = 256 (t0 +
+``sys_offset``) + T256 modulo 2^31. For plane firings T256 = (D + 2^5) >> 6.
+For focused and diverging firings the transmit distance is taken from the same
+q as r8 = isqrt(64 q), and rr = r8 + 1 if 64 q - r8^2 > r8, else rr = r8, which
+is 8 sqrt(q) rounded to the nearest integer. T256 is then 256F - rr if (D >>
+14) < F and 256F + rr otherwise for focused firings, and rr - 256F for
+diverging firings. On a plane firing D grows by the same amount on every
+sample of a beam whose angle is the firing angle, and the rounding of T32
+would stay the same along the whole beam.
 
 Receive range
 ~~~~~~~~~~~~~
 
-The element of lane l, channel c is e = ``channel_map[16l + c]`` at (x_e, z_e)
-= (``element_x[e]``, ``element_z[e]``). The range of the pair is
+The element of lane l, channel c is e = ``channel_map[16l + c]``. Its position
+is (x_e + f_x / 64, z_e + f_z / 64), with (x_e, z_e) the whole fine units
+(``ELEMENT_X[e]`` and ``ELEMENT_Z[e]`` bits 20:0) and (f_x, f_z) the fractions
+in 1/64 fine unit (bits 29:24, signed, -32 to 31). The range is taken
+between the rounded point and the whole-unit position,
 
   R = isqrt((Pi_x - x_e)^2 + (Pi_z - z_e)^2)
 
@@ -362,28 +348,64 @@ at every step. Because the answer lies strictly inside the ten-bit window, the
 recurrence ends on floor(sqrt(Q_n)) in every round, from range zero to the
 deepest sample, and no prediction can lose lock.
 
+Rounding correction
+~~~~~~~~~~~~~~~~~~~
+
+The range R is measured from the whole-unit element position to the rounded
+point Pi. The exact point lies at Pi + e / 2^14, with e = P - 2^14 Pi (Q14,
+each coordinate in -2^13 to 2^13 - 1), and the element at (x_e, z_e) + f / 64.
+The distance vector of the pair therefore differs from d = Pi - (x_e, z_e) by
+
+  delta = e - 2^8 f (Q14, each coordinate in -16128 to 16383)
+
+which changes the range, to first order, by the projection of delta on the
+direction of d. This projection is different for every element, so the unit
+forms it per pair as kappa, in 1/256 fine unit. The same steps give the
+reciprocal of the length of d, which the unit also uses for the fraction of
+the root. With dx = Pi_x - x_e and dz = Pi_z - z_e, kappa = 0 if dx = dz =
+0, and otherwise:
+
+1. w is the bit length of \|dx\| OR \|dz\| (1 to 22), h = max(w - 11, 0),
+   a_x = dx >> h and a_z = dz >> h.
+2. s = a_x^2 + a_z^2 (1 to 2^23), and k is the integer with 4^k <= s <
+   4^(k+1) (0 to 11).
+3. m = floor(s x 2^6 / 4^k), which lies in 64 to 255, and g = G[m - 64].
+4. u_x = (a_x x g + 2^(k+4)) >> (k + 5) and u_z = (a_z x g + 2^(k+4)) >>
+   (k + 5). This is the unit vector from the element to Pi in Q10, and
+   \|u_x\| and \|u_z\| never exceed 1029.
+5. kappa = (delta_x x u_x + delta_z x u_z + 2^15) >> 16, which lies in -364
+   to 364.
+
+The table G has 192 entries, G[j] = round(2^15 / sqrt((64 + j + 0.5) / 64))
+rounded half away from zero, from G[0] = 32641 to G[191] = 16400.
+``scripts/gen_tables.py`` generates it into ``rtl/jbf_nudge_pkg.sv``.
+
+With the correction, the range differs from the exact distance by at most
+\|delta\|^2 / (2R) plus the rounding of u and kappa, which is below 0.015 fine
+unit from a range of 1 mm. It replaces the rounding of both the point and the element, so
+no part of either is left common to the channels of a beam.
+
 Window position and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The floor root R is short of the true range by up to one fine unit, half a
-unit on average. The remainder gives the next three bits of the root by three
-more restoring steps:
+The floor root R is short of the true range by up to one fine unit. The
+missing fraction is close to E / (2 sqrt(Q)), and g / 2^(15 + k + h) from
+steps 1 to 3 above is the reciprocal of sqrt(Q) to about 0.4%. The unit takes
+the fraction in 1/256 fine unit as
 
-* h = 1 if E > R, else 0, and E' = 4E - h (4R + 1)
-* h' = 1 if E' > 2R + h, else 0, and E'' = 4E' - h' (4 (2R + h) + 1)
-* h'' = 1 if E'' > 4R + 2h + h', else 0
+  F = min((E x floor(g / 32)) >> (3 + k + h), 255)
 
-so that 8R + 4h + 2h' + h'' = floor(8 sqrt(Q)). The delay of the pair is
-formed in 1/32 fine unit, to a quarter unit of range for the window position
-and to an eighth for the phase:
+with F = 0 if dx = dz = 0. E x floor(g / 32) is below 2^32. F / 256 lies
+within 0.021 fine unit of sqrt(Q) - R from a range of 30 fine units and
+within 0.009 from a range of 1,000, with a mean of about -0.002 fine unit.
+The delay of the pair, with the correction kappa, is formed in 1/256 fine
+unit for the phase and rounded to 1/32 fine unit for the window position:
 
-  tau_w = Cb + 32R + 16h + 8h' + 4
+  tau256 = Cp + 256R + F + kappa (modulo 2^31)
 
-  tau32 = Cb + 32R + 16h + 8h' + 4h'' + 2
+  tau_w = Cb + 32R + ((F + kappa + 4) >> 3)
 
-Each centres the root in its last unit, so the range term has a mean error of
-zero and is within 1/8 (window) or 1/16 (phase) fine unit of sqrt(Q) either
-way. For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
+For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -406,8 +428,8 @@ way. For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
    * - ``tap_before_start[t]``
      - k_f - 1 + t < 0, for t = 0 to 3
    * - ``phase``
-     - ((nco_phase x 2^12 + ``nco_step`` x (tau32 - 16384 n) + 2^11) >> 12)
-       mod 2^16
+     - ((nco_phase x 2^15 + ``nco_step`` x (tau256 - 131072 n) + 2^14) >>
+       15) mod 2^16
    * - ``range``
      - R
 
@@ -417,8 +439,8 @@ the delay in fine units, and a baseband sample is 512 fine units, so
 Z mod 32 = 16 round up, which adds a mean of at most 1/64 fine unit to the
 window position and nothing to the phase. The phase is the NCO phase of the
 geometric residual tau - 512 n, the delay less the time of the output sample,
-at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only tau32
-- 16384 n modulo 2^28 affects it.
+at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only
+tau256 - 131072 n modulo 2^31 affects it.
 
 Read lag and line timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -805,21 +827,29 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - Bound, fine units
    * - Window position rounded to whole fine units
      - 0.5
-   * - Range root to a quarter unit (an eighth for the phase), centred
-     - 0.125
-   * - Point rounded to whole units for the range, less its projection nu
-     - 0.71
+   * - Root fraction F, and the window position to 1/32 unit
+     - 0.04
+   * - Point and element rounded to whole units for the range, less the
+       projection kappa (0.015 from a range of 1 mm)
+     - 2.9
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
 
-Every term except the sine and cosine error has a mean of zero, so the delay
-carries no bias that is common to the channels of a beam. The phase is formed
-from tau32, so it carries the last four terms with 0.0625 for the second.
+The third term reaches 2.9 (twice the largest \|delta\|) only where the point
+lies on the element, and the second exceeds 0.04 only at ranges below 30 fine
+units. Apart from the sine and cosine error and the mean of -0.002 fine unit
+of F, every term has a mean of zero, so the delay carries no bias that is
+common to the channels of a beam. The element fractions resolve the programmed
+position to 1/64 fine unit, which you should round the true element positions
+to. The phase is formed from tau256, so it carries the last four terms with
+0.021 for the second.
 
 The unit testbench compares every pair of its sweeps with a double-precision
-model of the exact geometry. From 5 mm it measures the following.
+model of the exact geometry, with the elements at their exact positions before
+they are rounded to 1/64 fine unit. From 5 mm it measures the following
+(``make test UNIT=delay``).
 
 .. list-table::
    :header-rows: 1
@@ -828,14 +858,19 @@ model of the exact geometry. From 5 mm it measures the following.
    * - Figure
      - Measured
    * - Worst delay error (window position), also from range zero
-     - 0.0126 RF sample (1.6 fine units)
+     - 0.0061 RF sample (0.78 fine unit)
    * - Mean error of the window position and of the phase, per sweep of
        100,000 pairs or more
      - within 0.073 fine unit
    * - Rms error of the phase, per pair
-     - 0.10 to 0.29 fine unit
+     - 0.012 to 0.104 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
-     - 0.09 to 0.24 fine unit
+     - 0.008 to 0.103 fine unit
+
+Almost all of the phase error is common to the channels of a beam. It grows
+with the depth of the line from the 22-bit sine and cosine of the beam step
+and of the firing direction, and is largest on the full-depth sweeps at the
+edge of the sector.
 
 The geometry must satisfy the following.
 
