@@ -63,7 +63,7 @@ module jbf_delay_bound
   localparam int unsigned ScaleProducts = NumBeams + 1;
   localparam int unsigned SquareProducts = NumBeams;
   localparam int unsigned LeanProducts = NumBeams;
-  localparam int unsigned KappaProducts = NumBeams;
+  localparam int unsigned GammaProducts = NumBeams;
   localparam int unsigned SpanProducts = 4 * NumBeams;
   localparam int unsigned EdgeProducts = 14 * NumBeams;
   localparam int unsigned ExtW = PointW + 1;
@@ -78,8 +78,8 @@ module jbf_delay_bound
   localparam int unsigned EarliestTap = 384;
 
   // Directivity and aperture constants of the bound
-  localparam int unsigned KappaW = 14;
-  localparam int unsigned KappaSlack = 16;
+  localparam int unsigned GammaW = 14;
+  localparam int unsigned GammaSlack = 16;
   localparam int unsigned DirectivitySlack = 168;
   localparam int unsigned CentreSlack = 2;
   localparam logic [ProductW-1:0] NumeratorBias = ProductW'(DirectivitySlack * 16384 + 256);
@@ -106,7 +106,7 @@ module jbf_delay_bound
     PhaseSquare,
     PhaseRoot,
     PhaseLean,
-    PhaseKappa,
+    PhaseGamma,
     PhaseDivide,
     PhaseSpan,
     PhaseRange,
@@ -156,7 +156,7 @@ module jbf_delay_bound
   logic        [      $clog2(Roots):0] roots_landed_q;
 
   // Last sample from the directivity limit
-  logic        [           KappaW-1:0] kappa;
+  logic        [           GammaW-1:0] gamma;
   logic signed [            WideW-1:0] lean_span_q        [NumBeams];
   logic signed [            WideW-1:0] lean_q             [NumBeams];
   logic signed [          DivideW-1:0] numerator_q        [NumBeams];
@@ -235,7 +235,7 @@ module jbf_delay_bound
   assign is_curved = array_type == ArrayCurved;
   assign is_focused = mode == TxFocused;
   assign is_diverging = mode == TxDiverging;
-  assign kappa = (cos_limit[15:2] > KappaW'(KappaSlack)) ? cos_limit[15:2] - KappaW'(KappaSlack) : '0;
+  assign gamma = (cos_limit[15:2] > GammaW'(GammaSlack)) ? cos_limit[15:2] - GammaW'(GammaSlack) : '0;
 
   // Products and waits of each phase
   always_comb begin
@@ -244,7 +244,7 @@ module jbf_delay_bound
       PhaseScale: phase_products = CountW'(ScaleProducts);
       PhaseSquare: phase_products = CountW'(SquareProducts);
       PhaseLean: phase_products = CountW'(LeanProducts);
-      PhaseKappa: phase_products = CountW'(KappaProducts);
+      PhaseGamma: phase_products = CountW'(GammaProducts);
       PhaseSpan: phase_products = CountW'(SpanProducts);
       PhaseEdge: phase_products = CountW'(EdgeProducts);
       default: ;
@@ -252,12 +252,12 @@ module jbf_delay_bound
   end
 
   assign phase_multiplies = phase_q == PhaseScale || phase_q == PhaseSquare || phase_q == PhaseLean
-      || phase_q == PhaseKappa || phase_q == PhaseSpan || phase_q == PhaseEdge;
+      || phase_q == PhaseGamma || phase_q == PhaseSpan || phase_q == PhaseEdge;
 
   always_comb begin
     phase_end = 1'b0;
     unique case (phase_q)
-      PhaseScale, PhaseSquare, PhaseLean, PhaseKappa, PhaseSpan, PhaseEdge:
+      PhaseScale, PhaseSquare, PhaseLean, PhaseGamma, PhaseSpan, PhaseEdge:
       phase_end = landed_q == phase_products;
       PhaseRoot: phase_end = roots_landed_q == ($clog2(Roots) + 1)'(Roots);
       PhaseDivide: phase_end = divide_all_q;
@@ -300,8 +300,8 @@ module jbf_delay_bound
           PhaseScale: phase_q <= PhaseSquare;
           PhaseSquare: phase_q <= PhaseRoot;
           PhaseRoot: phase_q <= PhaseLean;
-          PhaseLean: phase_q <= PhaseKappa;
-          PhaseKappa: phase_q <= PhaseDivide;
+          PhaseLean: phase_q <= PhaseGamma;
+          PhaseGamma: phase_q <= PhaseDivide;
           PhaseDivide: phase_q <= PhaseSpan;
           PhaseSpan: phase_q <= PhaseRange;
           PhaseRange: phase_q <= PhaseEdge;
@@ -446,8 +446,8 @@ module jbf_delay_bound
         mult_a = MultW'(lean_span_q[beam]);
         mult_b = magnitude(MultW'(sine[beam]));
       end
-      PhaseKappa: begin
-        mult_a = MultW'(signed'({1'b0, kappa}));
+      PhaseGamma: begin
+        mult_a = MultW'(signed'({1'b0, gamma}));
         mult_b = MultW'(lean_q[beam] + 1'b1);
       end
       PhaseSpan: begin
@@ -546,7 +546,7 @@ module jbf_delay_bound
         end
         PhaseSquare: square_q[beam] <= product[SquareW-1:0];
         PhaseLean: lean_q[beam] <= WideW'(product >>> TrigFracW);
-        PhaseKappa: begin
+        PhaseGamma: begin
           numerator_q[beam] <= DivideW'((product + signed'(NumeratorBias)) >>> 8);
         end
         PhaseSpan: begin
@@ -641,9 +641,9 @@ module jbf_delay_bound
 
   // Set up the divisions: the F-number reciprocal, then each beam's last sample
   always_ff @(posedge clk) begin
-    if (phase_q == PhaseKappa && phase_end) begin
+    if (phase_q == PhaseGamma && phase_end) begin
       for (int b = 0; b < NumBeams; b++) begin
-        divisor_q[b] <= (DivideW'(signed'({1'b0, kappa, 8'b0})) - DivideW'(cosine[b])) >>> 8;
+        divisor_q[b] <= (DivideW'(signed'({1'b0, gamma, 8'b0})) - DivideW'(cosine[b])) >>> 8;
       end
     end
   end
@@ -707,7 +707,7 @@ module jbf_delay_bound
         end
       end
     end
-    if (phase_q == PhaseKappa && phase_end) begin
+    if (phase_q == PhaseGamma && phase_end) begin
       for (int b = 0; b < NumBeams; b++) begin
         gap_span_q[b] <= signed'(WideW'({1'b0, focus_fine})) - WideW'(project[b]);
       end

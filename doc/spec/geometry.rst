@@ -477,7 +477,7 @@ Line quantities:
      - min(x_0, x_1), max(x_0, x_1)
    * - z_hi
      - max(z_0, z_1, 0)
-   * - kappa
+   * - gamma
      - max((``cos_limit`` >> 2) - 16, 0), the directivity limit in 2^-14
    * - fi
      - floor((2^20 + fn - 1) / fn) for fn > 0, the reciprocal of the F-number
@@ -490,9 +490,9 @@ array once the beam leaves the cone of every element. For those arrays, with
 
 with d_b = x_hi - ox_b if S_b >= 0 and d_b = ox_b - x_lo otherwise,
 
-  k_b = (256 kappa - C_b) >> 8
+  k_b = (256 gamma - C_b) >> 8
 
-  q_b = ((kappa (l_b + 1) + 168 x 2^14) >> 8) + 1
+  q_b = ((gamma (l_b + 1) + 168 x 2^14) >> 8) + 1
 
 When k_b > 0, the last sample that can carry weight is n_b = min(N - 1,
 floor(q_b / k_b)), or 0 if q_b < 0. Otherwise, and on curved arrays, n_b is
@@ -636,16 +636,16 @@ for curved arrays on the arc through the origin, which spans less than 180
 degrees. It also assumes \|theta_b\| <= 90 degrees. Write d = (sin theta_b,
 cos theta_b) and P = O_b + s d.
 
-Last sample. The directivity test of Apodization passes only if kappa' (R -
-65) <= P_z - z_e for the pair, with kappa' = (``cos_limit`` >> 2) / 2^14 and
+Last sample. The directivity test of Apodization passes only if gamma' (R -
+65) <= P_z - z_e for the pair, with gamma' = (``cos_limit`` >> 2) / 2^14 and
 R the exact distance, because of the floors of its half-sample coordinates
-and of the range. The bound takes kappa 2^-10 below kappa' as a margin. R is at
+and of the range. The bound takes gamma 2^-10 below gamma' as a margin. R is at
 least the projection (P - e) . d = (ox_b - x_e) sin theta_b + s, up to the
 rounding of the origin, the point and element height. On a linear or phased
-array P_z = s cos theta_b, so an element can be weighted only while s (kappa -
-cos theta_b) <= kappa (x_e - ox_b) sin theta_b + 164. The right side is
+array P_z = s cos theta_b, so an element can be weighted only while s (gamma -
+cos theta_b) <= gamma (x_e - ox_b) sin theta_b + 164. The right side is
 largest for the element at the end of the array towards which the beam
-leans, and l_b + 1 bounds it. When cos theta_b is below kappa no element is
+leans, and l_b + 1 bounds it. When cos theta_b is below gamma no element is
 weighted beyond n_b, which rounds the quotient up.
 
 Admitted elements. The lateral test passes only when \|x_e - C_x\| fn <= 2048

@@ -252,11 +252,11 @@ class BitModel {
       normal_x = std::clamp<int64_t>(FloorShift(array_.element_x[element], shift), -32767, 32767);
       normal_z = std::clamp<int64_t>(FloorShift(array_.element_z[element] + array_.radius, shift), -32767, 32767);
     }
-    int64_t kappa = FloorShift(static_cast<int64_t>(array_.cos_limit) * rho, 16);
+    int64_t limit = FloorShift(static_cast<int64_t>(array_.cos_limit) * rho, 16);
     int64_t range = Pair(n, b, lane, channel).range;
     int64_t d_x = FloorShift(g.point_x - array_.element_x[element], 6);
     int64_t d_z = FloorShift(g.point_z - array_.element_z[element], 6);
-    return d_x * normal_x + d_z * normal_z >= kappa * FloorShift(range, 6);
+    return d_x * normal_x + d_z * normal_z >= limit * FloorShift(range, 6);
   }
 
   bool Lateral(int n, int b, int lane, int channel) const {

@@ -63,7 +63,7 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
   int64_t x_lo = std::min(x0, x1), x_hi = std::max(x0, x1);
   int64_t z_hi = std::max<int64_t>({z0, z1, 0});
   int64_t fn = config.fnumber;
-  int64_t kappa = std::max<int64_t>((int64_t(config.cos_limit) >> 2) - 16, 0);
+  int64_t gamma = std::max<int64_t>((int64_t(config.cos_limit) >> 2) - 16, 0);
   int64_t fi = fn > 0 ? ((int64_t{1} << 20) + fn - 1) / fn : 0;
   int64_t N = int64_t(jbf::run_length(line.scan.depth, config.decim_log2));
 
@@ -93,8 +93,8 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
     if (!curved) {
       int64_t d_b = S_b >= 0 ? x_hi - ox_b : ox_b - x_lo;
       int64_t l_b = (d_b * std::abs(S_b)) >> 22;
-      int64_t k_b = (256 * kappa - C_b) >> 8;
-      int64_t q_b = ((kappa * (l_b + 1) + 168 * 16384) >> 8) + 1;
+      int64_t k_b = (256 * gamma - C_b) >> 8;
+      int64_t q_b = ((gamma * (l_b + 1) + 168 * 16384) >> 8) + 1;
       if (k_b > 0) n_b = q_b < 0 ? 0 : std::min(N - 1, q_b / k_b);
     }
     int64_t s_b = 256 * n_b;

@@ -108,7 +108,7 @@ struct ExactLine {
 // Walk every output sample, beam and slot of a line. A pair can carry weight when its element
 // passes the F-number and directivity tests of Apodization, taken exactly and widened so that no
 // pair the integer tests admit is missed. The integer directivity test of a linear or phased array
-// admits a pair only if P_z - z_e >= kappa (R - 64) on the rounded point and the floor root, so the
+// admits a pair only if P_z - z_e >= gamma (R - 64) on the rounded point and the floor root, so the
 // exact point and range get 2 units more on R and 2 below. On a curved array the normals are
 // rounded as well, and every pair the F-number admits counts.
 Truth exact_truth(const Config& config, const Line& line, int64_t t0, unsigned read_lag) {
