@@ -328,8 +328,13 @@ output of the frame in the model reaches -1 dBFS, so that the rounding of the
 16-bit output is not what is measured.
 
 The table gives the worst line with one stage in its bit-exact arithmetic and
-every other stage in double precision (``make test UNIT=tb
-TEST=bmode_budget``). Independent terms add as noise powers.
+every other stage in double precision (``bmode_budget``, measured by ``make
+test COVERAGE=1``). Independent terms add as noise powers. The two indented
+rows split the error of the integer geometry into its weight-averaged mean
+over the aperture of each beam sample and the rest. "Geometry, fraction and
+phase together" takes both delay stages bit-exact at once, and "All but delay
+and rotation" takes every stage bit-exact except the geometry, the fraction
+and phase and the rotation. Exact means an SNR above 200 dB.
 
 .. list-table::
    :header-rows: 1
@@ -339,53 +344,78 @@ TEST=bmode_budget``). Independent terms add as noise powers.
      - Points, 4 beams
      - Speckle, 4 beams
    * - Demodulator arithmetic
-     - 77.6 dB
-     - 77.0 dB
-     - 78.9 dB
+     - 99.5 dB
+     - 98.7 dB
+     - 99.6 dB
    * - Ring sample rounding
      - 82.9 dB
-     - 80.7 dB
-     - 83.9 dB
-   * - Integer delay and phase
-     - 84.0 dB
-     - 80.6 dB
-     - 79.0 dB
+     - 81.4 dB
+     - 83.6 dB
+   * - Integer delay and phase geometry
+     - 95.5 dB
+     - 93.1 dB
+     - 92.7 dB
+   * -   Its delay error shared by the aperture
+     - 95.7 dB
+     - 93.1 dB
+     - 93.0 dB
+   * -   Its delay error per element
+     - 110.7 dB
+     - 108.9 dB
+     - 103.9 dB
    * - Window fraction and 16-bit phase
+     - 80.4 dB
      - 80.1 dB
-     - 80.2 dB
      - 76.0 dB
+   * - Geometry, fraction and phase together
+     - 80.6 dB
+     - 80.4 dB
+     - 75.9 dB
    * - Interpolation coefficients
-     - 101.5 dB
-     - 101.5 dB
-     - 96.9 dB
-   * - Rotation
-     - 90.4 dB
-     - 90.3 dB
-     - 90.3 dB
+     - 102.2 dB
+     - 101.1 dB
+     - 97.1 dB
+   * - Rotation angle and sine table
+     - 90.6 dB
+     - 90.1 dB
+     - 90.2 dB
    * - Weights and renormalization gain
-     - 89.0 dB
-     - 88.6 dB
-     - 88.2 dB
+     - 88.9 dB
+     - 88.5 dB
+     - 88.0 dB
+   * - Interpolated sample width
+     - exact
+     - exact
+     - exact
    * - Pair term and renormalization rounding
-     - 106.9 dB
-     - 106.1 dB
+     - 107.1 dB
+     - 105.4 dB
      - 101.7 dB
    * - Post filter rounding
      - 120.5 dB
-     - 119.6 dB
-     - 122.1 dB
+     - 119.4 dB
+     - 121.9 dB
    * - Output gain rounding
      - 78.8 dB
-     - 77.4 dB
-     - 82.8 dB
+     - 77.7 dB
+     - 82.7 dB
+   * - All but delay and rotation
+     - 77.0 dB
+     - 76.1 dB
+     - 79.4 dB
    * - All stages (bit-exact model)
-     - 73.2 dB
-     - 71.1 dB
-     - 71.0 dB
+     - 75.6 dB
+     - 74.6 dB
+     - 74.3 dB
+
+The largest terms are the window fraction and 16-bit phase, the output gain
+rounding and the ring sample rounding. The demodulator arithmetic (98.7 dB or
+more) adds little, and the integer geometry, shared or per element, stays
+above 92 dB.
 
 Through ``jbf_top`` the block matches the bit-exact model sample for sample.
-The scene tests of use case 1 measure the following (``make test UNIT=tb
-TEST='bmode_*'``), and each passes.
+The scene tests of use case 1 measure the following (``make test
+COVERAGE=1``), and each passes.
 
 .. list-table::
    :header-rows: 1
@@ -395,27 +425,24 @@ TEST='bmode_*'``), and each passes.
      - Worst line and beam, before the output word
      - Worst line and beam, 16-bit output
    * - ``bmode_point_1beam``
-     - 74.2 dB
-     - 75.4 dB
-     - 73.9 dB
+     - 76.3 dB
+     - 78.4 dB
+     - 75.3 dB
    * - ``bmode_point_4beam``
-     - 72.6 dB
-     - 72.6 dB
-     - 71.4 dB
+     - 76.3 dB
+     - 77.4 dB
+     - 74.5 dB
    * - ``bmode_speckle_4beam``
-     - 71.2 dB
-     - 70.9 dB
-     - 70.7 dB
+     - 74.3 dB
+     - 74.2 dB
+     - 73.6 dB
    * - ``bmode_frame_short`` (TREADY at 60%)
-     - 72.2 dB
-     - 72.2 dB
-     - 71.6 dB
+     - 75.4 dB
+     - 75.8 dB
+     - 74.2 dB
 
-The margin is small. The largest remaining terms are the delay and phase
-geometry and the rounding of the 16-bit output, and the demodulator term
-falls as the echo level falls, so the figure holds for echoes at the levels
-above. The 64-line frame (``bmode_frame64``, a long run) was not repeated
-under this rule.
+The 64-line frame (``bmode_frame64``, a long run) was not repeated under this
+rule.
 
 
 Accuracy of the other scans
@@ -445,8 +472,16 @@ to the channels and does not average out, and the rest. Each figure is the
 worst line and beam, in dB, with one stage in its bit-exact arithmetic and
 every other stage in double precision. A run takes 15 s to 3 minutes on an
 idle machine and up to 15 minutes on a loaded one, so the budgets are long
-runs (``make test-long UNIT=tb TEST='budget_*'``). Each fails while its point
-or speckle scene is below 70 dB.
+runs (``make test-long UNIT=tb TEST='budget_*'``, which measured every figure
+below). Each fails while its point or speckle scene is below 70 dB.
+``budget_sector``, ``budget_curved`` and ``budget_aperture_entry`` pass, and
+``budget_plane``, ``budget_diverging`` and ``budget_wide_mla`` fail.
+
+The window position is the largest term of most point and speckle scenes,
+and the output rounding that of every test scene but the diverging one. The
+demodulator arithmetic lies between 91.2 and 101.8 dB. The error of the
+integer geometry per element lies between 91.6 and 113.7 dB, and its shared
+part between 76.0 and 94.6 dB, lowest on the curved array.
 
 Phased sector, use case 2 (``budget_sector``):
 
@@ -458,61 +493,64 @@ Phased sector, use case 2 (``budget_sector``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 77.9 dB
-     - 80.4 dB
-     - 77.2 dB
+     - 101.2 dB
+     - 101.8 dB
+     - 101.0 dB
    * - Ring sample rounding
-     - 82.9 dB
-     - 86.9 dB
-     - 82.2 dB
+     - 88.8 dB
+     - 89.9 dB
+     - 87.2 dB
    * - Window position
-     - 72.2 dB
-     - 71.1 dB
-     - 73.9 dB
+     - 77.0 dB
+     - 74.0 dB
+     - 79.7 dB
    * - Interpolation coefficients and width
-     - 98.0 dB
-     - 96.4 dB
-     - 101.1 dB
+     - 100.1 dB
+     - 98.3 dB
+     - 103.6 dB
    * - Rotation phase
-     - 74.7 dB
-     - 75.4 dB
-     - 78.7 dB
+     - 83.0 dB
+     - 84.0 dB
+     - 86.4 dB
    * - Rotation table
-     - 90.1 dB
      - 90.2 dB
+     - 90.4 dB
      - 90.5 dB
    * - Weights and renormalization gain
      - 89.9 dB
-     - 89.0 dB
-     - 95.1 dB
+     - 88.8 dB
+     - 93.1 dB
    * - Pair term and renormalization rounding
-     - 103.9 dB
-     - 102.0 dB
-     - 107.8 dB
+     - 106.7 dB
+     - 104.5 dB
+     - 110.1 dB
    * - Post filter rounding
-     - 120.1 dB
-     - 124.1 dB
-     - 120.3 dB
+     - 126.1 dB
+     - 129.4 dB
+     - 125.1 dB
    * - Output rounding
-     - 72.9 dB
-     - 79.9 dB
-     - 65.4 dB
+     - 75.4 dB
+     - 81.2 dB
+     - 68.9 dB
    * -   Delay error shared by the aperture
-     - 74.6 dB
-     - 76.0 dB
-     - 79.4 dB
+     - 83.4 dB
+     - 84.6 dB
+     - 86.2 dB
    * -   Delay error per element
-     - 83.3 dB
-     - 78.8 dB
-     - 86.1 dB
+     - 111.1 dB
+     - 104.3 dB
+     - 113.7 dB
    * - All stages but the output rounding
-     - 69.4 dB
-     - 70.0 dB
-     - 71.1 dB
+     - 75.9 dB
+     - 73.6 dB
+     - 78.3 dB
    * - All stages (bit-exact model)
-     - 68.0 dB
-     - 69.4 dB
-     - 64.4 dB
+     - 73.1 dB
+     - 72.9 dB
+     - 68.5 dB
+
+The window position and the output rounding are the largest terms, followed by
+the rotation phase.
 
 Plane waves on the linear array, use case 3 (``budget_plane``):
 
@@ -524,61 +562,64 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 67.8 dB
-     - 70.4 dB
-     - 73.5 dB
+     - 92.1 dB
+     - 94.4 dB
+     - 96.3 dB
    * - Ring sample rounding
-     - 73.6 dB
-     - 74.5 dB
-     - 77.8 dB
+     - 72.8 dB
+     - 75.1 dB
+     - 78.1 dB
    * - Window position
-     - 66.4 dB
-     - 64.3 dB
-     - 68.9 dB
-   * - Interpolation coefficients and width
-     - 86.6 dB
-     - 84.5 dB
-     - 90.1 dB
-   * - Rotation phase
-     - 69.4 dB
-     - 67.3 dB
-     - 71.9 dB
-   * - Rotation table
-     - 88.3 dB
-     - 87.4 dB
-     - 89.4 dB
-   * - Weights and renormalization gain
-     - 76.6 dB
-     - 74.8 dB
-     - 81.0 dB
-   * - Pair term and renormalization rounding
-     - 92.3 dB
-     - 89.6 dB
-     - 96.4 dB
-   * - Post filter rounding
-     - 101.6 dB
-     - 103.8 dB
-     - 106.6 dB
-   * - Output rounding
-     - 77.5 dB
-     - 79.9 dB
-     - 64.2 dB
-   * -   Delay error shared by the aperture
-     - 75.3 dB
-     - 75.5 dB
-     - 78.5 dB
-   * -   Delay error per element
+     - 66.6 dB
+     - 64.8 dB
      - 69.3 dB
-     - 66.5 dB
-     - 72.3 dB
-   * - All stages but the output rounding
-     - 62.4 dB
-     - 61.6 dB
+   * - Interpolation coefficients and width
+     - 86.4 dB
+     - 85.1 dB
+     - 90.2 dB
+   * - Rotation phase
+     - 88.0 dB
+     - 85.5 dB
+     - 90.9 dB
+   * - Rotation table
+     - 88.6 dB
+     - 87.3 dB
+     - 89.5 dB
+   * - Weights and renormalization gain
+     - 70.5 dB
      - 65.6 dB
+     - 75.7 dB
+   * - Pair term and renormalization rounding
+     - 92.0 dB
+     - 89.3 dB
+     - 96.5 dB
+   * - Post filter rounding
+     - 101.7 dB
+     - 104.1 dB
+     - 106.8 dB
+   * - Output rounding
+     - 77.6 dB
+     - 79.9 dB
+     - 63.9 dB
+   * -   Delay error shared by the aperture
+     - 89.4 dB
+     - 88.9 dB
+     - 94.6 dB
+   * -   Delay error per element
+     - 94.0 dB
+     - 91.6 dB
+     - 97.9 dB
+   * - All stages but the output rounding
+     - 65.4 dB
+     - 62.3 dB
+     - 67.8 dB
    * - All stages (bit-exact model)
-     - 62.4 dB
-     - 61.5 dB
-     - 62.0 dB
+     - 65.1 dB
+     - 62.3 dB
+     - 62.5 dB
+
+The window position and the weights and renormalization gain are the largest
+terms, and the output rounding sets the test scene.
 
 Diverging waves on the phased array, use case 3 (``budget_diverging``):
 
@@ -590,61 +631,65 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 74.9 dB
-     - 71.7 dB
-     - 76.7 dB
+     - 98.8 dB
+     - 94.9 dB
+     - 98.9 dB
    * - Ring sample rounding
-     - 80.0 dB
-     - 76.9 dB
-     - 82.4 dB
+     - 81.7 dB
+     - 76.8 dB
+     - 82.2 dB
    * - Window position
-     - 68.7 dB
-     - 67.4 dB
-     - 68.3 dB
+     - 68.6 dB
+     - 63.9 dB
+     - 66.3 dB
    * - Interpolation coefficients and width
-     - 93.3 dB
-     - 90.9 dB
-     - 92.3 dB
+     - 91.9 dB
+     - 86.0 dB
+     - 89.2 dB
    * - Rotation phase
-     - 77.2 dB
-     - 76.9 dB
-     - 76.9 dB
+     - 85.7 dB
+     - 85.5 dB
+     - 87.8 dB
    * - Rotation table
-     - 90.0 dB
+     - 89.7 dB
+     - 88.1 dB
      - 89.6 dB
-     - 90.3 dB
    * - Weights and renormalization gain
-     - 90.7 dB
-     - 88.8 dB
-     - 90.4 dB
+     - 88.4 dB
+     - 82.6 dB
+     - 86.1 dB
    * - Pair term and renormalization rounding
-     - 97.9 dB
-     - 95.8 dB
-     - 98.5 dB
+     - 97.0 dB
+     - 92.3 dB
+     - 95.2 dB
    * - Post filter rounding
-     - 116.3 dB
-     - 113.2 dB
+     - 118.3 dB
+     - 112.7 dB
      - 118.2 dB
    * - Output rounding
-     - 80.2 dB
+     - 80.4 dB
      - 80.5 dB
-     - 69.9 dB
+     - 68.9 dB
    * -   Delay error shared by the aperture
-     - 77.7 dB
-     - 76.8 dB
-     - 80.2 dB
+     - 86.2 dB
+     - 85.1 dB
+     - 86.9 dB
    * -   Delay error per element
-     - 76.4 dB
-     - 75.0 dB
-     - 76.8 dB
+     - 98.5 dB
+     - 93.3 dB
+     - 96.0 dB
    * - All stages but the output rounding
-     - 67.1 dB
-     - 65.2 dB
-     - 67.3 dB
+     - 68.4 dB
+     - 63.5 dB
+     - 66.1 dB
    * - All stages (bit-exact model)
-     - 66.8 dB
-     - 65.1 dB
-     - 65.5 dB
+     - 68.2 dB
+     - 63.5 dB
+     - 64.3 dB
+
+The window position is the largest term in every column, followed by the ring
+sample rounding in the speckle scene and the output rounding in the test
+scene.
 
 Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
 (``budget_wide_mla``):
@@ -657,61 +702,64 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 66.5 dB
-     - 75.0 dB
-     - 70.9 dB
+     - 91.2 dB
+     - 98.1 dB
+     - 93.2 dB
    * - Ring sample rounding
-     - 71.2 dB
-     - 81.8 dB
-     - 75.6 dB
+     - 72.2 dB
+     - 81.1 dB
+     - 74.0 dB
    * - Window position
-     - 68.9 dB
-     - 68.9 dB
-     - 70.0 dB
+     - 69.0 dB
+     - 67.2 dB
+     - 69.7 dB
    * - Interpolation coefficients and width
-     - 91.1 dB
-     - 93.3 dB
-     - 95.6 dB
+     - 92.0 dB
+     - 90.6 dB
+     - 92.0 dB
    * - Rotation phase
-     - 78.2 dB
-     - 78.3 dB
-     - 76.8 dB
-   * - Rotation table
-     - 90.4 dB
-     - 90.1 dB
-     - 90.8 dB
-   * - Weights and renormalization gain
-     - 92.9 dB
-     - 93.0 dB
-     - 92.6 dB
-   * - Pair term and renormalization rounding
-     - 101.7 dB
-     - 101.4 dB
-     - 104.2 dB
-   * - Post filter rounding
-     - 113.4 dB
-     - 124.0 dB
-     - 118.2 dB
-   * - Output rounding
-     - 62.3 dB
-     - 77.6 dB
-     - 63.3 dB
-   * -   Delay error shared by the aperture
+     - 81.4 dB
+     - 83.1 dB
      - 79.8 dB
-     - 79.3 dB
-     - 78.3 dB
+   * - Rotation table
+     - 90.2 dB
+     - 89.8 dB
+     - 90.1 dB
+   * - Weights and renormalization gain
+     - 92.3 dB
+     - 89.8 dB
+     - 89.5 dB
+   * - Pair term and renormalization rounding
+     - 100.4 dB
+     - 98.9 dB
+     - 100.0 dB
+   * - Post filter rounding
+     - 114.3 dB
+     - 123.5 dB
+     - 116.5 dB
+   * - Output rounding
+     - 60.0 dB
+     - 74.6 dB
+     - 60.6 dB
+   * -   Delay error shared by the aperture
+     - 81.9 dB
+     - 83.4 dB
+     - 81.1 dB
    * -   Delay error per element
-     - 79.6 dB
-     - 77.8 dB
-     - 80.2 dB
+     - 98.3 dB
+     - 96.8 dB
+     - 95.6 dB
    * - All stages but the output rounding
-     - 63.8 dB
-     - 67.5 dB
-     - 66.6 dB
+     - 67.0 dB
+     - 66.9 dB
+     - 68.1 dB
    * - All stages (bit-exact model)
-     - 60.1 dB
-     - 67.1 dB
-     - 61.7 dB
+     - 59.3 dB
+     - 66.2 dB
+     - 59.9 dB
+
+The output rounding is the largest term of the point and test scenes, and
+the window position that of the speckle scene.
 
 Elements entering a Hann aperture at F/1.5 with a dead element, two beams
 (``budget_aperture_entry``, the test scene with its 600 LSB tone):
@@ -724,61 +772,63 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 78.8 dB
-     - 80.5 dB
-     - 75.6 dB
-   * - Ring sample rounding
-     - 83.5 dB
-     - 85.9 dB
-     - 81.5 dB
-   * - Window position
-     - 77.6 dB
-     - 75.4 dB
-     - 80.2 dB
-   * - Interpolation coefficients and width
      - 99.8 dB
-     - 97.4 dB
-     - 98.3 dB
+     - 100.0 dB
+     - 97.8 dB
+   * - Ring sample rounding
+     - 83.3 dB
+     - 85.7 dB
+     - 81.4 dB
+   * - Window position
+     - 79.5 dB
+     - 76.9 dB
+     - 79.7 dB
+   * - Interpolation coefficients and width
+     - 100.4 dB
+     - 97.8 dB
+     - 98.9 dB
    * - Rotation phase
-     - 75.5 dB
-     - 73.3 dB
-     - 79.0 dB
+     - 83.3 dB
+     - 84.1 dB
+     - 91.7 dB
    * - Rotation table
-     - 90.3 dB
-     - 90.5 dB
-     - 90.6 dB
+     - 90.2 dB
+     - 90.4 dB
+     - 90.4 dB
    * - Weights and renormalization gain
-     - 85.2 dB
-     - 84.2 dB
-     - 86.7 dB
+     - 84.3 dB
+     - 83.2 dB
+     - 83.4 dB
    * - Pair term and renormalization rounding
-     - 103.6 dB
-     - 102.4 dB
-     - 103.9 dB
+     - 105.5 dB
+     - 102.0 dB
+     - 102.8 dB
    * - Post filter rounding
      - 116.5 dB
-     - 118.8 dB
-     - 114.6 dB
+     - 119.0 dB
+     - 114.5 dB
    * - Output rounding
-     - 79.9 dB
-     - 81.7 dB
+     - 80.1 dB
+     - 81.9 dB
      - 64.6 dB
    * -   Delay error shared by the aperture
-     - 77.2 dB
-     - 77.8 dB
-     - 80.3 dB
+     - 83.7 dB
+     - 84.6 dB
+     - 91.2 dB
    * -   Delay error per element
-     - 80.3 dB
-     - 75.5 dB
-     - 85.0 dB
+     - 113.5 dB
+     - 107.0 dB
+     - 109.1 dB
    * - All stages but the output rounding
-     - 72.3 dB
-     - 70.3 dB
-     - 71.8 dB
+     - 75.7 dB
+     - 74.7 dB
+     - 74.9 dB
    * - All stages (bit-exact model)
-     - 71.6 dB
-     - 70.0 dB
-     - 63.8 dB
+     - 74.4 dB
+     - 74.0 dB
+     - 64.2 dB
+
+The window position and the output rounding are the largest terms.
 
 Curved array at 60 mm radius (``budget_curved``):
 
@@ -790,124 +840,133 @@ Curved array at 60 mm radius (``budget_curved``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 73.8 dB
-     - 77.5 dB
-     - 68.3 dB
-   * - Ring sample rounding
-     - 78.9 dB
-     - 82.1 dB
-     - 73.0 dB
-   * - Window position
-     - 75.8 dB
-     - 74.8 dB
-     - 78.2 dB
-   * - Interpolation coefficients and width
      - 96.5 dB
-     - 94.4 dB
-     - 98.6 dB
+     - 98.8 dB
+     - 92.0 dB
+   * - Ring sample rounding
+     - 79.2 dB
+     - 82.2 dB
+     - 72.9 dB
+   * - Window position
+     - 76.9 dB
+     - 76.1 dB
+     - 79.0 dB
+   * - Interpolation coefficients and width
+     - 96.2 dB
+     - 93.8 dB
+     - 98.5 dB
    * - Rotation phase
-     - 72.7 dB
-     - 73.6 dB
-     - 77.5 dB
+     - 76.3 dB
+     - 76.2 dB
+     - 81.8 dB
    * - Rotation table
-     - 89.4 dB
-     - 90.0 dB
+     - 89.7 dB
+     - 90.1 dB
      - 90.5 dB
    * - Weights and renormalization gain
-     - 85.7 dB
-     - 84.3 dB
-     - 90.2 dB
+     - 85.5 dB
+     - 83.0 dB
+     - 87.6 dB
    * - Pair term and renormalization rounding
-     - 102.3 dB
-     - 99.1 dB
+     - 100.0 dB
+     - 99.3 dB
      - 103.4 dB
    * - Post filter rounding
-     - 109.4 dB
-     - 113.0 dB
+     - 109.5 dB
+     - 113.4 dB
      - 103.7 dB
    * - Output rounding
-     - 74.4 dB
-     - 81.2 dB
-     - 58.6 dB
-   * -   Delay error shared by the aperture
-     - 75.7 dB
      - 74.6 dB
-     - 78.6 dB
+     - 80.9 dB
+     - 58.4 dB
+   * -   Delay error shared by the aperture
+     - 76.5 dB
+     - 76.0 dB
+     - 81.6 dB
    * -   Delay error per element
-     - 78.3 dB
-     - 77.3 dB
-     - 82.3 dB
+     - 97.4 dB
+     - 97.0 dB
+     - 102.8 dB
    * - All stages but the output rounding
-     - 69.3 dB
-     - 69.7 dB
-     - 66.4 dB
+     - 73.7 dB
+     - 72.6 dB
+     - 71.6 dB
    * - All stages (bit-exact model)
-     - 68.1 dB
-     - 69.3 dB
-     - 58.0 dB
+     - 71.4 dB
+     - 72.2 dB
+     - 58.2 dB
+
+The output rounding, the rotation phase and the window position are the
+largest terms of the point scene, and the window position and the rotation
+phase those of the speckle scene. The output rounding sets the test scene.
 
 Shared delay error
 ~~~~~~~~~~~~~~~~~~
 
 The delay error that is common to the channels of a beam does not average
-over the aperture. ``budget_*`` also prints its rms over every beam sample,
-taken as the weight-averaged difference between the unquantized delay of the
-Geometry section and the exact delay, and the part of it that comes from
-rounding the point to whole fine units. That part is taken from the Q14 point
-of the bit-exact model and its integer nu (last column), and for comparison
-from the exact projection on the beam direction in place of nu (middle
-column). The figures below are measured by ``make test-long UNIT=tb
+over the aperture. ``budget_*`` prints its mean and rms over every beam
+sample, taken as the weight-averaged difference between the unquantized delay
+of the Geometry section and the exact delay. It also prints the part of the
+range error that comes from rounding the point and the element to whole fine
+units, weight-averaged over the aperture in the same way, once with the
+correction kappa and once without it, and the rms of that part per pair
+before averaging. The figures below are measured by ``make test-long UNIT=tb
 TEST='budget_*'``.
 
 .. list-table::
    :header-rows: 1
 
    * - Scan
+     - Shared delay error, mean
      - Shared delay error, rms
-     - Point rounding left by a projection on the beam
-     - Point rounding left by nu
+     - Rounding left by kappa, rms
+     - Rounding without kappa, rms
+     - Rounding left by kappa per pair, rms
    * - Sector (phased, +-45 degrees)
-     - 0.041 fine units
-     - 0.124 fine units
-     - 0.032 fine units
+     - -0.002
+     - 0.015
+     - 0.0004
+     - 0.288
+     - 0.0012
    * - Diverging (phased, +-45 degrees)
-     - 0.038 fine units
-     - 0.141 fine units
-     - 0.024 fine units
+     - -0.001
+     - 0.013
+     - 0.0004
+     - 0.283
+     - 0.0012
    * - Plane (linear, +-15 degrees)
-     - 0.040 fine units
-     - 0.053 fine units
-     - 0.013 fine units
+     - 0.000
+     - 0.012
+     - 0.0006
+     - 0.288
+     - 0.0012
    * - Curved
-     - 0.041 fine units
-     - 0.008 fine units
-     - 0.012 fine units
+     - +0.006
+     - 0.023
+     - 0.0006
+     - 0.369
+     - 0.0013
    * - Wide MLA
-     - 0.033 fine units
-     - 0.013 fine units
-     - 0.019 fine units
+     - 0.000
+     - 0.020
+     - 0.0002
+     - 0.286
+     - 0.0012
    * - Aperture entry
-     - 0.032 fine units
-     - 0.037 fine units
-     - 0.009 fine units
+     - 0.000
+     - 0.012
+     - 0.0004
+     - 0.202
+     - 0.0012
 
-A shared error of delta fine units costs -20 log10(2 pi f0 delta / (128 x
-37.5 MHz)), so 70 dB needs about 0.05 fine unit rms at 5 MHz and 0.1 at
-2.5 MHz, far inside the 1/16 RF sample of the delay requirement. The
-correction nu of the Geometry section projects the rounding error of the
-point on the direction from the aperture centre to the point (last column).
-The range of each element moves by its projection on the direction from the
-element to the point, and on a linear or phased array the aperture is
-centred under the point, so the mean of those directions is nearly vertical
-whatever the steering. A projection on the beam direction (middle column)
-would keep about 0.7 of the lateral rounding error of a 45 degree beam in
-every channel.
-
-The last column also carries the rounding of nu to 1/32 fine unit, about
-0.009 fine unit rms, which the middle column leaves out. On the curved array
-the aperture centre is the beam origin, so both columns project on nearly the
-same direction and the rounding of nu is most of the difference. The shared
-error of every scan now lies between 0.032 and 0.041 fine unit rms, below the
+All figures are in fine units. A shared error of delta fine units costs
+-20 log10(2 pi f0 delta / (128 x 37.5 MHz)), so 70 dB needs about 0.05 fine
+unit rms at 5 MHz and 0.1 at 2.5 MHz, far inside the 1/16 RF sample of the
+delay requirement. Because kappa is formed per pair, it removes the rounding
+of both the point and the element from every channel, and less than 0.001
+fine unit rms of it remains in the shared error. The shared error of 0.012 to
+0.023 fine unit rms therefore comes from the other terms listed under
+Accuracy and limits in the Geometry section, and every scan stays below the
 0.05 fine unit that 70 dB needs at 5 MHz.
 
 Test scenes
