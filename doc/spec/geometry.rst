@@ -848,8 +848,8 @@ to. The phase is formed from tau256, so it carries the last four terms with
 
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry, with the elements at their exact positions before
-they are rounded to 1/64 fine unit. From 5 mm it measures the following
-(``make test UNIT=delay``).
+they are rounded to 1/64 fine unit. From 5 mm its sweeps (``delay_*``) measure
+the following in ``make test COVERAGE=1``.
 
 .. list-table::
    :header-rows: 1
@@ -861,16 +861,18 @@ they are rounded to 1/64 fine unit. From 5 mm it measures the following
      - 0.0061 RF sample (0.78 fine unit)
    * - Mean error of the window position and of the phase, per sweep of
        100,000 pairs or more
-     - within 0.073 fine unit
+     - within 0.0309 fine unit
    * - Rms error of the phase, per pair
-     - 0.012 to 0.104 fine unit
+     - 0.0090 to 0.1056 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
-     - 0.008 to 0.103 fine unit
+     - 0.0066 to 0.1052 fine unit
 
 Almost all of the phase error is common to the channels of a beam. It grows
 with the depth of the line from the 22-bit sine and cosine of the beam step
 and of the firing direction, and is largest on the full-depth sweeps at the
-edge of the sector.
+edge of the sector. The scan budgets of the Beamforming section
+(``make test-long UNIT=tb TEST='budget_*'``) measure the delay error shared by
+the aperture of a beam at 0.012 to 0.023 fine unit rms.
 
 The geometry must satisfy the following.
 
