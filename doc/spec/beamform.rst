@@ -1056,31 +1056,30 @@ each line and beam is judged on its own echo:
 Dominant terms
 ~~~~~~~~~~~~~~
 
-* Sector and diverging scans: the row "Window position", at 67.4 to
-  72.2 dB, with the output rounding of the sector point scene (72.9 dB) and
-  the demodulator of the diverging speckle scene (71.7 dB) next. The shared
-  delay error now costs 74.6 to 77.7 dB. The sector scan reaches 68.0 dB
-  (points) and 69.4 dB (speckle), the diverging scan 66.8 and 65.1 dB.
-* Plane scan: the per-element delay error (66.5 to 69.3 dB), seen in the
-  row "Window position" (64.3 to 66.4 dB), and the demodulator (67.8 to
-  70.4 dB), because its shallow apertures have few elements and its echoes
-  are unfocused. The shared delay error costs about 75 dB. The scan
-  reaches 62.4 dB (points) and 61.5 dB (speckle).
-* Wide MLA: the 16-bit output rounding and the demodulator on the deep
-  outer beams of the point scene, whose signal is weak next to the strongest
-  output of the frame, and the window position in the speckle scene.
-* Curved array: the rotation phase (72.7 to 73.6 dB) and the output rounding
-  of the point scene (74.4 dB). The scan reaches 68.1 dB (points) and 69.3 dB
-  (speckle).
-* Aperture entry: the point scene passes at 71.6 dB. The speckle scene
-  reaches 70.0 dB as printed, just below the requirement, with the rotation
-  phase (73.3 dB) and the window position (75.4 dB) as its largest terms.
+With the demodulator at 91 dB or better and the per-element delay at 92 dB
+or better on every scan, the largest terms are now these:
+
+* The row "Window position" on every scan (64 to 79 dB). Its error is the
+  rounding of the window position to ``fraction``, 1/512 of a baseband
+  sample, which the exact delay passes through unchanged. A model-only trial
+  with a fraction of 1/4096 sample raised the plane scan by about 10 dB.
+  The interpolation table's own row is 85 to 86 dB on the plane scan at
+  today's resolution.
+* The weights on the plane scan (70.5 and 65.6 dB). ``jbf_apod`` measures
+  the lateral distance from the whole-unit element positions, while the
+  double-precision model uses the probe's exact positions, and the shallow
+  plane-wave apertures have few elements.
+* The rounding of the 16-bit output word on weak lines (the wide MLA point
+  scene at 60.0 dB, and the test scenes of the plane, wide MLA, curved and
+  aperture-entry scans).
+* The ring's 16-bit rounding on the plane and wide MLA point scenes (72 to
+  73 dB), whose echoes lie far below the front end's full scale.
+* On the curved array, the rotation phase and the shared delay (76 dB),
+  which the 22-bit sine and cosine set through the curve radius and focus.
 
 The scene tests are measured through ``jbf_top`` by ``make test UNIT=tb
-TEST=<test>``. The table gives the figures of the rule above. Two of them
-pass. ``aperture_entry`` has 0.1 dB to spare on its worst line before the
-output word and 0.7 dB over the whole output, and ``random_seed_4`` has 1.0
-and 6.3 dB.
+TEST=<test>`` (here from ``make test COVERAGE=1``). The table gives the
+figures of the rule above.
 
 .. list-table::
    :header-rows: 1
@@ -1091,111 +1090,108 @@ and 6.3 dB.
      - Worst line and beam, 16-bit output
      - Verdict
    * - ``usecase_sector``
-     - 68.2 dB
-     - 71.4 dB
-     - 66.8 dB
+     - 69.4 dB
+     - 76.7 dB
+     - 67.9 dB
      - Fails on the whole output only
    * - ``usecase_curved``
-     - 68.6 dB
-     - 68.5 dB
-     - 66.6 dB
-     - Fails
-   * - ``usecase_plane``
-     - 65.2 dB
-     - 58.3 dB
-     - 57.7 dB
-     - Fails
-   * - ``usecase_diverging``
-     - 66.9 dB
-     - 65.9 dB
-     - 65.5 dB
-     - Fails
-   * - ``lag_wide_mla``
-     - 63.5 dB
-     - 63.1 dB
-     - 60.6 dB
-     - Fails
-   * - ``lag_linear_ends``
-     - 65.1 dB
-     - 66.8 dB
-     - 62.8 dB
-     - Fails
-   * - ``aperture_entry``
-     - 70.7 dB
-     - 70.1 dB
+     - 70.5 dB
+     - 72.6 dB
      - 68.9 dB
      - Passes
-   * - ``random_seed_1``
+   * - ``usecase_plane``
+     - 67.7 dB
+     - 60.6 dB
+     - 60.0 dB
+     - Fails
+   * - ``usecase_diverging``
+     - 68.6 dB
+     - 67.5 dB
+     - 67.1 dB
+     - Fails
+   * - ``mla_sector_30cm``
+     - 66.4 dB
+     - 67.6 dB
+     - 63.5 dB
+     - Fails
+   * - ``lag_wide_mla``
+     - 65.5 dB
+     - 67.4 dB
      - 62.6 dB
-     - 59.4 dB
-     - 59.4 dB
+     - Fails
+   * - ``lag_linear_ends``
+     - 65.4 dB
+     - 67.9 dB
+     - 63.2 dB
+     - Fails
+   * - ``aperture_entry``
+     - 72.6 dB
+     - 73.7 dB
+     - 71.0 dB
+     - Passes
+   * - ``random_seed_1``
+     - 63.7 dB
+     - 59.7 dB
+     - 59.7 dB
      - Fails
    * - ``random_seed_2``
-     - 70.3 dB
-     - 68.4 dB
-     - 68.3 dB
-     - Fails on seven lines and beams
+     - 71.4 dB
+     - 70.0 dB
+     - 69.7 dB
+     - Passes
    * - ``random_seed_3``
-     - 69.5 dB
-     - 66.0 dB
-     - 65.1 dB
+     - 69.2 dB
+     - 62.9 dB
+     - 62.5 dB
      - Fails
    * - ``random_seed_4``
-     - 76.3 dB
-     - 71.0 dB
-     - 67.8 dB
+     - 78.4 dB
+     - 76.5 dB
+     - 70.9 dB
      - Passes
    * - ``random_map_dead``
-     - 65.1 dB
-     - 58.5 dB
-     - 58.3 dB
+     - 65.3 dB
+     - 59.0 dB
+     - 58.9 dB
      - Fails
    * - ``random_window_rect``
-     - 66.3 dB
-     - 63.7 dB
-     - 63.7 dB
-     - Fails
+     - 71.6 dB
+     - 69.6 dB
+     - 68.9 dB
+     - Fails on one line and beam
    * - ``random_window_hann``
-     - 66.5 dB
-     - 66.0 dB
-     - 64.8 dB
+     - 69.0 dB
+     - 68.9 dB
+     - 66.9 dB
      - Fails
    * - ``random_window_tukey``
-     - 64.9 dB
-     - 61.9 dB
-     - 62.0 dB
+     - 68.0 dB
+     - 64.1 dB
+     - 63.6 dB
      - Fails
    * - ``random_directivity``
-     - 65.5 dB
-     - 64.6 dB
-     - 64.4 dB
+     - 67.7 dB
+     - 66.7 dB
+     - 66.4 dB
      - Fails
    * - ``random_truncate_1``
-     - 61.9 dB
-     - 60.9 dB
-     - 60.9 dB
+     - 66.6 dB
+     - 65.7 dB
+     - 65.5 dB
      - Fails
    * - ``random_truncate_2``
-     - 63.0 dB
-     - 52.3 dB
-     - 50.2 dB
+     - 66.4 dB
+     - 62.6 dB
+     - 59.7 dB
      - Fails
 
-* ``usecase_sector`` reaches at least 71.4 dB on every line and beam before
-  the output word. Its point targets leave the lines at 1,000 to
-  1,500 LSB RMS with the strongest output at half of full scale, so the
-  rounding to 16 bits holds the whole output at 68.2 dB.
-* ``random_seed_2`` no longer loses the echoes of six firings, and its worst
-  line and beam with the output word rose from 50.5 to 68.3 dB.
-* The stage budgets of these frames (``make test-long UNIT=tb
-  TEST='scene_budget_*'``) were not repeated after the echoes were timed per
-  element and the diverging, aperture-entry and wide-MLA scenes were
-  changed. Before that change, the window position, the demodulator, the
-  rotation phase and the output rounding shared the worst lines, with no
-  single dominant term. On the plane-wave lines the per-element delay was
-  the largest part of the window position. Plane waves on a curved array
-  (``random_seed_1``, ``random_seed_3`` and ``random_truncate_2``) were
-  limited by the rotation phase.
+``usecase_sector`` reaches at least 76.7 dB on every line and beam before the
+output word, and ``mla_sector_30cm`` at least 71.1 dB on the lines that only
+the output word keeps short. Their point targets leave the lines at 560 to
+1,040 LSB RMS with the strongest output at half of full scale, so the
+rounding to 16 bits holds their whole output below 70 dB. The stage budgets
+of the scene tests' own frames (``make test-long UNIT=tb
+TEST='scene_budget_*'``) were not repeated on this arithmetic.
 
 Aperture and window decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

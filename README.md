@@ -31,19 +31,22 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
   every refused frame, alignment by frame index, slip, missing and lost-lane
   handling, a lost lane that rejoins only after a run of in-sequence frames
   and marks no line while it is down, channel map and dead-element mask.
-- Demodulation with DC removal, gain trim, NCO mixing and two SciPy-designed
-  half-band decimators.
+- Demodulation with DC removal, gain trim, an 18-bit NCO, mixing and two
+  SciPy-designed half-band decimators, carried three bits below the ring's
+  resolution until the last half-band rounds to 16 bits.
 - Echo ring of 256 complex samples per channel in 128 single-port 256x32
   macros, interleaved by sample so that a four-sample window is read every
   cycle while a write lands every fourth cycle.
 - Receive delays from an exact integer range recurrence (the square root of
-  the squared distance by conditional subtraction, with three more root bits
-  from the remainder), resynchronized at each line start from a shared
-  pipelined square-root unit, and unbiased window positions in 1/512 of a
-  baseband sample.
+  the squared distance by conditional subtraction), resynchronized at each
+  line start from a shared pipelined square-root unit, with a per-pair
+  correction for the rounding of the point and of the element position
+  (programmed to 1/64 fine unit), a root fraction in 1/256 fine unit, and
+  unbiased window positions in 1/512 of a baseband sample.
 - A read lag per line from upper and lower bounds on the delay excess of
-  every pair that can carry weight (F-number aperture, array ends, MLA beams,
-  transmit reach), with a sticky error, the interrupt and a trailer flag for
+  every pair that can carry weight (each beam's last sample under the
+  directivity limit, the elements the F-number admits by then, array ends,
+  MLA beams, transmit reach), with a sticky error, the interrupt and a trailer flag for
   a line whose spread does not fit the ring or whose lag passes 4,095 rounds.
 - Dynamic aperture from an F-number and a directivity limit, rectangular,
   Hann and Tukey windows, renormalization around dead and out-of-window
@@ -94,38 +97,46 @@ checks and known failures) and `make coverage-report`.
 ## Measured results
 
 Every figure names the make target that measured it. Top-level figures come
-from `make test UNIT=tb` (CI runs) or `make test-long UNIT=tb` (long runs), and
+from `make test UNIT=tb` (CI runs) or `make test-long UNIT=tb` (long runs).
 SNR is the power of the double-precision model's output over the power of the
-difference, over a whole line and beam, for the worst line and beam of the
-test. The echo levels and output gains of the test scenes are those of
+difference. A scene test gives it over its whole output (every line and beam
+summed), and for its worst line and beam both before the output gain rounds to
+the 16-bit word (from the bit-exact model, which the block matches sample for
+sample) and with that rounding. A scene test passes when the first two figures
+reach 70 dB. The echo levels and output gains of the test scenes are those of
 doc/spec/beamform.rst, Test scenes.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1, top level, against the double-precision model (worst line) | 73.9 dB (points, one beam), 71.4 dB (points, four beams), 70.7 dB (speckle, four beams), 71.6 dB (short frame) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
+| Use case 1, top level, against the double-precision model (whole output / worst line before the output word / worst line with it) | 76.3 / 78.4 / 75.3 dB (points, one beam), 76.3 / 77.4 / 74.5 dB (points, four beams), 74.3 / 74.2 / 73.6 dB (speckle, four beams), 75.4 / 75.8 / 74.2 dB (short frame, TREADY 60%) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
-| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 69.7 dB on the worst line (22 minutes, with the new nu and before D_0 was made exact, which linear focused lines do not use) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
-| Use case 2, phased array to +-45 degrees, four MLA beams | worst delay 1.24 fine units (0.0097 RF sample), every sample bit-exact; SNR 66.8 dB on the worst line and beam, 68.2 dB over the frame (depth 400); the 30 cm run was not repeated on this build | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
-| Use case 3, plane and diverging waves | worst delay 1.30 fine units; every pulser pin matches the transmit model; SNR on the worst line and beam 57.7 dB (plane) and 65.2 dB (diverging), 65.2 and 67.5 dB over the frame | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
+| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | FRAME64 | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.566 fine units (0.0044 RF sample), every sample bit-exact; SNR 69.4 dB over the whole output, 76.7 dB on the worst line before the output word, 67.9 dB with it (lines at 988 to 1,040 LSB RMS) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
+| Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.739 fine units (0.0058 RF sample), every sample bit-exact; SNR 66.4 dB over the whole output, 67.6 dB on the worst line before the output word, 63.5 dB with it | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
+| Use case 2, 16-line sector to 30 cm with four beams at spacing 45 | SECTOR30 | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
+| Use case 3, plane and diverging waves | worst delay 0.533 fine units (plane) and 0.552 (diverging); every pulser pin matches the transmit model; SNR over the whole output 67.7 dB (plane) and 68.6 dB (diverging), on the worst line before the output word 60.6 and 67.5 dB | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
+| Use case 3, 16 angles per frame | PLANE16 | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
 | Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame) | next frame | `make test UNIT=tb TEST='stream_swap*'` |
+| Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
-| Read lag against the weighted aperture, 10,000 random legal lines, and 2,500 lines near the lag limit | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 4,069 of the 10,000 lines reported as not fitting, 2,997 of which lose pairs; all 1,174 lines whose lag is clipped at 4,095 reported | no weighted pair lost unreported | `make test UNIT=lag` |
-| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends and lag_wide_mla; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; weighted taps on ring indices R (170 pairs) and R + 1 (3 pairs) bit-exact and checked by the retire checker | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps` |
-| System offset calibration at 0, +-20 and +-45 degrees, linear and phased | calibrated minus predicted -10 to +38 fine units through jbf_top, -8 to +36 in the model alone | 51.2 fine units | `make test UNIT=tb TEST='calibrate*'` |
-| Worst delay error against exact geometry, unit sweeps | 0.0126 RF sample from range zero, 0.0120 from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees and 30 cm | 1/16 RF sample | `make test UNIT=delay` |
+| Read lag against the weighted aperture, 10,000 random legal lines, and 2,500 lines near the lag limit | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 2,760 of the 10,000 lines reported as not fitting, 2,541 of which lose pairs; 219 of the 7,459 lines that lose no pair are still reported (2.9%); all 1,174 lines whose lag is clipped at 4,095 reported | no weighted pair lost unreported; aim under 2% of the lines that lose no pair | `make test UNIT=lag` |
+| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line (measured before the per-pair rounding correction was merged) | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
+| System offset calibration at 0, +-20 and +-45 degrees, linear and phased | calibrated minus predicted -10 to +38 fine units through jbf_top, -8 to +37 in the model alone | 51.2 fine units | `make test UNIT=tb TEST='calibrate*'` |
+| Worst delay error against exact geometry, unit sweeps | 0.0061 RF sample from range zero and from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees and 30 cm | 1/16 RF sample | `make test UNIT=delay` |
 | Beamforming sum against its double-precision model | 80.3 dB on point targets, 78.9 dB on speckle (84.5 and 81.6 dB with every element live) | 70 dB | `make test UNIT=sum` |
-| Demodulator response, 1 to 10 MHz | passband within 0.0030 dB, rejection at least 74.0 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
+| Demodulator response, 1 to 10 MHz | passband within 0.0028 dB, rejection at least 73.9 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 191.997, 95.999, 47.999 and 23.999 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
-| Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
+| Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release, checked by the rejoin assertion as well | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
+| Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` (search_timeout) |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
-| Coverage of the RTL over the whole suite | 98.5% of lines, 97.5% of branches, 54 of 54 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
-| Mutants (deliberate test bugs) | 34 caught by their unit tests, M23 proved equivalent by eqy, none waived | every one caught, at most two waived | `make mutants` |
+| Coverage of the RTL over the whole suite | 98.6% of lines, 97.3% of branches, 56 of 56 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
+| Mutants (deliberate test bugs) | 32 caught by their unit tests, M23 proved equivalent by eqy, none waived; M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
-| Sample path: ring writes land once, in place, and reads return them, no macro read and written at once | proved unbounded (k-induction) on a ring narrowed to 8 samples and a 4-bit index, past every wrap, at pair latencies 3, 9 and 36; demodulator write timing proved unbounded | proof | `make formal-ci` |
-| CI run on two cores | passed in 56 minutes on a clean clone with an empty HOME, under `taskset -c 0,1`, while synthesis, layout and gate-level runs held the other six cores; 271 tests pass and 18 listed failures fail as expected, 34 mutants caught and one proved equivalent, every proof passes | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
-| CI run on eight cores | passed in 14 minutes on the previous build (87 minutes of processor time), on an otherwise idle machine; not repeated on this build | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0-7 bash .ci/run` |
+| Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite; demodulator write timing proved unbounded | proof | `make formal-ci` |
+| CI run on eight cores | passed in 19 minutes (110 minutes of processor time) on a clean clone with an empty HOME, with a layout run and long test runs on the same machine; 290 tests pass and 15 listed failures fail as expected, 32 mutants caught and one proved equivalent, every proof passes | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
+| CI run on two cores | not measured on this build; 56 minutes on the previous build, which had about 80 minutes of processor time | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
@@ -134,8 +145,15 @@ beams) to its own netlist, three at a time, stitches the netlists under
 jbf_top, and times the whole netlist in OpenSTA with the one SDC, setup at the
 slow corner (WC) and hold at the fast corner (BC), with ideal clocks before
 placement. The run below took 55 minutes on cores shared with layout runs and
-CI. It used the SDC before the reset crossings of the front-end FIFOs were
-made false paths, so the frame-clock row below still times that crossing.
+CI. It is of the RTL before the widened demodulator, the per-pair rounding
+correction and the tightened read-lag bound, and `make synth` has not been run
+on this RTL. It also used the SDC before the reset crossings of the front-end
+FIFOs were made false paths, so the frame-clock row below still times that
+crossing. The SDC now drops only the paths from each reset to the
+asynchronous reset pins of the FIFOs' reset synchronizers in the other clock
+domain, and every other path from either reset is timed. On the routed
+jbf_afe block no path from `afe_rst_n` reaches the core clock except at those
+eight pins.
 
 | Figure | Result | Target |
 | --- | --- | --- |
@@ -146,7 +164,7 @@ made false paths, so the frame-clock row below still times that crossing.
 | Worst setup, frame clocks at 37.5 MHz (WC) | +1,382 ps, the reset crossing inside each front-end FIFO | no negative slack |
 | Worst hold (BC) | +20.9 ps, echo read address to the macro | no negative slack |
 | Failing endpoints | none, setup or hold | none |
-| Demodulator filter multipliers (17 x 15), one-lane synthesis at WC | +635.4 ps (HB2), +757.3 ps (HB1), +658.9 ps (gain trim), +640.8 ps (mixer) | no negative slack |
+| Demodulator of this RTL, one-lane synthesis at WC | worst setup +345.5 ps (NCO phase multiplier), hold +30.8 ps; multipliers +633.4 ps (HB2, 21 x 15), +693.0 ps (HB1), +657.9 ps (gain trim, 19 x 13), +696.5 and +672.8 ps (mixer partial products), +689.7 ps (NCO 18 x 16 slope); 36-bit filter sums +843 to +1,000 ps; 91,854 cells, 15,158 um^2, 23,020 flop bits | no negative slack |
 
 | Unit | Cells | Area (um^2) | Flop bits | Macro bits |
 | --- | --- | --- | --- | --- |
@@ -162,8 +180,9 @@ made false paths, so the frame-clock row below still times that crossing.
 | jbf_out | 11,861 | 1,762 | 2,475 | 0 |
 | jbf_seq | 4,300 | 528 | 487 | 0 |
 
-The demodulator multiplier figures come from
-`make synth SYNTH_UNIT=jbf_demod JBF_LANES=1`.
+The demodulator row comes from `make synth SYNTH_UNIT=jbf_demod JBF_LANES=1`
+on this RTL. The 36-bit filter sums are wider than the 32-bit adder per stage
+of the timing budget, and the row gives their slack.
 
 ## Layout and gate level
 
