@@ -1062,7 +1062,8 @@ or better on every scan, the largest terms are now these:
 * The row "Window position" on every scan (64 to 79 dB). Its error is the
   rounding of the window position to ``fraction``, 1/512 of a baseband
   sample, which the exact delay passes through unchanged. A model-only trial
-  with a fraction of 1/4096 sample raised the plane scan by about 10 dB.
+  with a fraction of 1/4096 sample raised this row of the plane scan by about
+  10 dB.
   The interpolation table's own row is 85 to 86 dB on the plane scan at
   today's resolution.
 * The weights on the plane scan (70.5 and 65.6 dB). ``jbf_apod`` measures
