@@ -113,9 +113,9 @@ doc/spec/beamform.rst, Test scenes.
 | Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | FRAME64 | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
 | Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.566 fine units (0.0044 RF sample), every sample bit-exact; SNR 69.4 dB over the whole output, 76.7 dB on the worst line before the output word, 67.9 dB with it (lines at 988 to 1,040 LSB RMS) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
 | Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.739 fine units (0.0058 RF sample), every sample bit-exact; SNR 66.4 dB over the whole output, 67.6 dB on the worst line before the output word, 63.5 dB with it | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
-| Use case 2, 16-line sector to 30 cm with four beams at spacing 45 | SECTOR30 | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
+| Use case 2, three lines at 0 and +-45 degrees to 30 cm (depth 3,653) with four beams at spacing 45 and an 80 mm focus | no line reported, OOW_COUNT 0, worst delay 0.739 fine units, every sample bit-exact; SNR 65.5 dB over the whole output, 66.5 dB on the worst line before the output word, 61.7 dB with it | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
 | Use case 3, plane and diverging waves | worst delay 0.533 fine units (plane) and 0.552 (diverging); every pulser pin matches the transmit model; SNR over the whole output 67.7 dB (plane) and 68.6 dB (diverging), on the worst line before the output word 60.6 and 67.5 dB | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
-| Use case 3, 16 angles per frame | PLANE16 | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
+| Use case 3, 16 angles per frame | every sample bit-exact, worst delay 0.533 fine units (plane) and 0.553 (diverging); SNR over the whole output 67.6 dB (plane) and 65.9 dB (diverging), on the worst line before the output word 58.9 and 62.5 dB | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
 | Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame) | next frame | `make test UNIT=tb TEST='stream_swap*'` |
 | Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
