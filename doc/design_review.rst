@@ -237,7 +237,8 @@ Findings in verification
      - nu projects the rounding error on the direction from the aperture
        centre to the point, through a table of reciprocal roots; the shared
        error of every scan is now 0.032 to 0.041 fine unit rms
-     - ``unit/delay`` (bit-exact); ``tb`` model_selftest (nu against the exact projection over 100,000 directions); budget_sector, budget_plane, budget_diverging (``make test-long``); mutants M31, M32
+     - Replaced by the per-pair correction of row 39, which covers the
+       point's rounding as well; ``unit/delay``; budget_* (``make test-long``); mutant M32
    * - 28
      - Plane firings on a curved array took D_0 from the rounded origins, so
        each beam's transmit time carried a constant error of up to 0.88 fine
@@ -341,3 +342,16 @@ Findings in verification
        bits. The ring stays at twice the input amplitude per image, because
        both images of a low-carrier echo can pass the filters
      - ``unit/demod``; ``tb`` bmode_budget (demodulator 99.0 to 99.7 dB); budget_plane and budget_wide_mla (long runs, 91.2 dB or better)
+   * - 39
+     - Element positions in whole fine units, a correction of the point's
+       rounding shared by the beam and a root to 1/8 fine unit left every
+       pair a static delay error of 0.04 to 0.29 fine unit rms, which held the
+       per-element delay of the plane-wave scan at 66.7 dB
+     - serious
+     - Element positions carry a signed fraction in 1/64 fine unit, every
+       lane projects the rounding of the point and of its element on the
+       direction from the element (kappa), the root gets a fraction in 1/256
+       fine unit from the remainder, and the phase is formed from a 1/256 fine
+       unit delay including the transmit time. The per-element delay of every
+       scan is now 91.6 dB or better, the shared delay 76.0 dB or better
+     - ``unit/delay`` (bit-exact, worst delay 0.0061 RF sample); ``tb`` model_selftest (kappa and the root fraction against their stated bounds); budget_* (``make test-long``); usecase_plane, usecase_sector

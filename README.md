@@ -78,7 +78,7 @@ make lint       # Verilator -Wall and slang on the full, two-lane and formal bui
 make elab       # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # make test COVERAGE=1, then the coverage against 90% of lines, branches and cover points
-make mutants    # the 35 deliberate test bugs of dv/mutants/table.rst against their tests
+make mutants    # the 33 deliberate test bugs of dv/mutants/table.rst against their tests
 make formal-ci  # every proof of the sample path, and the simulation of every property
 make formal     # the same set as formal-ci
 make test-long  # long top-level runs outside CI (dv/tb/long*.txt)
@@ -235,82 +235,58 @@ Each line is one open item, with its reason. Failing tests listed here are
 also in dv/known_failures.txt, so they run in CI without failing it, and a
 listed test that crashes, times out or never starts still fails.
 
-1. The scene tests miss 70 dB on their worst line and beam with every sample
-   bit-exact: `usecase_sector` 66.8 dB, `usecase_curved` 66.6,
-   `usecase_plane` 57.7, `usecase_diverging` 65.2, `lag_linear_ends` 62.8,
-   `lag_wide_mla` 61.0 and `aperture_entry` 65.5 (`make test UNIT=tb`). Two
-   rounds of work went into this target. The point-rounding correction now
-   projects on the direction from the aperture centre and D_0 comes from the
-   exact origins, so the delay error shared by the aperture costs only 74.6
-   to 77.7 dB. What remains is several terms within a few dB of 70 with no
-   single dominant one: the 16-bit output rounding of weak lines, the
-   demodulator, the window position (with the per-element delay on the
-   shallow plane-wave apertures) and the rotation phase (doc/spec/beamform.rst,
-   Dominant terms).
-2. The scan budgets (`make test-long UNIT=tb TEST='budget_*'`) miss 70 dB in
-   the bit-exact model: sector 68.0 and 69.4 dB (points and speckle), plane
-   62.4 and 61.5, diverging 66.8 and 65.1, wide MLA 60.1 and 67.1, curved
-   68.1 and 69.3, and the aperture-entry speckle scene prints 70.0 dB just
-   below the limit. They were measured with the new nu, before D_0 was made
-   exact, which changes only plane and focused firings whose origins are not
-   whole fine units.
-3. 11 of the 12 random-configuration tests miss 70 dB (50.2 to 68.4 dB) with
-   every sample bit-exact and no saturation. `random_seed_2`,
-   `random_map_dead` and `random_truncate_2` have weak beams (196 to 392 LSB
-   RMS) whose output rounding alone allows 53.6 to 59.6 dB. `random_seed_1`
-   (59.4 dB) and `random_seed_3` (65.1 dB), plane waves on curved arrays, were
-   not analysed again after D_0 was made exact. The others name the rotation
-   phase, the window position, the demodulator or the output rounding as
-   their largest term.
-4. The testbench adds a firing's echoes only after its last element has
-   fired, so short steered lines lose their earliest echoes
-   (`random_seed_2`, and the diverging scene starts its reflectors at 10 mm
-   for this reason). The second line of `aperture_entry` and the +-2 degree
-   beams of `lag_wide_mla` carry no reflector of their own.
-5. The 64-line frame of use case 1 (`bmode_frame64`, a long run of 22
-   minutes) reaches 69.7 dB on its worst line, 0.3 dB short, with every
-   sample bit-exact. Its shorter CI version `bmode_frame_short` passes at
-   71.6 dB. The long use-case runs (`usecase_sector_30cm`, `usecase_plane_16`,
-   `usecase_diverging_16`, `lag_linear_ends_30cm`) were not repeated after the
-   scene rules and nu changed.
-6. Four MLA beams at spacing 255 with a 150 mm focus to 30 cm do not fit the
-   ring and are reported (`lag_wide_mla_deep`, a long run: 1,456 pairs lost,
-   60.4 dB), as the specification states, although the requirements call
-   for four MLA beams at 30 cm. The bound leaves out the directivity limit
-   and the line's last depth and counts a curved array's arc depth in both
-   bounds, so it reports more lines than strictly needed (4,069 of 10,000
-   random lines, of which 2,997 lose pairs).
-7. The synthesis figures are before placement, with ideal clocks. No test has
-   been run on the synthesized whole design; the gate-level benches cover
-   jbf_regs, jbf_seq, jbf_out and jbf_afe of the two-lane build only.
-8. `make pnr` finished only jbf_seq and jbf_out. jbf_afe (second attempt)
-   and the jbf_sum and jbf_echo slices reached global route, and their
-   detailed routing needed 5 to 18 GB by 30 to 70% of the first pass on a
-   machine shared with other runs. jbf_post reached placement, jbf_demod
-   global placement, jbf_regs and jbf_tx were stopped in synthesis, and
-   jbf_apod and jbf_delay were not started. jbf_regs (9,916 pins), jbf_tx,
-   jbf_delay and jbf_apod (6,472 to 6,851 pins, mostly element coordinates)
-   are still pin-heavy.
-9. Storage held in flops (331 kbit) is far above the plan's estimate of
-   about 90 kbit, mostly the demodulator's filter histories and the pair
-   state of jbf_delay.
-10. The ring is proved on a narrowed ring (8 samples, 4-bit index), not at
-    full width. The FIFO's overflow count is proved only while the core
-    clock is at least as fast as the frame clock, and no proof checks that a
-    tap that should be held is flagged as held.
-11. The receive front's marking pulse (an overflow marks a line only while
-    its lane is up) is compared cycle by cycle in the afe unit benches and
-    checked through jbf_top by `receive_lost_stuck`, but no proof or gate-level
-    bench covers it.
-12. Further seeds of the afe unit scenario `search_timeout` (11, 15 and 17,
-    and 12, 13, 16, 20 to 23 and 27 on the two-channel build) refuse a frame
-    on the lane that disagrees during acquisition, while the scenario expects
-    no overflow. Design and model agree, and the specification does not say
-    whether acquisition may refuse frames. These seeds are not in the test
-    lists.
-13. The latency of a swap requested while the sequencer is idle is not
-    specified (4 cycles observed).
-14. The lost-lane rejoin run has no concurrent assertion; only the unit
-    model checks it.
-15. The unit out bench gives out-of-window events only to the older of two
-    open lines, never to the younger.
+1. Scene tests below 70 dB with every sample bit-exact (`make test UNIT=tb`),
+   whole output and worst line before the output word: `usecase_plane` 67.7
+   and 60.6 dB, `usecase_diverging` 68.6 and 67.5, `lag_wide_mla` 65.5 and
+   67.4, `lag_linear_ends` 65.4 and 67.9. The largest terms are the window
+   position, rounded to the interpolation's 1/512-sample fraction (64 to 79
+   dB on the scan budgets, with the interpolation table's own row at 85 dB
+   on the plane scan), the weights on the plane scan, which `jbf_apod`
+   forms from whole-unit element positions (65.6 dB), the ring's 16-bit
+   rounding of weak echoes and, on the curved array, the 22-bit sine and
+   cosine (76 dB). The demodulator (91 dB or better) and the per-element
+   and shared delay (92 and 76 dB or better) are no longer among them.
+2. `usecase_sector` (69.4 dB over the whole output) and `mla_sector_30cm`
+   (66.4 dB) miss 70 dB over the whole output because of the 16-bit output
+   word alone on lines at 560 to 1,040 LSB RMS, whose arithmetic reaches
+   71.1 dB or more before the word. `mla_sector_30cm` also has one line at
+   67.6 dB before the word.
+3. 9 of the 11 random-configuration tests that judge SNR miss 70 dB, with
+   59.0 to 69.6 dB on the worst line before the output word and every sample
+   bit-exact. Plane waves on a curved array (`random_seed_1`, `random_seed_3`)
+   are the lowest. `random_map_dead` loses an echo tail of at most 1.1 LSB
+   that the model's pulse puts before its element fires.
+4. The scan budgets (`make test-long UNIT=tb TEST='budget_*'`) miss 70 dB on
+   plane (65.1 and 62.3 dB, points and speckle), diverging (68.2 and 63.5)
+   and wide MLA (59.3 and 66.2) waves. Sector, curved and aperture-entry
+   budgets pass.
+5. The long use-case runs miss 70 dB with every sample bit-exact:
+   `bmode_frame64` FRAME64KI, `usecase_sector_30cm` 65.5 dB over the whole
+   output, `usecase_plane_16` 67.6, `usecase_diverging_16` 65.9 and
+   `lag_linear_ends_30cm` 61.8. `lag_wide_mla_deep` and the scene budgets
+   (`scene_budget_*`) were not rerun after the per-pair rounding correction.
+6. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
+   degrees fit every focus at spacing up to 102, but at spacing 255 only a
+   focus up to 42 (110 mm). `lag_wide_mla_deep` (spacing 255, 150 mm focus)
+   is reported as specified.
+7. The read-lag bound still reports 219 of the 7,459 random lines that lose no
+   pair (2.9%, aim under 2%), 4.6% on curved arrays and 46% of the lines near
+   the lag limit (`make test UNIT=lag`).
+8. `make synth` has not been run on this RTL. The synthesis figures are of the
+   previous RTL, before placement, with ideal clocks. The wider demodulator
+   adds about 34,000 flop bits (one-lane synthesis, scaled to eight lanes),
+   and the per-pair rounding correction about 12,500 (counted from the RTL).
+   No test has been run on the synthesized whole design.
+9. `make pnr` has finished jbf_seq, jbf_out and jbf_afe. LAYOUTKI
+10. Storage held in flops (331 kbit on the previous RTL, more now) is far
+    above the plan's estimate of about 90 kbit, mostly the demodulator's
+    filter histories and the pair state of jbf_delay.
+11. The ring proofs carry two bits each of I and Q and follow one tracked
+    sample, not two, and the index is the product's 16 bits, because the
+    ring needs an index wider than its depth. No formal cover reaches a read
+    of a lapped index (`path_ring_wrap` does in simulation). The FIFO's
+    overflow count is proved only while the core clock is at least as fast as
+    the frame clock.
+12. The receive front's marking pulse is checked cycle by cycle in the afe
+    unit benches and through jbf_top, but no proof or gate-level bench covers
+    it.
