@@ -191,27 +191,39 @@ one config.mk and one SDC: the shared units whole and the per-lane units as
 one-lane slices. Each unit takes only the configuration fields it reads, and
 each die is sized for the larger of its cells (40% utilization) and its pins.
 `syn/pnr_report.py` reads every block's reports and fails on a missing one.
-Assembling the top level from block abstracts is not set up. The blocks were
-run two at a time with two cores each on a machine shared with other work, so
-the wall times are long.
+Assembling the top level from block abstracts is not set up.
 
 | Block | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time |
 | --- | --- | --- | --- | --- | --- | --- |
 | jbf_seq, 1,440 pins | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
 | jbf_out, 317 pins | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
-| jbf_afe, 1,623 pins | global route; detailed routing stopped at 30% of the first pass (6.2 GB) | +266.6 ps after global route | +0.5 ps | 3,474 um^2, 42% | 1,053 at the stop | 71 minutes |
-| jbf_echo, one lane | global route; detailed routing not finished in the session | +595.0 ps after global route | +13.5 ps | 7,438 um^2, 42% | 835 at 70% of the first pass | 36 minutes so far |
-| jbf_sum, one lane | global route; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
-| jbf_post | placement; clock tree not finished in the session | +367.2 ps after placement | +31.3 ps | 14,568 um^2, 36% | | 47 minutes so far |
-| jbf_demod, one lane | global placement, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | 22 minutes |
-| jbf_regs, jbf_tx | stopped in synthesis to free the machine | | | | | |
+| jbf_afe, 1,631 pins | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
+| jbf_echo, one lane, 427 pins | finished | +603.5 ps | +14.0 ps | 7,438 um^2, 42% | 0, no unrouted net | 58 minutes |
+| jbf_sum, one lane | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
+| jbf_post | placement on an earlier run; clock tree not finished | +367.2 ps after placement | +31.3 ps | 14,568 um^2, 36% | | |
+| jbf_demod, one lane | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
+| jbf_regs, jbf_tx | stopped in synthesis on an earlier run | | | | | |
 | jbf_apod, jbf_delay (one lane) | not started | | | | | |
 
-The seq and out rows come from `make pnr PNR_UNITS="seq out afe demod echo regs
-post tx apod delay" PNR_JOBS=2 PNR_CORES=2` and `make pnr-unit PNR_UNIT=seq`
-(and `out`), read by `python3 syn/pnr_report.py`. The figures of unfinished
-blocks are the flow's own reports at the stage each reached. The jbf_sum row
-is from the configuration before the die rule.
+The jbf_afe and jbf_echo rows come from `make pnr-unit PNR_UNIT=afe
+PNR_CORES=3` and `make pnr-unit PNR_UNIT=echo PNR_CORES=3`, each run alone
+among the layout runs on a machine that also ran tests, read by `python3
+syn/pnr_report.py`. The jbf_afe row was timed again with the present SDC on
+its routed database and parasitics, with the same worst slacks and no failing
+endpoint. The seq and out rows come from the previous session's runs, and the
+figures of unfinished blocks are the flow's own reports at the stage each
+reached.
+
+Detailed routing held 8.5 GB at its peak on jbf_afe (23,050 instances) and
+7.5 GB on the jbf_echo lane (16,768 instances and 16 macros). On jbf_afe the
+global route used 13% of the routing resources with no overflow, so neither
+congestion nor the pin density drives the memory. Nearly all wiring lands on
+M2 and M3 (87 of 100 mm on jbf_afe, 232,000 vias), and the router's memory
+grew through the first pass from 3.1 GB at 10% to 7.3 GB at 80%, then stayed
+flat while the violations fell from 5,460 to 0 in five passes. No setting of
+the shared config.mk was found that explains the earlier 18 GB, which came
+from a jbf_sum lane of about 66,000 cells, so the per-lane units above about
+60,000 cells still need to be laid out by their submodules.
 
 `make gate` synthesizes jbf_regs, jbf_seq, jbf_out and jbf_afe of the
 two-lane build and simulates each netlist beside its RTL in Icarus, with the
@@ -277,7 +289,12 @@ listed test that crashes, times out or never starts still fails.
    adds about 34,000 flop bits (one-lane synthesis, scaled to eight lanes),
    and the per-pair rounding correction about 12,500 (counted from the RTL).
    No test has been run on the synthesized whole design.
-9. `make pnr` has finished jbf_seq, jbf_out and jbf_afe. LAYOUTKI
+9. `make pnr` has finished jbf_seq, jbf_out, jbf_afe and the jbf_echo lane
+   only. jbf_apod, jbf_post, jbf_regs and jbf_tx have not been laid out on
+   this RTL, and the jbf_delay, jbf_sum and jbf_demod lanes (about 60,000
+   cells and more for jbf_sum and jbf_demod) need to be laid out by their
+   submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay and jbf_apod
+   (about 6,500 pins, mostly element coordinates) are pin-heavy.
 10. Storage held in flops (331 kbit on the previous RTL, more now) is far
     above the plan's estimate of about 90 kbit, mostly the demodulator's
     filter histories and the pair state of jbf_delay.
