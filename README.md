@@ -110,7 +110,7 @@ doc/spec/beamform.rst, Test scenes.
 | --- | --- | --- | --- |
 | Use case 1, top level, against the double-precision model (whole output / worst line before the output word / worst line with it) | 76.3 / 78.4 / 75.3 dB (points, one beam), 76.3 / 77.4 / 74.5 dB (points, four beams), 74.3 / 74.2 / 73.6 dB (speckle, four beams), 75.4 / 75.8 / 74.2 dB (short frame, TREADY 60%) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
-| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | FRAME64 | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 73.7 dB over the whole output, 73.4 dB on the worst line before the output word, 72.4 dB with it (22 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
 | Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.566 fine units (0.0044 RF sample), every sample bit-exact; SNR 69.4 dB over the whole output, 76.7 dB on the worst line before the output word, 67.9 dB with it (lines at 988 to 1,040 LSB RMS) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
 | Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.739 fine units (0.0058 RF sample), every sample bit-exact; SNR 66.4 dB over the whole output, 67.6 dB on the worst line before the output word, 63.5 dB with it | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
 | Use case 2, three lines at 0 and +-45 degrees to 30 cm (depth 3,653) with four beams at spacing 45 and an 80 mm focus | no line reported, OOW_COUNT 0, worst delay 0.739 fine units, every sample bit-exact; SNR 65.5 dB over the whole output, 66.5 dB on the worst line before the output word, 61.7 dB with it | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
@@ -272,9 +272,9 @@ listed test that crashes, times out or never starts still fails.
    plane (65.1 and 62.3 dB, points and speckle), diverging (68.2 and 63.5)
    and wide MLA (59.3 and 66.2) waves. Sector, curved and aperture-entry
    budgets pass.
-5. The long use-case runs miss 70 dB with every sample bit-exact:
-   `bmode_frame64` FRAME64KI, `usecase_sector_30cm` 65.5 dB over the whole
-   output, `usecase_plane_16` 67.6, `usecase_diverging_16` 65.9 and
+5. The long use-case runs other than `bmode_frame64` miss 70 dB over the
+   whole output with every sample bit-exact: `usecase_sector_30cm` 65.5 dB,
+   `usecase_plane_16` 67.6, `usecase_diverging_16` 65.9 and
    `lag_linear_ends_30cm` 61.8. `lag_wide_mla_deep` and the scene budgets
    (`scene_budget_*`) were not rerun after the per-pair rounding correction.
 6. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
