@@ -237,9 +237,9 @@ that the RTL drives to a known value.
 | jbf_out netlist | 13,168, 24 packets | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
-Every row comes from one `make gate` run on this build, after the ports
-became configuration views. These benches compare each netlist with its own
-RTL. The top-level test of the synthesized whole design has not been run.
+Every row comes from one `make gate` run on this RTL, with the element
+position fractions in jbf_regs (the regs and seq bench took 22 minutes in
+Icarus). These benches compare each netlist with its own RTL. The top-level test of the synthesized whole design has not been run.
 
 ## Known issues
 
