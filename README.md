@@ -257,7 +257,7 @@ listed test that crashes, times out or never starts still fails.
    forms from whole-unit element positions (65.6 dB), the ring's 16-bit
    rounding of weak echoes and, on the curved array, the 22-bit sine and
    cosine (76 dB). The demodulator (91 dB or better) and the per-element
-   and shared delay (92 and 76 dB or better) are no longer among them.
+   and shared delay (91.6 and 76.0 dB or better) are no longer among them.
 2. `usecase_sector` (69.4 dB over the whole output) and `mla_sector_30cm`
    (66.4 dB) miss 70 dB over the whole output because of the 16-bit output
    word alone on lines at 560 to 1,040 LSB RMS, whose arithmetic reaches
@@ -291,9 +291,8 @@ listed test that crashes, times out or never starts still fails.
    No test has been run on the synthesized whole design.
 9. `make pnr` has finished jbf_seq, jbf_out, jbf_afe and the jbf_echo lane
    only. jbf_apod, jbf_post, jbf_regs and jbf_tx have not been laid out on
-   this RTL, and the jbf_delay, jbf_sum and jbf_demod lanes (about 60,000
-   cells and more for jbf_sum and jbf_demod) need to be laid out by their
-   submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay and jbf_apod
+   this RTL, and the jbf_delay, jbf_sum and jbf_demod lanes (about 61,000,
+   66,000 and 92,000 cells) need to be laid out by their submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay and jbf_apod
    (about 6,500 pins, mostly element coordinates) are pin-heavy.
 10. Storage held in flops (331 kbit on the previous RTL, more now) is far
     above the plan's estimate of about 90 kbit, mostly the demodulator's
