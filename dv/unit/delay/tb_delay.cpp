@@ -202,6 +202,7 @@ class BitModel {
   bool fits() const { return fits_; }
   int64_t upper() const { return upper_; }
   int64_t lower() const { return lower_; }
+  bool shortened() const { return shortened_; }
 
   // Delay of the pair's window less the time of its output sample, fine units
   double Excess(int n, int b, int lane, int channel) const {
@@ -515,6 +516,7 @@ class BitModel {
         const int64_t shortfall = FloorShift(256 * limit - cosine, 8);
         const int64_t rise = FloorShift(limit * (lean + 1) + 168 * 16384, 8) + 1;
         if (shortfall > 0) last = rise < 0 ? 0 : std::min(last, rise / shortfall);
+        shortened_ = shortened_ || last < samples - 1;
       }
       const int64_t distance = 256 * last;
 
@@ -626,6 +628,7 @@ class BitModel {
   int fire_round_;
   int lag_ = 0;
   bool fits_ = true;
+  bool shortened_ = false;
   int64_t upper_ = 0;
   int64_t lower_ = 0;
   int64_t step_x_[4] = {};
@@ -801,6 +804,7 @@ struct Stats {
   double lower_margin = 1e30;
   uint64_t weighted = 0;
   uint64_t lines_past_ring = 0;
+  uint64_t lines_shortened = 0;  // lines with a beam that the directivity limit ends early
   uint64_t late_unfit = 0;  // weighted pairs of reported lines read before their last tap is stored
 };
 
@@ -909,6 +913,7 @@ class Bench {
     top_->abort_line = 0;
     if (!current->done_seen) Fail("line done never pulsed");
     if (!current->model->fits()) ++stats_.lines_past_ring;
+    if (current->model->shortened()) ++stats_.lines_shortened;
     if (abort_after < 0 && current->lag_errors != (current->model->fits() ? 0 : 1)) {
       Fail("lag-range report " + std::to_string(current->lag_errors) + ", expected " +
            (current->model->fits() ? "none" : "one"));
@@ -1632,9 +1637,11 @@ int main(int argc, char **argv) {
               "lines read before their last tap is stored\n",
               stats.late_slack, stats.early_slack, static_cast<unsigned long long>(stats.late_unfit));
   std::printf("  %llu weighted pairs: delay excess at least %.2f fine units below the upper bound "
-              "and %.2f above the lower bound; %llu lines past the ring reported\n",
+              "and %.2f above the lower bound; %llu lines past the ring reported, %llu with a beam "
+              "ended early by the directivity limit\n",
               static_cast<unsigned long long>(stats.weighted), stats.upper_margin,
-              stats.lower_margin, static_cast<unsigned long long>(stats.lines_past_ring));
+              stats.lower_margin, static_cast<unsigned long long>(stats.lines_past_ring),
+              static_cast<unsigned long long>(stats.lines_shortened));
   std::printf("  %llu pairs with taps before the first sample\n",
               static_cast<unsigned long long>(stats.before_start));
   std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",
