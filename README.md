@@ -135,8 +135,8 @@ doc/spec/beamform.rst, Test scenes.
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite; demodulator write timing proved unbounded | proof | `make formal-ci` |
-| CI run on eight cores | passed in 19 minutes (110 minutes of processor time) on a clean clone with an empty HOME, with a layout run and long test runs on the same machine; 290 tests pass and 15 listed failures fail as expected, 32 mutants caught and one proved equivalent, every proof passes | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | not measured on this build, whose eight-core run took 110 minutes of processor time; the previous build passed in 56 minutes on two cores | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on eight cores | passed in 14 minutes (about 92 minutes of processor time) on a clean clone with an empty HOME, on an otherwise idle machine; 292 tests pass and 15 listed failures fail as expected, 32 mutants caught and one proved equivalent, every proof passes | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
+| CI run on two cores | not measured on this build, whose eight-core run took about 92 minutes of processor time; the previous build passed in 56 minutes on two cores | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
