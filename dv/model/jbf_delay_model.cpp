@@ -12,11 +12,12 @@ namespace jbf {
 
 namespace {
 
-const int64_t kCordicAngle[25] = {188743680, 111421900, 58872272, 29884485, 15000234, 7507429, 3754631,
-                                  1877430,   938729,    469366,   234683,   117342,   58671,   29335,
-                                  14668,     7334,      3667,     1833,     917,      458,     229,
-                                  115,       57,        29,       14};
-const int64_t kCordicStart = 326016437;
+const int64_t kCordicAngle[30] = {3019898880, 1782750407, 941956354, 478151753, 240003737, 120118868,
+                                  60074091,   30038879,   15019668,  7509863,   3754935,   1877468,
+                                  938734,     469367,     234684,    117342,    58671,     29335,
+                                  14668,      7334,       3667,      1833,      917,       458,
+                                  229,        115,        57,        29,        14,        7};
+const int64_t kCordicStart = 2608131496;
 const int64_t kDemodDelayFine = 4480;
 const int64_t kReceiveMargin = 64;  // rounding of the receive bounds, fine units
 
@@ -35,23 +36,23 @@ int64_t wrap_signed(int64_t value, int bits) {
 
 int64_t wrap32(int64_t value) { return wrap_signed(value, 32); }
 
-int64_t round_q14(int64_t value) { return (value + (1 << 13)) >> 14; }
+int64_t round_q17(int64_t value) { return (value + (1 << 16)) >> 17; }
 
 double ideal_sin(int angle) { return std::sin(double(wrap16(angle)) / 128.0 * M_PI / 180.0); }
 double ideal_cos(int angle) { return std::cos(double(wrap16(angle)) / 128.0 * M_PI / 180.0); }
 
 }  // namespace
 
-// 25-step CORDIC of the shared sine and cosine unit
+// 30-step CORDIC of the shared sine and cosine unit
 SinCos sincos_unit(int angle_in) {
   int64_t a = wrap16(angle_in);
   int q = -3;
   for (int t = 0; t < 6; t++)
     if (a >= (2 * t - 5) * 5760) q++;
-  int64_t z = (a - 11520 * q) * 32768;
+  int64_t z = (a - 11520 * q) * (int64_t{1} << 19);
   int64_t x = kCordicStart;
   int64_t y = 0;
-  for (int i = 0; i < 25; i++) {
+  for (int i = 0; i < 30; i++) {
     int64_t nx, ny;
     if (z >= 0) {
       nx = x - (y >> i);
@@ -77,6 +78,11 @@ SinCos sincos_unit(int angle_in) {
     default:
       return {-c, s};
   }
+}
+
+SinCos sincos22(int angle) {
+  SinCos wide = sincos_unit(angle);
+  return {(wide.sin + 4) >> 3, (wide.cos + 4) >> 3};
 }
 
 const std::array<int64_t, kKappaTableSize>& kappa_table() {
@@ -243,9 +249,9 @@ struct LineGeometry::State {
   int64_t focus = 0;    // F, fine units
   int64_t origin_ix = 0, origin_iz = 0;
   int64_t nco_phase = 0;
-  std::array<int64_t, 4> origin_x{}, origin_z{};  // Q14
-  std::array<int64_t, 4> step_x{}, step_z{};      // Q14
-  std::array<int64_t, 4> source_x{}, source_z{};  // Q14
+  std::array<int64_t, 4> origin_x{}, origin_z{};  // Q17
+  std::array<int64_t, 4> step_x{}, step_z{};      // Q17
+  std::array<int64_t, 4> source_x{}, source_z{};  // Q17
   std::array<int64_t, 4> projection0{}, projection_step{};
   std::array<int64_t, 4> last_px{}, last_pz{};
   std::array<std::array<int64_t, 128>, 4> range{}, remainder{};
@@ -271,12 +277,12 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     if (curved) {
       SinCos arc = sincos_unit(wrap16(16 * o + m * sp));
       *ox = (rc * arc.sin) >> 8;
-      *oz = ((rc * arc.cos) >> 8) - rc * 16384;
+      *oz = ((rc * arc.cos) >> 8) - (rc << 17);
     } else if (phased) {
-      *ox = 256 * int64_t(o) * 16384;
+      *ox = (256 * int64_t(o)) << 17;
       *oz = 0;
     } else {
-      *ox = (256 * int64_t(o) + 8 * int64_t(m) * sp) * 16384;
+      *ox = (256 * int64_t(o) + 8 * int64_t(m) * sp) * (int64_t{1} << 17);
       *oz = 0;
     }
   };
@@ -287,8 +293,8 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   };
   int64_t ox, oz;
   origin_of(0, &ox, &oz);
-  st.origin_ix = round_q14(ox);
-  st.origin_iz = round_q14(oz);
+  st.origin_ix = round_q17(ox);
+  st.origin_iz = round_q17(oz);
 
   int beta = line.firing.mode == kFocused ? (curved ? int(wrap16(16 * o + 32 * a)) : int(wrap16(32 * a)))
                                           : int(wrap16(32 * line.scan.tx_angle));
@@ -315,17 +321,19 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     st.step_z[b] = step.cos;
     st.source_x[b] = vx;
     st.source_z[b] = vz;
-    int64_t obx = round_q14(st.origin_x[b]);
-    int64_t obz = round_q14(st.origin_z[b]);
-    st.projection0[b] = ((st.origin_x[b] - ox) * direction.sin + (st.origin_z[b] - oz) * direction.cos) >> 22;
+    int64_t obx = round_q17(st.origin_x[b]);
+    int64_t obz = round_q17(st.origin_z[b]);
+    __int128 projection = __int128(st.origin_x[b] - ox) * direction.sin + __int128(st.origin_z[b] - oz) * direction.cos;
+    st.projection0[b] = int64_t(projection >> 25);
     SinCos relative = sincos_unit(wrap16(theta - beta));
     st.projection_step[b] = relative.cos;
     spread = std::max(spread, bound(obx - st.origin_ix, obz - st.origin_iz));
 
-    // Excess bounds of the beam's weighted pairs, and its reach past the focal plane
-    int64_t along = st.projection0[b] >> 14;
-    int64_t across = std::llabs(((obx - st.origin_ix) * direction.cos - (obz - st.origin_iz) * direction.sin) >> 22);
-    BeamExcess excess = beam_excess(config, line, obx, obz, step, relative, along, across, st.focus);
+    // Excess bounds of the beam's weighted pairs, and its reach past the focal plane, on 22-bit sines
+    int64_t along = st.projection0[b] >> 17;
+    int64_t across = std::llabs(((obx - st.origin_ix) * direction.cos - (obz - st.origin_iz) * direction.sin) >> 25);
+    BeamExcess excess = beam_excess(config, line, obx, obz, sincos22(theta), sincos22(wrap16(theta - beta)), along,
+                                    across, st.focus);
     excess_high = std::max(excess_high, excess.high);
     excess_low = std::min(excess_low, excess.low);
     if (excess.reaches) reach_past_focus = any_reach ? std::max(reach_past_focus, excess.reach) : excess.reach;
@@ -339,7 +347,7 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
     if (curved)
       st.ideal_beam[b].origin = {rc * ideal_sin(int(phi)), rc * ideal_cos(int(phi)) - rc};
     else
-      st.ideal_beam[b].origin = {double(st.origin_x[b]) / 16384.0, 0.0};
+      st.ideal_beam[b].origin = {std::ldexp(double(st.origin_x[b]), -17), 0.0};
     st.ideal_beam[b].direction = {std::sin(theta_exact), std::cos(theta_exact)};
   }
 
@@ -375,22 +383,22 @@ void LineGeometry::step(unsigned n) {
   bool curved = config.array_type == kCurved;
 
   for (unsigned b = 0; b < st.beams; b++) {
-    // Point on the beam, exact in Q14
+    // Point on the beam, exact in Q17
     int64_t px = st.origin_x[b] + int64_t(n) * st.step_x[b];
     int64_t pz = st.origin_z[b] + int64_t(n) * st.step_z[b];
-    int64_t pix = round_q14(px);
-    int64_t piz = round_q14(pz);
+    int64_t pix = round_q17(px);
+    int64_t piz = round_q17(pz);
 
     // Transmit time in 1/32 fine unit, and in 1/256 for the phase
     int64_t t32 = 0;
     int64_t t256 = 0;
     int64_t projection = st.projection0[b] + int64_t(n) * st.projection_step[b];
     if (line_.firing.mode == kPlane) {
-      t32 = (projection + (1 << 8)) >> 9;
-      t256 = (projection + (1 << 5)) >> 6;
+      t32 = (projection + (1 << 11)) >> 12;
+      t256 = (projection + (1 << 8)) >> 9;
     } else {
-      int64_t w32x = (px - st.source_x[b] + (1 << 8)) >> 9;
-      int64_t w32z = (pz - st.source_z[b] + (1 << 8)) >> 9;
+      int64_t w32x = (px - st.source_x[b] + (1 << 11)) >> 12;
+      int64_t w32z = (pz - st.source_z[b] + (1 << 11)) >> 12;
       int64_t q = std::min(w32x * w32x + w32z * w32z, (int64_t{1} << 52) - 1);
       int64_t r = isqrt64(uint64_t(q));
       if (q - r * r > r) r++;
@@ -398,7 +406,7 @@ void LineGeometry::step(unsigned n) {
       // Same distance to 1/256 fine unit for the phase
       int64_t r8 = isqrt64(uint64_t(64 * q));
       if (64 * q - r8 * r8 > r8) r8++;
-      bool before = (projection >> 14) < st.focus;
+      bool before = (projection >> 17) < st.focus;
       if (line_.firing.mode == kFocused) {
         t32 = before ? 32 * st.focus - r : 32 * st.focus + r;
         t256 = before ? 256 * st.focus - r8 : 256 * st.focus + r8;
@@ -413,15 +421,15 @@ void LineGeometry::step(unsigned n) {
     point.x = pix;
     point.z = piz;
     if (curved) {
-      point.center_x = round_q14(st.origin_x[b]);
-      point.center_z = round_q14(st.origin_z[b]);
+      point.center_x = round_q17(st.origin_x[b]);
+      point.center_z = round_q17(st.origin_z[b]);
     } else {
       point.center_x = std::clamp(pix, st.center_low, st.center_high);
       point.center_z = 0;
     }
 
-    point.error_x = px - (pix << 14);
-    point.error_z = pz - (piz << 14);
+    point.error_x = (px - (pix << 17)) >> 3;
+    point.error_z = (pz - (piz << 17)) >> 3;
     int64_t cb = wrap32(st.cb_base + t32);
     int64_t cp = wrap_signed(st.cp_base + t256, 31);
 

@@ -28,7 +28,10 @@ struct SinCos {
   int64_t cos;
 };
 
-// Shared sine and cosine unit, angle in 1/128 degree, 22 fraction bits
+// Shared sine and cosine unit, angle in 1/128 degree, 25 fraction bits
 SinCos sincos_unit(int angle);
+
+// The same rounded to 22 fraction bits, for the read-lag bound and the transmit unit
+SinCos sincos22(int angle);
 
 }  // namespace jbf

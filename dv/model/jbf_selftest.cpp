@@ -180,14 +180,23 @@ void check_pair() {
 }
 
 void check_sincos() {
+  // Compare every input with double precision, at full width and rounded to 22 bits
   double worst = 0.0;
+  double worst22 = 0.0;
+  int64_t largest = 0;
   for (int a = -32768; a < 32768; a++) {
     SinCos sc = sincos_unit(a);
+    SinCos sc22 = sincos22(a);
     double angle = a / 128.0 * M_PI / 180.0;
-    worst = std::max(worst, std::fabs(sc.sin / 4194304.0 - std::sin(angle)));
-    worst = std::max(worst, std::fabs(sc.cos / 4194304.0 - std::cos(angle)));
+    worst = std::max(worst, std::fabs(std::ldexp(double(sc.sin), -25) - std::sin(angle)));
+    worst = std::max(worst, std::fabs(std::ldexp(double(sc.cos), -25) - std::cos(angle)));
+    worst22 = std::max(worst22, std::fabs(std::ldexp(double(sc22.sin), -22) - std::sin(angle)));
+    worst22 = std::max(worst22, std::fabs(std::ldexp(double(sc22.cos), -22) - std::cos(angle)));
+    largest = std::max<int64_t>({largest, std::llabs(sc.sin), std::llabs(sc.cos)});
   }
-  expect(worst <= 0.76 / 4194304.0 * 1.0001, "sine and cosine error, units of 2^-22 (spec 0.76)", worst * 4194304.0);
+  expect(worst <= std::ldexp(0.60, -25), "sine and cosine error, units of 2^-25 (spec 0.60)", std::ldexp(worst, 25));
+  expect(worst22 <= std::ldexp(0.58, -22), "S22 and C22 error, units of 2^-22 (spec 0.58)", std::ldexp(worst22, 22));
+  expect(largest <= (int64_t{1} << 25), "largest sine or cosine magnitude, units of 2^-25", double(largest));
 }
 
 void check_root_correction() {
@@ -430,8 +439,8 @@ void check_beam_geometry() {
 // D_0 of random lines against (O_b - O) . d on the exact origins and firing direction
 void check_transmit_projection() {
   const char* names[] = {"linear", "curved", "phased"};
-  const double sine_error = 0.76 / 4194304.0;
-  const double step = 1.0 / 16384.0;
+  const double sine_error = std::ldexp(0.60, -25);
+  const double step = std::ldexp(1.0, -17);
   std::mt19937_64 rng(17);
   for (unsigned type : {kLinear, kCurved, kPhased}) {
     int outside = 0, along_outside = 0, compared = 0, off_axis = 0;
@@ -464,13 +473,13 @@ void check_transmit_projection() {
         double exact = dx * d.x + dz * d.z;
         double model = double(geometry.transmit_projection(b)) * step;
 
-        // Allow the floor to Q14, the sine and cosine error of d and, on the arc, of both origins
+        // Allow the floor to Q17, the sine and cosine error of d and, on the arc, of both origins
         double origin_error = type == kCurved ? 2.0 * (config.curve_radius * sine_error + step) : 0.0;
         double allowed = (std::fabs(dx) + std::fabs(dz)) * sine_error + origin_error * (std::fabs(d.x) + std::fabs(d.z));
         allowed = allowed * 1.0001 + 1e-9;
         double difference = model - exact;
         if (difference < -step - allowed || difference > allowed) outside++;
-        double along = double(geometry.transmit_projection(b) >> 14);
+        double along = double(geometry.transmit_projection(b) >> 17);
         if (along <= exact - 1.0 - allowed || along > exact + allowed) along_outside++;
         worst = std::max(worst, std::fabs(difference));
         sum += difference;

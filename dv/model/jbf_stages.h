@@ -132,7 +132,7 @@ struct BeamPoint {
   int64_t z = 0;
   int64_t center_x = 0;
   int64_t center_z = 0;
-  int64_t error_x = 0;  // point rounding error P - 2^14 Pi, Q14
+  int64_t error_x = 0;  // point rounding error (P - 2^17 Pi) >> 3, Q14
   int64_t error_z = 0;
   double ideal_x = 0.0;
   double ideal_z = 0.0;
@@ -147,7 +147,7 @@ class LineGeometry {
   bool unfit() const { return unfit_; }
   int64_t excess_upper() const { return excess_upper_; }
   int64_t excess_lower() const { return excess_lower_; }
-  // D_0 of beam b, the projection of O_b - O on the firing direction, Q14
+  // D_0 of beam b, the projection of O_b - O on the firing direction, Q17
   int64_t transmit_projection(unsigned b) const;
   // Advance to output sample n (0, 1, 2 and so on) and fill every beam and pair
   void step(unsigned n);

@@ -23,11 +23,11 @@ TxPlan transmit_plan(const Config& config, const Line& line) {
   int direction_angle = 32 * (line.firing.mode == kFocused ? line.firing.angle : line.scan.tx_angle);
   if (line.firing.mode == kFocused && config.array_type == kCurved)
     direction_angle = int(int16_t(uint16_t((16 * line.firing.origin + direction_angle) & 0xFFFF)));
-  SinCos direction = sincos_unit(direction_angle);
+  SinCos direction = sincos22(direction_angle);
   int64_t origin_x = 256 * int64_t(line.firing.origin);
   int64_t origin_z = 0;
   if (config.array_type == kCurved) {
-    SinCos arc = sincos_unit(16 * line.firing.origin);
+    SinCos arc = sincos22(16 * line.firing.origin);
     int64_t radius = config.curve_radius;
     origin_x = rnd22(radius * arc.sin);
     origin_z = rnd22(radius * arc.cos) - radius;

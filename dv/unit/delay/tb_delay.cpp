@@ -35,6 +35,7 @@ constexpr double kRfMeters = 1540.0 / 37.5e6;
 constexpr uint64_t kWatchdogCycles = 30000000;
 constexpr double kBiasLimit = 0.1;
 constexpr uint64_t kBiasPairs = 100000;
+constexpr double kTrigBound = 0.05;  // sine and cosine term of the accuracy table, fine units
 
 enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
 enum TxMode { kFocused = 0, kPlane = 1, kDiverging = 2 };
@@ -76,9 +77,9 @@ struct Trig {
 };
 
 Trig Cordic(int angle) {
-  constexpr int kIterations = 25;
-  constexpr int kXyFrac = 29;
-  constexpr int kAngleFrac = 15;
+  constexpr int kIterations = 30;
+  constexpr int kXyFrac = 32;
+  constexpr int kAngleFrac = 19;
   static int64_t atan_table[kIterations];
   static int64_t gain_fix = 0;
   if (gain_fix == 0) {
@@ -119,6 +120,12 @@ Trig Cordic(int angle) {
     case 2: return {-sine, -cosine};
     default: return {-cosine, sine};
   }
+}
+
+// The same rounded to 22 fraction bits, as the read-lag bound takes it
+Trig Cordic22(int angle) {
+  Trig wide = Cordic(angle);
+  return {FloorShift(wide.sine + 4, 3), FloorShift(wide.cosine + 4, 3)};
 }
 
 struct ArrayConfig {
@@ -290,8 +297,8 @@ class BitModel {
   Correction Correct(int n, int b, int element) const {
     int64_t px = point_x_[b] + n * step_x_[b];
     int64_t pz = point_z_[b] + n * step_z_[b];
-    int64_t delta_x = px - (RoundFix(px) << 14) - 256 * array_.element_x_frac[element];
-    int64_t delta_z = pz - (RoundFix(pz) << 14) - 256 * array_.element_z_frac[element];
+    int64_t delta_x = FloorShift(px - (RoundFix(px) << 17), 3) - 256 * array_.element_x_frac[element];
+    int64_t delta_z = FloorShift(pz - (RoundFix(pz) << 17), 3) - 256 * array_.element_z_frac[element];
     int64_t dx = RoundFix(px) - array_.element_x[element];
     int64_t dz = RoundFix(pz) - array_.element_z[element];
     Correction out;
@@ -331,9 +338,9 @@ class BitModel {
   // Transmit time of the phase, 1/256 fine units
   int64_t Transmit256(int n, int b) const {
     int64_t d = project_[b] + n * gain_[b];
-    if (line_.mode == kPlane) return FloorShift(d + 32, 6);
-    int64_t fine_x = FloorShift(source_x_[b] + n * step_x_[b] + 256, 9);
-    int64_t fine_z = FloorShift(source_z_[b] + n * step_z_[b] + 256, 9);
+    if (line_.mode == kPlane) return FloorShift(d + 256, 9);
+    int64_t fine_x = FloorShift(source_x_[b] + n * step_x_[b] + 2048, 12);
+    int64_t fine_z = FloorShift(source_z_[b] + n * step_z_[b] + 2048, 12);
     uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
     if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
     uint64_t scaled = 64 * q;
@@ -343,7 +350,7 @@ class BitModel {
     if (static_cast<int64_t>(scaled - static_cast<uint64_t>(root) * static_cast<uint64_t>(root)) > root) ++root;
     int64_t focus = static_cast<int64_t>(line_.focus) << 21;
     if (line_.mode == kDiverging) return root - focus;
-    return (FloorShift(d, 14) < (focus >> 8)) ? focus - root : focus + root;
+    return (FloorShift(d, 17) < (focus >> 8)) ? focus - root : focus + root;
   }
 
   // Transmit time of beam b at sample n, 1/32 fine units
@@ -351,8 +358,8 @@ class BitModel {
     int64_t wx = source_x_[b] + n * step_x_[b];
     int64_t wz = source_z_[b] + n * step_z_[b];
     int64_t d = project_[b] + n * gain_[b];
-    int64_t fine_x = FloorShift(wx + 256, 9);
-    int64_t fine_z = FloorShift(wz + 256, 9);
+    int64_t fine_x = FloorShift(wx + 2048, 12);
+    int64_t fine_z = FloorShift(wz + 2048, 12);
     uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
     if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
     int64_t root = static_cast<int64_t>(IntegerSqrt(q));
@@ -361,11 +368,11 @@ class BitModel {
     int64_t focus = static_cast<int64_t>(line_.focus) << 18;
     switch (line_.mode) {
       case kFocused:
-        return (FloorShift(d, 14) < (focus >> 5)) ? focus - root : focus + root;
+        return (FloorShift(d, 17) < (focus >> 5)) ? focus - root : focus + root;
       case kDiverging:
         return root - focus;
       default:
-        return FloorShift(d + 256, 9);
+        return FloorShift(d + 2048, 12);
     }
   }
 
@@ -402,11 +409,36 @@ class BitModel {
 
   // The model's transmit branch for a focused beam point
   bool BeforeFocus(int n, int b) const {
-    return FloorShift(project_[b] + n * gain_[b], 14) < (static_cast<int64_t>(line_.focus) << 13);
+    return FloorShift(project_[b] + n * gain_[b], 17) < (static_cast<int64_t>(line_.focus) << 13);
+  }
+
+  // Delay of the pair from the unit's Q17 point, source and projection before any rounding, fine units.
+  // Against the exact delay it leaves the error of the sine and cosine alone.
+  double Unrounded(int n, int b, int element, bool before) const {
+    const double unit = std::ldexp(1.0, -17);
+    double px = static_cast<double>(point_x_[b] + n * step_x_[b]) * unit;
+    double pz = static_cast<double>(point_z_[b] + n * step_z_[b]) * unit;
+    double receive = std::hypot(px - array_.probe_x[element], pz - array_.probe_z[element]);
+    double to_source = std::hypot(static_cast<double>(source_x_[b] + n * step_x_[b]) * unit,
+                                  static_cast<double>(source_z_[b] + n * step_z_[b]) * unit);
+    double focus = 8192.0 * line_.focus;
+    double transmit;
+    switch (line_.mode) {
+      case kFocused:
+        transmit = before ? focus - to_source : focus + to_source;
+        break;
+      case kDiverging:
+        transmit = to_source - focus;
+        break;
+      default:
+        transmit = static_cast<double>(project_[b] + n * gain_[b]) * unit;
+        break;
+    }
+    return static_cast<double>(line_.t0 + array_.sys_offset) + transmit + receive;
   }
 
  private:
-  static int64_t RoundFix(int64_t value) { return FloorShift(value + 8192, 14); }
+  static int64_t RoundFix(int64_t value) { return FloorShift(value + 65536, 17); }
 
   // G[j], the nearest integer to 2^15 / sqrt((129 + 2j) / 128), from the floor root of 2^39 / (129 + 2j)
   static int64_t NuGain(int j) {
@@ -436,9 +468,9 @@ class BitModel {
     int64_t firing_z;
     if (curved) {
       firing_x = FloorShift(array_.radius * origin_trig.sine, 8);
-      firing_z = FloorShift(array_.radius * origin_trig.cosine, 8) - (array_.radius << 14);
+      firing_z = FloorShift(array_.radius * origin_trig.cosine, 8) - (array_.radius << 17);
     } else {
-      firing_x = static_cast<int64_t>(256 * line_.origin) << 14;
+      firing_x = static_cast<int64_t>(256 * line_.origin) << 17;
       firing_z = 0;
     }
     int64_t sign = (line_.mode == kDiverging) ? -1 : 1;
@@ -458,10 +490,10 @@ class BitModel {
       gain_[b] = Cordic(Wrap(theta - beta, 16)).cosine;
       if (curved) {
         point_x_[b] = FloorShift(array_.radius * phi_trig.sine, 8);
-        point_z_[b] = FloorShift(array_.radius * phi_trig.cosine, 8) - (array_.radius << 14);
+        point_z_[b] = FloorShift(array_.radius * phi_trig.cosine, 8) - (array_.radius << 17);
       } else {
         point_x_[b] = static_cast<int64_t>(256 * line_.origin + (linear ? 8 * offset[b] : 0))
-                      << 14;
+                      << 17;
         point_z_[b] = 0;
       }
       origin_x_[b] = RoundFix(point_x_[b]);
@@ -472,12 +504,12 @@ class BitModel {
       int64_t offset_z = origin_z_[b] - firing_point_z;
 
       // D_0 from the rounded origins and their rounding errors, as the unit splits it
-      int64_t error_x = (point_x_[b] - (origin_x_[b] << 14)) - (firing_x - (firing_point_x << 14));
-      int64_t error_z = (point_z_[b] - (origin_z_[b] << 14)) - (firing_z - (firing_point_z << 14));
+      int64_t error_x = (point_x_[b] - (origin_x_[b] << 17)) - (firing_x - (firing_point_x << 17));
+      int64_t error_z = (point_z_[b] - (origin_z_[b] << 17)) - (firing_z - (firing_point_z << 17));
       int64_t coarse = offset_x * beta_trig.sine + offset_z * beta_trig.cosine;
       int64_t fine = error_x * beta_trig.sine + error_z * beta_trig.cosine;
       int64_t high = FloorShift(coarse, 8);
-      project_[b] = high + FloorShift((coarse - 256 * high) * 16384 + fine, 22);
+      project_[b] = high + FloorShift((coarse - 256 * high) * 131072 + fine, 25);
       if (b < beams) beam_span = std::max(beam_span, Bound(offset_x, offset_z));
 
     }
@@ -505,8 +537,9 @@ class BitModel {
       int theta = theta_base + (linear ? 0 : offset[b]);
       const int64_t ox = origin_x_[b];
       const int64_t oz = origin_z_[b];
-      const int64_t sine = step_x_[b];
-      const int64_t cosine = step_z_[b];
+      const Trig beam_trig = Cordic22(theta);
+      const int64_t sine = beam_trig.sine;
+      const int64_t cosine = beam_trig.cosine;
 
       // Last sample within the directivity limit, linear and phased arrays
       int64_t last = samples - 1;
@@ -574,12 +607,12 @@ class BitModel {
       }
 
       // Transmit term from below, at the last sample
-      Trig slant = Cordic(Wrap(theta - beta, 16));
+      Trig slant = Cordic22(static_cast<int>(Wrap(theta - beta, 16)));
       const int64_t offset_x = origin_x_[b] - firing_point_x;
       const int64_t offset_z = origin_z_[b] - firing_point_z;
-      const int64_t along = FloorShift(project_[b], 14);
+      const int64_t along = FloorShift(project_[b], 17);
       const int64_t cross =
-          std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 22));
+          std::llabs(FloorShift(offset_x * beta_trig.cosine - offset_z * beta_trig.sine, 25));
       const int64_t gap = std::max<int64_t>(focus - along, 0);
       const int64_t travel = focused ? std::min(gap, distance) : distance;
       const int64_t swing = travel * std::llabs(slant.sine);
@@ -798,6 +831,8 @@ struct Stats {
   uint64_t coherent_samples = 0;
   double phase_square = 0.0;
   double worst_phase = 0.0;
+  double worst_trig = 0.0;  // delay error of the sine and cosine alone, fine units
+  double trig_square = 0.0;
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
   double upper_margin = 1e30;
@@ -1243,6 +1278,19 @@ class Bench {
       double error = std::fabs(used - exact) / 128.0;
       stats_.worst_all = std::max(stats_.worst_all, error);
 
+      // Sine and cosine error alone, on the branch nearer the exact delay at the focal plane
+      double unrounded = record.model->Unrounded(n, b, element, record.model->BeforeFocus(n, b));
+      double trig_error = std::fmin(std::fabs(unrounded - first), std::fabs(unrounded - second));
+      stats_.worst_trig = std::max(stats_.worst_trig, trig_error);
+      stats_.trig_square += trig_error * trig_error;
+      if (trig_error > kTrigBound) {
+        char text[300];
+        std::snprintf(text, sizeof(text),
+                      "sine and cosine error %.4f fine units at sample %d beam %d element %d, above %.2f",
+                      trig_error, n, b, element, kTrigBound);
+        Fail(text);
+      }
+
       // Signed window and phase errors against the exact delay, in fine units
       double turns = record.line.nco_phase +
                      record.array.nco_step * (exact - 512.0 * n) / 128.0;
@@ -1642,6 +1690,10 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(stats.weighted), stats.upper_margin,
               stats.lower_margin, static_cast<unsigned long long>(stats.lines_past_ring),
               static_cast<unsigned long long>(stats.lines_shortened));
+  std::printf("  delay error of the sine and cosine alone: worst %.4f, rms %.4f fine units over %llu pairs "
+              "(limit %.2f)\n",
+              stats.worst_trig, std::sqrt(stats.trig_square / std::max<uint64_t>(stats.pairs, 1)),
+              static_cast<unsigned long long>(stats.pairs), kTrigBound);
   std::printf("  %llu pairs with taps before the first sample\n",
               static_cast<unsigned long long>(stats.before_start));
   std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",

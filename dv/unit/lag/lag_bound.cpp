@@ -17,7 +17,7 @@ constexpr int64_t kDemodDelayFine = 4480;
 constexpr int64_t kMargin = 64;
 
 int64_t wrap16(int64_t angle) { return int64_t(int16_t(uint16_t(angle & 0xFFFF))); }
-int64_t rnd(int64_t q14) { return (q14 + (1 << 13)) >> 14; }
+int64_t rnd(int64_t q17) { return (q17 + (1 << 16)) >> 17; }
 
 int64_t norm_bound(int64_t dx, int64_t dz) {
   int64_t a = std::abs(dx);
@@ -37,14 +37,14 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
   int64_t rc = config.curve_radius;
   unsigned mode = line.firing.mode;
 
-  // Beam origins in Q14
+  // Beam origins in Q17
   auto origin = [&](int64_t m, int64_t* x, int64_t* z) {
     if (curved) {
       jbf::SinCos arc = jbf::sincos_unit(int(wrap16(16 * o + m * sp)));
       *x = (rc * arc.sin) >> 8;
-      *z = ((rc * arc.cos) >> 8) - rc * 16384;
+      *z = ((rc * arc.cos) >> 8) - rc * 131072;
     } else {
-      *x = (256 * o + (phased ? 0 : 8 * m * sp)) * 16384;
+      *x = (256 * o + (phased ? 0 : 8 * m * sp)) * 131072;
       *z = 0;
     }
   };
@@ -84,8 +84,8 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
     M = std::max(M, norm_bound(dx, dz));
     int64_t theta = curved ? wrap16(16 * o + m * sp + 32 * line.firing.angle)
                            : wrap16(32 * line.firing.angle + (phased ? m * sp : 0));
-    jbf::SinCos t = jbf::sincos_unit(int(theta));
-    jbf::SinCos td = jbf::sincos_unit(int(wrap16(theta - beta)));
+    jbf::SinCos t = jbf::sincos22(int(theta));
+    jbf::SinCos td = jbf::sincos22(int(wrap16(theta - beta)));
     int64_t S_b = t.sin, C_b = t.cos, SD_b = td.sin, CD_b = td.cos;
 
     // Last sample
@@ -128,11 +128,12 @@ SpecBound spec_bound(const jbf::Config& config, const jbf::Line& line, int64_t t
       h_max = std::max(h_max, (g * std::abs(eta) + 2047) >> 11);
     }
 
-    // Transmit geometry: a_b from D_0 = (2^14 A + E) >> 22 on the origins' rounding errors E
-    int64_t ex = (qbx - 16384 * ox_b) - (qx - 16384 * ox);
-    int64_t ez = (qbz - 16384 * oz_b) - (qz - 16384 * oz);
-    int64_t a_b = ((16384 * (dx * d.sin + dz * d.cos) + ex * d.sin + ez * d.cos) >> 22) >> 14;
-    int64_t c_b = std::abs((dx * d.cos - dz * d.sin) >> 22);
+    // Transmit geometry: a_b from D_0 = (2^17 A + E) >> 25 on the origins' rounding errors E
+    int64_t ex = (qbx - 131072 * ox_b) - (qx - 131072 * ox);
+    int64_t ez = (qbz - 131072 * oz_b) - (qz - 131072 * oz);
+    __int128 scaled = __int128(131072) * (dx * d.sin + dz * d.cos) + __int128(ex) * d.sin + __int128(ez) * d.cos;
+    int64_t a_b = int64_t(scaled >> 25) >> 17;
+    int64_t c_b = std::abs((dx * d.cos - dz * d.sin) >> 25);
     int64_t g_b = std::max<int64_t>(F - a_b, 0);
     int64_t y_b = s_b * CD_b;
     int64_t m_b = mode == jbf::kFocused ? std::min(g_b, s_b) : s_b;

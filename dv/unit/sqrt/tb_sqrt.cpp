@@ -1,5 +1,6 @@
 // Square-root and sine-cosine unit testbench
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -16,6 +17,8 @@ namespace {
 
 constexpr int kSqrtLatency = 23;
 constexpr int kSincosLatency = 29;
+constexpr int kTrigBits = 27;
+constexpr int kTrigFrac = 25;
 constexpr int kOperandBits = 44;
 constexpr uint64_t kOperandMask = (uint64_t{1} << kOperandBits) - 1;
 constexpr uint64_t kWatchdogCycles = 2000000;
@@ -45,9 +48,9 @@ struct SinCos {
 };
 
 SinCos CordicModel(int angle) {
-  constexpr int kIterations = 25;
-  constexpr int kXyFrac = 29;
-  constexpr int kAngleFrac = 15;
+  constexpr int kIterations = 30;
+  constexpr int kXyFrac = 32;
+  constexpr int kAngleFrac = 19;
   int64_t atan_table[kIterations];
   double gain = 1.0;
   for (int i = 0; i < kIterations; ++i) {
@@ -234,6 +237,8 @@ int RunSincos(Bench &bench) {
   std::deque<std::pair<uint64_t, int>> pending;
   int next = -32768;
   double worst = 0.0;
+  double worst22 = 0.0;
+  int64_t largest = 0;
   int worst_angle = 0;
   int checked = 0;
   while (next <= 32767 || !pending.empty()) {
@@ -253,28 +258,39 @@ int RunSincos(Bench &bench) {
     if (!want) continue;
     int angle = pending.front().second;
     pending.pop_front();
-    int64_t sine = SignExtend(top->trig_sin, 24);
-    int64_t cosine = SignExtend(top->trig_cos, 24);
+    int64_t sine = SignExtend(top->trig_sin, kTrigBits);
+    int64_t cosine = SignExtend(top->trig_cos, kTrigBits);
     SinCos model = CordicModel(angle);
     if (sine != model.sine || cosine != model.cosine) {
       Fail("angle " + std::to_string(angle) + ": sin " + std::to_string(sine) + " cos " +
            std::to_string(cosine) + " model " + std::to_string(model.sine) + " " +
            std::to_string(model.cosine));
     }
+    // Error against double precision, at full width and rounded to 22 fraction bits
     double radians = angle / 128.0 * M_PI / 180.0;
-    double scale = std::ldexp(1.0, 22);
+    double scale = std::ldexp(1.0, kTrigFrac);
     double error = std::fmax(std::fabs(sine - std::sin(radians) * scale),
                              std::fabs(cosine - std::cos(radians) * scale));
     if (error > worst) {
       worst = error;
       worst_angle = angle;
     }
+    double scale22 = std::ldexp(1.0, 22);
+    double sine22 = static_cast<double>((sine + 4) >> 3);
+    double cosine22 = static_cast<double>((cosine + 4) >> 3);
+    worst22 = std::fmax(worst22, std::fmax(std::fabs(sine22 - std::sin(radians) * scale22),
+                                           std::fabs(cosine22 - std::cos(radians) * scale22)));
+    largest = std::max<int64_t>({largest, std::llabs(sine), std::llabs(cosine)});
     if (++checked % 16384 == 0) std::printf("  %d angles checked\n", checked);
   }
   top->angle_valid = 0;
-  std::printf("  worst error %.3f LSB (2^%.2f) at angle %d/128 degree\n", worst,
-              std::log2(worst) - 22.0, worst_angle);
-  if (worst > 0.8) Fail("error above 0.8 LSB of 2^-22");
+  std::printf("  worst error %.4f LSB of 2^-%d at angle %d/128 degree, %.4f LSB of 2^-22 after "
+              "rounding to 22 bits, largest magnitude %lld\n",
+              worst, kTrigFrac, worst_angle, worst22, static_cast<long long>(largest));
+  if (checked != 65536) Fail("not every angle was checked");
+  if (worst > 0.60) Fail("error above 0.60 LSB of 2^-25");
+  if (worst22 > 0.58) Fail("error of the 22-bit values above 0.58 LSB of 2^-22");
+  if (largest > (int64_t{1} << kTrigFrac)) Fail("sine or cosine beyond 2^25");
   return 0;
 }
 

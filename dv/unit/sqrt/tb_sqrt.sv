@@ -19,8 +19,8 @@ module tb_sqrt
     input  logic                       angle_valid,
     input  logic signed [        15:0] angle,
     output logic                       trig_valid,
-    output logic signed [        23:0] trig_sin,
-    output logic signed [        23:0] trig_cos
+    output logic signed [        26:0] trig_sin,
+    output logic signed [        26:0] trig_cos
 );
 
   jbf_sqrt #(

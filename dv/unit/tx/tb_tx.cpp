@@ -96,6 +96,59 @@ int64_t trig(double degrees, bool cosine) {
   return static_cast<int64_t>(std::llround(value * 4194304.0));
 }
 
+// Sine and cosine of the Geometry section, rounded to 22 fraction bits as the transmit unit takes them
+struct SinCos22 {
+  int64_t sine;
+  int64_t cosine;
+};
+
+SinCos22 sincos22(int angle) {
+  constexpr int kIterations = 30;
+  static int64_t atan_table[kIterations];
+  static int64_t start = 0;
+  if (start == 0) {
+    double gain = 1.0;
+    for (int i = 0; i < kIterations; i++) {
+      atan_table[i] = std::llround(std::atan(std::ldexp(1.0, -i)) * 180.0 / M_PI * 128.0 * std::ldexp(1.0, 19));
+      gain /= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
+    }
+    start = std::llround(gain * std::ldexp(1.0, 32));
+  }
+
+  // Quadrant, then the rotation
+  angle = static_cast<int16_t>(static_cast<uint16_t>(angle & 0xFFFF));
+  int quadrant = -3;
+  for (int t = 0; t < 6; t++) {
+    if (angle >= (2 * t - 5) * 5760) quadrant++;
+  }
+  int64_t z = static_cast<int64_t>(angle - 11520 * quadrant) * (int64_t{1} << 19);
+  int64_t x = start;
+  int64_t y = 0;
+  for (int i = 0; i < kIterations; i++) {
+    int64_t x_shift = x >> i;
+    int64_t y_shift = y >> i;
+    if (z >= 0) {
+      x -= y_shift;
+      y += x_shift;
+      z -= atan_table[i];
+    } else {
+      x += y_shift;
+      y -= x_shift;
+      z += atan_table[i];
+    }
+  }
+
+  // Round to 25 and then to 22 fraction bits
+  int64_t s = (((y + 64) >> 7) + 4) >> 3;
+  int64_t c = (((x + 64) >> 7) + 4) >> 3;
+  switch (quadrant & 3) {
+    case 0: return {s, c};
+    case 1: return {c, -s};
+    case 2: return {-s, -c};
+    default: return {-c, s};
+  }
+}
+
 int64_t clamp21(int64_t value) {
   const int64_t limit = 1 << 21;
   return std::max(-limit, std::min(limit, value));
@@ -116,23 +169,20 @@ struct Trig {
   int64_t arc_c;
 };
 
-int64_t sign24(uint32_t value) { return static_cast<int64_t>(static_cast<int32_t>(value << 8) >> 8); }
-
-// Read the values the sine unit produced and check them against double precision
-Trig measured_trig(const Geometry& g, const Firing& f) {
-  Trig t{sign24(dut->probe_dir_sin), sign24(dut->probe_dir_cos), sign24(dut->probe_arc_sin),
-         sign24(dut->probe_arc_cos)};
+// Direction and arc sines of a firing from the specification, checked against double precision
+Trig firing_trig(const Geometry& g, const Firing& f) {
+  int direction_angle = 32 * (f.mode == 0 ? f.angle : f.tx_angle);
   // Focus along the arc normal turned by the firing angle on a curved array
-  double direction = (f.mode == 0 ? f.angle : f.tx_angle) / 4.0;
-  if (f.mode == 0 && g.type == 1) direction += f.origin / 8.0;
-  if (direction >= 256.0) direction -= 512.0;
-  if (direction < -256.0) direction += 512.0;
-  double arc = f.origin / 8.0;
-  check(std::llabs(t.s - trig(direction, false)) <= 4 &&
-            std::llabs(t.c - trig(direction, true)) <= 4,
-        "direction sine or cosine off for " + std::to_string(direction) + " degrees");
-  check(std::llabs(t.arc_s - trig(arc, false)) <= 4 && std::llabs(t.arc_c - trig(arc, true)) <= 4,
-        "arc sine or cosine off for " + std::to_string(arc) + " degrees");
+  if (f.mode == 0 && g.type == 1) direction_angle += 16 * f.origin;
+  SinCos22 direction = sincos22(direction_angle);
+  SinCos22 arc = sincos22(16 * f.origin);
+  Trig t{direction.sine, direction.cosine, arc.sine, arc.cosine};
+  double degrees = static_cast<int16_t>(static_cast<uint16_t>(direction_angle & 0xFFFF)) / 128.0;
+  check(std::llabs(t.s - trig(degrees, false)) <= 1 && std::llabs(t.c - trig(degrees, true)) <= 1,
+        "direction sine or cosine off for " + std::to_string(degrees) + " degrees");
+  check(std::llabs(t.arc_s - trig(f.origin / 8.0, false)) <= 1 &&
+            std::llabs(t.arc_c - trig(f.origin / 8.0, true)) <= 1,
+        "arc sine or cosine off for " + std::to_string(f.origin / 8.0) + " degrees");
   return t;
 }
 
@@ -535,7 +585,7 @@ void one_firing(const Geometry& g, int mode, bool with_abort) {
   Firing f = make_firing(g, mode);
   request_prep(f);
   uint64_t prep_cycles = wait_ready();
-  Expect want = model(g, f, measured_trig(g, f));
+  Expect want = model(g, f, firing_trig(g, f));
   int64_t abort_after = with_abort ? random_range(0, 200) : -1;
   fire_and_check(g, f, want, abort_after);
   if (tally.firings % 8 == 0) {
@@ -600,7 +650,7 @@ void test_abort() {
     Firing second = make_firing(g, (i + 2) % 3);
     request_prep(second);
     wait_ready();
-    Expect want = model(g, second, measured_trig(g, second));
+    Expect want = model(g, second, firing_trig(g, second));
     fire_and_check(g, second, want, -1);
   }
   std::printf("abort: %llu firings checked\n", static_cast<unsigned long long>(tally.firings));

@@ -29,19 +29,8 @@ module tb_tx
     input  sqrt_rsp_t delay_tx_sqrt_rsp_q,
 
     output logic [NumElements-1:0] tx_pulse_p,
-    output logic [NumElements-1:0] tx_pulse_n,
-
-    // Sine and cosine the preparation used, checked against the model
-    output logic [23:0] probe_dir_sin,
-    output logic [23:0] probe_dir_cos,
-    output logic [23:0] probe_arc_sin,
-    output logic [23:0] probe_arc_cos
+    output logic [NumElements-1:0] tx_pulse_n
 );
-
-  assign probe_dir_sin = u_tx.u_prep.dir_sin_q;
-  assign probe_dir_cos = u_tx.u_prep.dir_cos_q;
-  assign probe_arc_sin = u_tx.u_prep.arc_sin_q;
-  assign probe_arc_cos = u_tx.u_prep.arc_cos_q;
 
   cfg_t regs_all_cfg_q;
   ctrl_t regs_all_ctrl_q;
