@@ -3,40 +3,48 @@
 
 package jbf_sincos_pkg;
 
-  localparam int unsigned CordicIterations = 25;
-  localparam int unsigned CordicXyFracW = 29;
-  localparam int unsigned CordicAngleFracW = 15;
+  localparam int unsigned CordicIterations = 30;
+  localparam int unsigned CordicStages = 25;
+  localparam int unsigned CordicXyFracW = 32;
+  localparam int unsigned CordicXyW = 34;
+  localparam int unsigned CordicAngleFracW = 19;
+  localparam int unsigned CordicZW = 33;
 
   // Inverse CORDIC gain, XY fraction bits
-  localparam int CordicGain = 326016437;
+  localparam logic [CordicXyW-1:0] CordicGain = 34'd2608131496;
 
   // atan(2^-i) in 1/128 degree, angle fraction bits
-  localparam int CordicAtan[CordicIterations] = '{
-      188743680,
-      111421900,
-      58872272,
-      29884485,
-      15000234,
-      7507429,
-      3754631,
-      1877430,
-      938729,
-      469366,
-      234683,
-      117342,
-      58671,
-      29335,
-      14668,
-      7334,
-      3667,
-      1833,
-      917,
-      458,
-      229,
-      115,
-      57,
-      29,
-      14
+  localparam logic [CordicZW-1:0] CordicAtan[CordicIterations] = '{
+      33'd3019898880,
+      33'd1782750407,
+      33'd941956354,
+      33'd478151753,
+      33'd240003737,
+      33'd120118868,
+      33'd60074091,
+      33'd30038879,
+      33'd15019668,
+      33'd7509863,
+      33'd3754935,
+      33'd1877468,
+      33'd938734,
+      33'd469367,
+      33'd234684,
+      33'd117342,
+      33'd58671,
+      33'd29335,
+      33'd14668,
+      33'd7334,
+      33'd3667,
+      33'd1833,
+      33'd917,
+      33'd458,
+      33'd229,
+      33'd115,
+      33'd57,
+      33'd29,
+      33'd14,
+      33'd7
   };
 
 endpackage

@@ -4,9 +4,12 @@
 import math
 import sys
 
-ITERATIONS = 25
-XY_FRAC = 29
-ANGLE_FRAC = 15
+ITERATIONS = 30
+STAGES = 25
+XY_FRAC = 32
+XY_WIDTH = 34
+ANGLE_FRAC = 19
+Z_WIDTH = 33
 FINE_PER_DEGREE = 128
 
 
@@ -32,22 +35,25 @@ def main():
         "package jbf_sincos_pkg;",
         "",
         f"  localparam int unsigned CordicIterations = {ITERATIONS};",
+        f"  localparam int unsigned CordicStages = {STAGES};",
         f"  localparam int unsigned CordicXyFracW = {XY_FRAC};",
+        f"  localparam int unsigned CordicXyW = {XY_WIDTH};",
         f"  localparam int unsigned CordicAngleFracW = {ANGLE_FRAC};",
+        f"  localparam int unsigned CordicZW = {Z_WIDTH};",
         "",
         "  // Inverse CORDIC gain, XY fraction bits",
-        f"  localparam int CordicGain = {gain()};",
+        f"  localparam logic [CordicXyW-1:0] CordicGain = {XY_WIDTH}'d{gain()};",
         "",
         "  // atan(2^-i) in 1/128 degree, angle fraction bits",
-        "  localparam int CordicAtan[CordicIterations] = '{",
+        "  localparam logic [CordicZW-1:0] CordicAtan[CordicIterations] = '{",
     ]
     for i, value in enumerate(table):
         separator = "," if i + 1 < len(table) else ""
-        lines.append(f"      {value}{separator}")
+        lines.append(f"      {Z_WIDTH}'d{value}{separator}")
     lines += ["  };", "", "endpackage", ""]
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))
-    print(f"wrote {path}: {ITERATIONS} angles, gain {gain()}")
+    print(f"wrote {path}: {ITERATIONS} angles in {STAGES} stages, gain {gain()}")
 
 
 if __name__ == "__main__":

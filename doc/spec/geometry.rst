@@ -118,22 +118,22 @@ Sine and cosine
 ~~~~~~~~~~~~~~~
 
 ``jbf_sincos`` maps a signed 16-bit angle a (1/128 degree) to S(a) and C(a),
-signed 24-bit numbers with 22 fraction bits. It takes one angle per cycle and
+signed 27-bit numbers with 25 fraction bits. It takes one angle per cycle and
 ``out_valid`` follows ``in_valid`` by exactly 29 cycles. The result is a
-25-step CORDIC rotation, defined as follows.
+30-step CORDIC rotation, defined as follows.
 
 1. The quadrant q is -3 plus the number of t in 0 to 5 for which a >= (2t - 5)
    x 5760.
-2. Start with z = (a - 11520 q) x 2^15, x = 326016437 and y = 0.
-3. For i = 0 to 24, with x, y and z taken before the step: if z >= 0, then
+2. Start with z = (a - 11520 q) x 2^19, x = 2608131496 and y = 0.
+3. For i = 0 to 29, with x, y and z taken before the step: if z >= 0, then
    x' = x - (y >> i), y' = y + (x >> i) and z' = z - A_i. Otherwise x' = x +
    (y >> i), y' = y - (x >> i) and z' = z + A_i.
 4. Round s = (y + 64) >> 7 and c = (x + 64) >> 7.
 5. For q mod 4 = 0, 1, 2, 3 the result (S, C) is (s, c), (c, -s), (-s, -c)
    and (-c, s).
 
-The angles A_i are round(atan(2^-i) x 180/pi x 128 x 2^15) and the start value
-of x is round(2^29 / prod(sqrt(1 + 2^-2i))) over the same 25 steps. The script
+The angles A_i are round(atan(2^-i) x 180/pi x 128 x 2^19) and the start value
+of x is round(2^32 / prod(sqrt(1 + 2^-2i))) over the same 30 steps. The script
 ``scripts/jbf_gen_sincos.py`` generates both into ``rtl/jbf_sincos_pkg.sv``.
 
 .. list-table::
@@ -146,68 +146,80 @@ of x is round(2^29 / prod(sqrt(1 + 2^-2i))) over the same 25 steps. The script
      - i
      - A_i
    * - 0
-     - 188743680
-     - 9
-     - 469366
-     - 18
-     - 917
-   * - 1
-     - 111421900
+     - 3019898880
      - 10
-     - 234683
-     - 19
-     - 458
-   * - 2
-     - 58872272
-     - 11
-     - 117342
+     - 3754935
      - 20
-     - 229
-   * - 3
-     - 29884485
-     - 12
-     - 58671
-     - 21
-     - 115
-   * - 4
-     - 15000234
-     - 13
-     - 29335
-     - 22
-     - 57
-   * - 5
-     - 7507429
-     - 14
-     - 14668
-     - 23
-     - 29
-   * - 6
-     - 3754631
-     - 15
-     - 7334
-     - 24
-     - 14
-   * - 7
-     - 1877430
-     - 16
      - 3667
-     -
-     -
-   * - 8
-     - 938729
-     - 17
+   * - 1
+     - 1782750407
+     - 11
+     - 1877468
+     - 21
      - 1833
-     -
-     -
+   * - 2
+     - 941956354
+     - 12
+     - 938734
+     - 22
+     - 917
+   * - 3
+     - 478151753
+     - 13
+     - 469367
+     - 23
+     - 458
+   * - 4
+     - 240003737
+     - 14
+     - 234684
+     - 24
+     - 229
+   * - 5
+     - 120118868
+     - 15
+     - 117342
+     - 25
+     - 115
+   * - 6
+     - 60074091
+     - 16
+     - 58671
+     - 26
+     - 57
+   * - 7
+     - 30038879
+     - 17
+     - 29335
+     - 27
+     - 29
+   * - 8
+     - 15019668
+     - 18
+     - 14668
+     - 28
+     - 14
+   * - 9
+     - 7509863
+     - 19
+     - 7334
+     - 29
+     - 7
 
-No intermediate value overflows x and y of 31 bits or z of 29 bits. Over all
-65,536 inputs, S and C are within 0.76 x 2^-22 of the true sine and cosine.
+No intermediate value overflows x and y of 34 bits or z of 33 bits. Over all
+65,536 inputs, S and C are within 0.60 x 2^-25 of the true sine and cosine,
+and they never exceed 2^25 in magnitude.
+
+The read-lag bound and the transmit unit do not need this resolution. They
+take the values rounded to 22 fraction bits, S22(a) = (S(a) + 4) >> 3 and
+C22(a) = (C(a) + 4) >> 3, which lie within 0.58 x 2^-22 of the true sine and
+cosine.
 
 Beam points
 ~~~~~~~~~~~
 
-Points are carried as integers in units of 2^-14 fine unit, called Q14 below.
-rnd(X) = (X + 2^13) >> 14 rounds a Q14 value to whole fine units, half up.
+Points are carried as integers in units of 2^-17 fine unit, called Q17 below.
+rnd(X) = (X + 2^16) >> 17 rounds a Q17 value to whole fine units, half up.
 
 .. list-table::
    :header-rows: 1
@@ -225,18 +237,18 @@ rnd(X) = (X + 2^13) >> 14 rounds a Q14 value to whole fine units, half up.
      -
      -
      - 16o + m_b sp
-   * - Beam origin O_b, x (Q14)
-     - (256o + 8 m_b sp) x 2^14
-     - 256o x 2^14
+   * - Beam origin O_b, x (Q17)
+     - (256o + 8 m_b sp) x 2^17
+     - 256o x 2^17
      - (Rc x S(phi_b)) >> 8
-   * - Beam origin O_b, z (Q14)
+   * - Beam origin O_b, z (Q17)
      - 0
      - 0
-     - ((Rc x C(phi_b)) >> 8) - Rc x 2^14
+     - ((Rc x C(phi_b)) >> 8) - Rc x 2^17
 
 The firing origin O is O_b with m_b = 0. Angles are added in 16-bit two's
 complement. The step of beam b per output sample is s_b = (S(theta_b),
-C(theta_b)) in Q14, which is 256 fine units (2 RF samples) along the beam.
+C(theta_b)) in Q17, which is 256 fine units (2 RF samples) along the beam.
 Output sample n of beam b lies at
 
   P = O_b + n s_b
@@ -256,31 +268,31 @@ aperture, and it is kept 16 times finer than the receive range.
 The firing direction has angle beta. For focused firings beta is the beam
 angle with m_b = 0 (32a, or 16o + 32a on a curved array). For plane and
 diverging firings beta = 32 ta, measured from the z axis on every array type.
-The virtual source is V = O + sigma x 32 f x (S(beta), C(beta)) in Q14, with
+The virtual source is V = O + sigma x 32 f x (S(beta), C(beta)) in Q17, with
 sigma = 1 for focused and -1 for diverging firings, so V lies F along the
 firing direction (behind O for diverging firings). Per beam and sample the
 unit keeps
 
-  W = P - V (Q14), and D = D_0 + n x C(theta_b - beta) (Q14),
+  W = P - V (Q17), and D = D_0 + n x C(theta_b - beta) (Q17),
 
-where D_0 = ((O_b,x - O_x) x S(beta) + (O_b,z - O_z) x C(beta)) >> 22 is the
-projection of O_b - O on the firing direction in Q14, taken from the exact
+where D_0 = ((O_b,x - O_x) x S(beta) + (O_b,z - O_z) x C(beta)) >> 25 is the
+projection of O_b - O on the firing direction in Q17, taken from the exact
 origins, so D is the projection of P - O on the firing direction. With W32 =
-(W + 2^8) >> 9 for each coordinate, q = min(W32_x^2 + W32_z^2, 2^52 - 1) and
+(W + 2^11) >> 12 for each coordinate, q = min(W32_x^2 + W32_z^2, 2^52 - 1) and
 r0 = isqrt(q), the transmit distance in 1/32 fine unit is r = r0 + 1 if q -
 r0^2 > r0, and r = r0 otherwise. This is sqrt(q) rounded to the nearest
 integer, so the transmit time carries no bias from the root.
 
 The unit forms D_0 from the rounded origins and their rounding errors eps_b =
-O_b - 2^14 Oi_b and eps = O - 2^14 Oi (Q14, each coordinate in -2^13 to 2^13 -
+O_b - 2^17 Oi_b and eps = O - 2^17 Oi (Q17, each coordinate in -2^16 to 2^16 -
 1), so that every product fits the shared multiplier. With
 
   A = (Oi_b,x - Oi_x) x S(beta) + (Oi_b,z - Oi_z) x C(beta)
 
   E = (eps_b,x - eps_x) x S(beta) + (eps_b,z - eps_z) x C(beta)
 
-it takes D_0 = (A >> 8) + (((A - 2^8 (A >> 8)) x 2^14 + E) >> 22), which equals
-(2^14 A + E) >> 22 and therefore the definition above. On linear and phased
+it takes D_0 = (A >> 8) + (((A - 2^8 (A >> 8)) x 2^17 + E) >> 25), which equals
+(2^17 A + E) >> 25 and therefore the definition above. On linear and phased
 arrays eps_b = eps = 0, and D_0 = A >> 8.
 
 .. list-table::
@@ -292,10 +304,10 @@ arrays eps_b = eps = 0, and D_0 = A >> 8.
      - T32 (1/32 fine unit)
    * - Focused
      - \|V - O\| - \|V - P\| before the focus, \|V - O\| + \|V - P\| beyond
-     - 32F - r if (D >> 14) < F, else 32F + r
+     - 32F - r if (D >> 17) < F, else 32F + r
    * - Plane
      - (P - O) . d
-     - (D + 2^8) >> 9
+     - (D + 2^11) >> 12
    * - Diverging
      - \|P - V\| - \|O - V\|
      - r - 32F
@@ -303,11 +315,11 @@ arrays eps_b = eps = 0, and D_0 = A >> 8.
 The beam term of the window position is Cb = 32 (t0 + ``sys_offset``) + T32,
 kept as a 32-bit two's complement number in 1/32 fine unit. The phase takes
 the transmit time T256 in 1/256 fine unit and its beam term is Cp = 256 (t0 +
-``sys_offset``) + T256 modulo 2^31. For plane firings T256 = (D + 2^5) >> 6.
+``sys_offset``) + T256 modulo 2^31. For plane firings T256 = (D + 2^8) >> 9.
 For focused and diverging firings the transmit distance is taken from the same
 q as r8 = isqrt(64 q), and rr = r8 + 1 if 64 q - r8^2 > r8, else rr = r8, which
 is 8 sqrt(q) rounded to the nearest integer. T256 is then 256F - rr if (D >>
-14) < F and 256F + rr otherwise for focused firings, and rr - 256F for
+17) < F and 256F + rr otherwise for focused firings, and rr - 256F for
 diverging firings. On a plane firing D grows by the same amount on every
 sample of a beam whose angle is the firing angle, and the rounding of T32
 would stay the same along the whole beam.
@@ -352,8 +364,9 @@ Rounding correction
 ~~~~~~~~~~~~~~~~~~~
 
 The range R is measured from the whole-unit element position to the rounded
-point Pi. The exact point lies at Pi + e / 2^14, with e = P - 2^14 Pi (Q14,
-each coordinate in -2^13 to 2^13 - 1), and the element at (x_e, z_e) + f / 64.
+point Pi. The exact point lies within 2^-14 fine unit of Pi + e / 2^14, with
+e = (P - 2^17 Pi) >> 3 (Q14, each coordinate in -2^13 to 2^13 - 1), and the
+element at (x_e, z_e) + f / 64.
 The distance vector of the pair therefore differs from d = Pi - (x_e, z_e) by
 
   delta = e - 2^8 f (Q14, each coordinate in -16128 to 16383)
@@ -460,10 +473,11 @@ U sets L_f, and U - V must fit the echo ring.
 
 The bound takes ``cos_limit`` with the line parameters at the fire. It uses
 the quantities below, all integers in fine units unless stated. Oi_b = (ox_b,
-oz_b) and Oi are the rounded origins, (S_b, C_b) = (S(theta_b), C(theta_b)),
-(SD_b, CD_b) = (S(theta_b - beta), C(theta_b - beta)), (x_0, z_0) and (x_1,
-z_1) are the positions of element 0 and of element ``element_last``, fn is
-``fnumber`` and Rc is ``curve_radius``.
+oz_b) and Oi are the rounded origins, (S_b, C_b) = (S22(theta_b),
+C22(theta_b)) and (SD_b, CD_b) = (S22(theta_b - beta), C22(theta_b - beta))
+are rounded to 22 fraction bits, (x_0, z_0) and (x_1, z_1) are the positions
+of element 0 and of element ``element_last``, fn is ``fnumber`` and Rc is
+``curve_radius``.
 
 Line quantities:
 
@@ -548,9 +562,9 @@ The projection a_b, the cross distance c_b and the distance g_b from the
 beam origin to the focal plane come from the transmit geometry. With Oi_b -
 Oi = (dx_b, dz_b):
 
-  a_b = D_0 >> 14 (the projection of O_b - O on the firing direction)
+  a_b = D_0 >> 17 (the projection of O_b - O on the firing direction)
 
-  c_b = \|(dx_b x C(beta) - dz_b x S(beta)) >> 22\|
+  c_b = \|(dx_b x C(beta) - dz_b x S(beta)) >> 25\|
 
   g_b = max(F - a_b, 0)
 
@@ -835,7 +849,7 @@ below. The requirement is 1/16 RF sample (8 fine units).
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
    * - Sine and cosine error over 3,653 steps, transmit and receive
-     - 0.4
+     - 0.05
 
 The third term reaches 2.9 (twice the largest \|delta\|) only where the point
 lies on the element, and the second exceeds 0.04 only at ranges below 30 fine

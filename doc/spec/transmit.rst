@@ -26,8 +26,8 @@ Each firing uses two angles, both in units of 1/128 degree:
 * the arc angle, ``16 x origin`` of the firing entry, used on curved arrays.
 
 ``S`` and ``C`` are the sine and cosine of the direction angle and ``Sa`` and
-``Ca`` those of the arc angle, as produced by the shared sine and cosine unit
-(signed, 22 fraction bits, see Geometry).
+``Ca`` those of the arc angle. They are S22 and C22 of Geometry, the results
+of the sine and cosine pipeline rounded to 22 fraction bits (signed).
 
 Origin and virtual source
 ~~~~~~~~~~~~~~~~~~~~~~~~~
