@@ -89,7 +89,10 @@ module jbf_delay
   logic bound_done;
   logic [LagW-1:0] lag;
   logic signed [FixIntW-1:0] cross_offset[NumBeams];
-  logic [TrigFracW:0] slant_sin[NumBeams];
+  logic signed [BoundTrigW-1:0] bound_sine[NumBeams];
+  logic signed [BoundTrigW-1:0] bound_cosine[NumBeams];
+  logic signed [BoundTrigW-1:0] bound_slant_cos[NumBeams];
+  logic [BoundTrigFracW:0] slant_sin[NumBeams];
   logic [PointW:0] transmit_reach;
   logic bound_root_request;
   logic [BoundOperandW-1:0] bound_root_operand;
@@ -102,16 +105,16 @@ module jbf_delay
   logic signed [TrigW-1:0] gain[NumBeams];
   logic signed [FixIntW-1:0] point_int_x[NumBeams];
   logic signed [FixIntW-1:0] point_int_z[NumBeams];
-  logic [FixFracW-1:0] point_frac_x[NumBeams];
-  logic [FixFracW-1:0] point_frac_z[NumBeams];
+  logic [GeomFracW-1:0] point_frac_x[NumBeams];
+  logic [GeomFracW-1:0] point_frac_z[NumBeams];
   logic signed [PointW-1:0] origin_x[NumBeams];
   logic signed [PointW-1:0] origin_z[NumBeams];
   logic signed [FixIntW-1:0] source_int_x[NumBeams];
   logic signed [FixIntW-1:0] source_int_z[NumBeams];
-  logic [FixFracW-1:0] source_frac_x[NumBeams];
-  logic [FixFracW-1:0] source_frac_z[NumBeams];
+  logic [GeomFracW-1:0] source_frac_x[NumBeams];
+  logic [GeomFracW-1:0] source_frac_z[NumBeams];
   logic signed [FixIntW-1:0] project_int[NumBeams];
-  logic [FixFracW-1:0] project_frac[NumBeams];
+  logic [GeomFracW-1:0] project_frac[NumBeams];
   logic [19:0] focus_fine;
   logic [TimeW-1:0] time_offset;
 
@@ -341,49 +344,52 @@ module jbf_delay
   end
 
   jbf_delay_setup u_setup (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start_setup_q),
-      .array_type    (line_q.array_type),
-      .mode          (line_q.mode),
-      .origin        (line_q.origin),
-      .angle         (line_q.angle),
-      .focus         (line_q.focus),
-      .tx_angle      (line_q.tx_angle),
-      .beam_count    (line_q.beam_count),
-      .spacing       (line_q.spacing),
-      .curve_radius  (line_q.curve_radius),
-      .t0            (line_q.t0),
-      .sys_offset    (line_q.sys_offset),
-      .mult_valid    (setup_mult_valid),
-      .mult_x_a      (setup_mult_x_a),
-      .mult_x_b      (setup_mult_x_b),
-      .mult_z_a      (setup_mult_z_a),
-      .mult_z_b      (setup_mult_z_b),
-      .product_valid (product_valid),
-      .product_x     (product_x),
-      .product_z     (product_z),
-      .step_x        (step_x),
-      .step_z        (step_z),
-      .gain          (gain),
-      .point_int_x   (point_int_x),
-      .point_int_z   (point_int_z),
-      .point_frac_x  (point_frac_x),
-      .point_frac_z  (point_frac_z),
-      .origin_x      (origin_x),
-      .origin_z      (origin_z),
-      .source_int_x  (source_int_x),
-      .source_int_z  (source_int_z),
-      .source_frac_x (source_frac_x),
-      .source_frac_z (source_frac_z),
-      .project_int   (project_int),
-      .project_frac  (project_frac),
-      .cross_offset  (cross_offset),
-      .slant_sin     (slant_sin),
-      .focus_fine    (focus_fine),
-      .time_offset   (time_offset),
-      .transmit_reach(transmit_reach),
-      .done          (setup_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start_setup_q),
+      .array_type     (line_q.array_type),
+      .mode           (line_q.mode),
+      .origin         (line_q.origin),
+      .angle          (line_q.angle),
+      .focus          (line_q.focus),
+      .tx_angle       (line_q.tx_angle),
+      .beam_count     (line_q.beam_count),
+      .spacing        (line_q.spacing),
+      .curve_radius   (line_q.curve_radius),
+      .t0             (line_q.t0),
+      .sys_offset     (line_q.sys_offset),
+      .mult_valid     (setup_mult_valid),
+      .mult_x_a       (setup_mult_x_a),
+      .mult_x_b       (setup_mult_x_b),
+      .mult_z_a       (setup_mult_z_a),
+      .mult_z_b       (setup_mult_z_b),
+      .product_valid  (product_valid),
+      .product_x      (product_x),
+      .product_z      (product_z),
+      .step_x         (step_x),
+      .step_z         (step_z),
+      .gain           (gain),
+      .point_int_x    (point_int_x),
+      .point_int_z    (point_int_z),
+      .point_frac_x   (point_frac_x),
+      .point_frac_z   (point_frac_z),
+      .origin_x       (origin_x),
+      .origin_z       (origin_z),
+      .source_int_x   (source_int_x),
+      .source_int_z   (source_int_z),
+      .source_frac_x  (source_frac_x),
+      .source_frac_z  (source_frac_z),
+      .project_int    (project_int),
+      .project_frac   (project_frac),
+      .cross_offset   (cross_offset),
+      .bound_sine     (bound_sine),
+      .bound_cosine   (bound_cosine),
+      .bound_slant_cos(bound_slant_cos),
+      .slant_sin      (slant_sin),
+      .focus_fine     (focus_fine),
+      .time_offset    (time_offset),
+      .transmit_reach (transmit_reach),
+      .done           (setup_done)
   );
 
   // Bound the read lag once the beam geometry is known
@@ -412,9 +418,9 @@ module jbf_delay
       .last_z        (line_q.last_z),
       .origin_x      (origin_x),
       .origin_z      (origin_z),
-      .sine          (step_x),
-      .cosine        (step_z),
-      .slant_cos     (gain),
+      .sine          (bound_sine),
+      .cosine        (bound_cosine),
+      .slant_cos     (bound_slant_cos),
       .slant_sin     (slant_sin),
       .project       (project_int),
       .cross_offset  (cross_offset),

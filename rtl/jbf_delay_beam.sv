@@ -16,27 +16,27 @@ module jbf_delay_beam
     input logic [DepthW-1:0] go_sample,
 
     // Line constants from the setup
-    input array_type_e                array_type,
-    input tx_mode_e                   mode,
-    input logic signed [   TrigW-1:0] step_x       [NumBeams],
-    input logic signed [   TrigW-1:0] step_z       [NumBeams],
-    input logic signed [   TrigW-1:0] gain         [NumBeams],
-    input logic signed [ FixIntW-1:0] point_int_x  [NumBeams],
-    input logic signed [ FixIntW-1:0] point_int_z  [NumBeams],
-    input logic        [FixFracW-1:0] point_frac_x [NumBeams],
-    input logic        [FixFracW-1:0] point_frac_z [NumBeams],
-    input logic signed [  PointW-1:0] origin_x     [NumBeams],
-    input logic signed [  PointW-1:0] origin_z     [NumBeams],
-    input logic signed [ FixIntW-1:0] source_int_x [NumBeams],
-    input logic signed [ FixIntW-1:0] source_int_z [NumBeams],
-    input logic        [FixFracW-1:0] source_frac_x[NumBeams],
-    input logic        [FixFracW-1:0] source_frac_z[NumBeams],
-    input logic signed [ FixIntW-1:0] project_int  [NumBeams],
-    input logic        [FixFracW-1:0] project_frac [NumBeams],
-    input logic        [        19:0] focus_fine,
-    input logic        [   TimeW-1:0] time_offset,
-    input logic signed [  CoordW-1:0] first_x,
-    input logic signed [  CoordW-1:0] last_x,
+    input array_type_e                 array_type,
+    input tx_mode_e                    mode,
+    input logic signed [    TrigW-1:0] step_x       [NumBeams],
+    input logic signed [    TrigW-1:0] step_z       [NumBeams],
+    input logic signed [    TrigW-1:0] gain         [NumBeams],
+    input logic signed [  FixIntW-1:0] point_int_x  [NumBeams],
+    input logic signed [  FixIntW-1:0] point_int_z  [NumBeams],
+    input logic        [GeomFracW-1:0] point_frac_x [NumBeams],
+    input logic        [GeomFracW-1:0] point_frac_z [NumBeams],
+    input logic signed [   PointW-1:0] origin_x     [NumBeams],
+    input logic signed [   PointW-1:0] origin_z     [NumBeams],
+    input logic signed [  FixIntW-1:0] source_int_x [NumBeams],
+    input logic signed [  FixIntW-1:0] source_int_z [NumBeams],
+    input logic        [GeomFracW-1:0] source_frac_x[NumBeams],
+    input logic        [GeomFracW-1:0] source_frac_z[NumBeams],
+    input logic signed [  FixIntW-1:0] project_int  [NumBeams],
+    input logic        [GeomFracW-1:0] project_frac [NumBeams],
+    input logic        [         19:0] focus_fine,
+    input logic        [    TimeW-1:0] time_offset,
+    input logic signed [   CoordW-1:0] first_x,
+    input logic signed [   CoordW-1:0] last_x,
 
     // Shared multipliers
     output logic                       mult_valid,
@@ -94,12 +94,12 @@ module jbf_delay_beam
     output beam_geom_t geom
 );
 
-  localparam int unsigned StepIntW = TrigW - FixFracW;
+  localparam int unsigned StepIntW = TrigW - GeomFracW;
   localparam int unsigned SourceW = MultW;
   localparam int unsigned SquareSplit = TxOperandW / 2;
-  localparam int unsigned TimeRoundW = FixFracW - TimeFracW;
+  localparam int unsigned TimeRoundW = GeomFracW - TimeFracW;
   localparam int unsigned PhaseTimeW = SlotPhaseW;
-  localparam int unsigned PhaseRoundW = FixFracW - PairFracW;
+  localparam int unsigned PhaseRoundW = GeomFracW - PairFracW;
   localparam int unsigned PhaseScale = PairFracW - TimeFracW;
   localparam int unsigned FineSteps = PairFracW - TimeFracW;
   localparam int unsigned FineRootW = TxRootW + FineSteps;
@@ -113,14 +113,14 @@ module jbf_delay_beam
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
   logic signed [FixIntW-1:0] state_point_int_z_q[NumBeams];
-  logic [FixFracW-1:0] state_point_frac_x_q[NumBeams];
-  logic [FixFracW-1:0] state_point_frac_z_q[NumBeams];
+  logic [GeomFracW-1:0] state_point_frac_x_q[NumBeams];
+  logic [GeomFracW-1:0] state_point_frac_z_q[NumBeams];
   logic signed [FixIntW-1:0] state_source_int_x_q[NumBeams];
   logic signed [FixIntW-1:0] state_source_int_z_q[NumBeams];
-  logic [FixFracW-1:0] state_source_frac_x_q[NumBeams];
-  logic [FixFracW-1:0] state_source_frac_z_q[NumBeams];
+  logic [GeomFracW-1:0] state_source_frac_x_q[NumBeams];
+  logic [GeomFracW-1:0] state_source_frac_z_q[NumBeams];
   logic signed [FixIntW-1:0] state_project_int_q[NumBeams];
-  logic [FixFracW-1:0] state_project_frac_q[NumBeams];
+  logic [GeomFracW-1:0] state_project_frac_q[NumBeams];
   logic signed [PointW-1:0] previous_x_q[NumBeams];
   logic signed [PointW-1:0] previous_z_q[NumBeams];
 
@@ -143,30 +143,30 @@ module jbf_delay_beam
   logic [DepthW-1:0] sample_q0;
   logic signed [FixIntW-1:0] point_int_x_q0;
   logic signed [FixIntW-1:0] point_int_z_q0;
-  logic [FixFracW-1:0] point_frac_x_q0;
-  logic [FixFracW-1:0] point_frac_z_q0;
+  logic [GeomFracW-1:0] point_frac_x_q0;
+  logic [GeomFracW-1:0] point_frac_z_q0;
   logic signed [FixIntW-1:0] source_int_x_q0;
   logic signed [FixIntW-1:0] source_int_z_q0;
-  logic [FixFracW-1:0] source_frac_x_q0;
-  logic [FixFracW-1:0] source_frac_z_q0;
+  logic [GeomFracW-1:0] source_frac_x_q0;
+  logic [GeomFracW-1:0] source_frac_z_q0;
   logic signed [FixIntW-1:0] project_int_q0;
-  logic [FixFracW-1:0] project_frac_q0;
+  logic [GeomFracW-1:0] project_frac_q0;
   logic signed [StepIntW-1:0] step_int_x_q0;
   logic signed [StepIntW-1:0] step_int_z_q0;
-  logic [FixFracW-1:0] step_frac_x_q0;
-  logic [FixFracW-1:0] step_frac_z_q0;
+  logic [GeomFracW-1:0] step_frac_x_q0;
+  logic [GeomFracW-1:0] step_frac_z_q0;
   logic signed [StepIntW-1:0] gain_int_q0;
-  logic [FixFracW-1:0] gain_frac_q0;
+  logic [GeomFracW-1:0] gain_frac_q0;
 
   // Stage 1: fraction sums
   logic valid_q1;
   logic [BeamW-1:0] beam_q1;
   logic first_q1;
-  logic [FixFracW:0] point_frac_x_q1;
-  logic [FixFracW:0] point_frac_z_q1;
-  logic [FixFracW:0] source_frac_x_q1;
-  logic [FixFracW:0] source_frac_z_q1;
-  logic [FixFracW:0] project_frac_q1;
+  logic [GeomFracW:0] point_frac_x_q1;
+  logic [GeomFracW:0] point_frac_z_q1;
+  logic [GeomFracW:0] source_frac_x_q1;
+  logic [GeomFracW:0] source_frac_z_q1;
+  logic [GeomFracW:0] project_frac_q1;
   logic signed [FixIntW-1:0] point_int_x_q1;
   logic signed [FixIntW-1:0] point_int_z_q1;
   logic signed [FixIntW-1:0] source_int_x_q1;
@@ -182,14 +182,14 @@ module jbf_delay_beam
   logic first_q2;
   logic signed [FixIntW-1:0] point_int_x_q2;
   logic signed [FixIntW-1:0] point_int_z_q2;
-  logic [FixFracW-1:0] point_frac_x_q2;
-  logic [FixFracW-1:0] point_frac_z_q2;
+  logic [GeomFracW-1:0] point_frac_x_q2;
+  logic [GeomFracW-1:0] point_frac_z_q2;
   logic signed [FixIntW-1:0] source_int_x_q2;
   logic signed [FixIntW-1:0] source_int_z_q2;
-  logic [FixFracW-1:0] source_frac_x_q2;
-  logic [FixFracW-1:0] source_frac_z_q2;
+  logic [GeomFracW-1:0] source_frac_x_q2;
+  logic [GeomFracW-1:0] source_frac_z_q2;
   logic signed [FixIntW-1:0] project_int_q2;
-  logic [FixFracW-1:0] project_frac_q2;
+  logic [GeomFracW-1:0] project_frac_q2;
 
   // Stage 3: rounded point and source distance, plane transmit time
   logic valid_q3;
@@ -202,7 +202,7 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
 
-  // Rounding error of the point, P - Pi in Q14
+  // Rounding error of the point, (P - Pi) >> 3 in Q14
   logic signed [FixFracW-1:0] point_error_x_q3;
   logic signed [FixFracW-1:0] point_error_z_q3;
 
@@ -272,17 +272,17 @@ module jbf_delay_beam
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 
-  // Round a Q14 value to 1/32 unit: the top fraction bits join the integer, the next one rounds
+  // Round a point value to 1/32 unit: the top fraction bits join the integer, the next one rounds
   function automatic logic signed [TimeW-1:0] round_time(input logic signed [FixIntW-1:0] whole,
-                                                         input logic [FixFracW-1:0] fraction);
-    round_time = TimeW'(signed'({whole, fraction[FixFracW-1-:TimeFracW]}))
+                                                         input logic [GeomFracW-1:0] fraction);
+    round_time = TimeW'(signed'({whole, fraction[GeomFracW-1-:TimeFracW]}))
         + TimeW'(fraction[TimeRoundW-1]);
   endfunction
 
-  // Round a Q14 value to 1/256 unit, modulo the phase width
+  // Round a point value to 1/256 unit, modulo the phase width
   function automatic logic [PhaseTimeW-1:0] round_phase_time(input logic signed [FixIntW-1:0] whole,
-                                                             input logic [FixFracW-1:0] fraction);
-    round_phase_time = PhaseTimeW'({whole, fraction[FixFracW-1-:PairFracW]})
+                                                             input logic [GeomFracW-1:0] fraction);
+    round_phase_time = PhaseTimeW'({whole, fraction[GeomFracW-1-:PairFracW]})
         + PhaseTimeW'(fraction[PhaseRoundW-1]);
   endfunction
 
@@ -334,12 +334,12 @@ module jbf_delay_beam
         source_frac_z_q0 <= state_source_frac_z_q[go_beam];
         project_int_q0 <= state_project_int_q[go_beam];
         project_frac_q0 <= state_project_frac_q[go_beam];
-        step_int_x_q0 <= StepIntW'(step_x[go_beam] >>> FixFracW);
-        step_int_z_q0 <= StepIntW'(step_z[go_beam] >>> FixFracW);
-        step_frac_x_q0 <= step_x[go_beam][FixFracW-1:0];
-        step_frac_z_q0 <= step_z[go_beam][FixFracW-1:0];
-        gain_int_q0 <= StepIntW'(gain[go_beam] >>> FixFracW);
-        gain_frac_q0 <= gain[go_beam][FixFracW-1:0];
+        step_int_x_q0 <= StepIntW'(step_x[go_beam] >>> GeomFracW);
+        step_int_z_q0 <= StepIntW'(step_z[go_beam] >>> GeomFracW);
+        step_frac_x_q0 <= step_x[go_beam][GeomFracW-1:0];
+        step_frac_z_q0 <= step_z[go_beam][GeomFracW-1:0];
+        gain_int_q0 <= StepIntW'(gain[go_beam] >>> GeomFracW);
+        gain_frac_q0 <= gain[go_beam][GeomFracW-1:0];
       end
     end
   end
@@ -372,20 +372,20 @@ module jbf_delay_beam
       beam_q2 <= beam_q1;
       first_q2 <= first_q1;
       point_int_x_q2 <= point_int_x_q1 + FixIntW'(step_int_x_q1)
-          + FixIntW'(point_frac_x_q1[FixFracW]);
+          + FixIntW'(point_frac_x_q1[GeomFracW]);
       point_int_z_q2 <= point_int_z_q1 + FixIntW'(step_int_z_q1)
-          + FixIntW'(point_frac_z_q1[FixFracW]);
+          + FixIntW'(point_frac_z_q1[GeomFracW]);
       source_int_x_q2 <= source_int_x_q1 + FixIntW'(step_int_x_q1)
-          + FixIntW'(source_frac_x_q1[FixFracW]);
+          + FixIntW'(source_frac_x_q1[GeomFracW]);
       source_int_z_q2 <= source_int_z_q1 + FixIntW'(step_int_z_q1)
-          + FixIntW'(source_frac_z_q1[FixFracW]);
+          + FixIntW'(source_frac_z_q1[GeomFracW]);
       project_int_q2 <= project_int_q1 + FixIntW'(gain_int_q1)
-          + FixIntW'(project_frac_q1[FixFracW]);
-      point_frac_x_q2 <= point_frac_x_q1[FixFracW-1:0];
-      point_frac_z_q2 <= point_frac_z_q1[FixFracW-1:0];
-      source_frac_x_q2 <= source_frac_x_q1[FixFracW-1:0];
-      source_frac_z_q2 <= source_frac_z_q1[FixFracW-1:0];
-      project_frac_q2 <= project_frac_q1[FixFracW-1:0];
+          + FixIntW'(project_frac_q1[GeomFracW]);
+      point_frac_x_q2 <= point_frac_x_q1[GeomFracW-1:0];
+      point_frac_z_q2 <= point_frac_z_q1[GeomFracW-1:0];
+      source_frac_x_q2 <= source_frac_x_q1[GeomFracW-1:0];
+      source_frac_z_q2 <= source_frac_z_q1[GeomFracW-1:0];
+      project_frac_q2 <= project_frac_q1[GeomFracW-1:0];
     end
   end
 
@@ -410,14 +410,14 @@ module jbf_delay_beam
     if (valid_q2) begin
       beam_q3 <= beam_q2;
       first_q3 <= first_q2;
-      point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[FixFracW-1]);
-      point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[FixFracW-1]);
+      point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[GeomFracW-1]);
+      point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[GeomFracW-1]);
       source_x_q3 <= SourceW'(round_time(source_int_x_q2, source_frac_x_q2));
       source_z_q3 <= SourceW'(round_time(source_int_z_q2, source_frac_z_q2));
       plane_time_q[beam_q2] <= round_time(project_int_q2, project_frac_q2);
       plane_phase_q[beam_q2] <= round_phase_time(project_int_q2, project_frac_q2);
-      point_error_x_q3 <= signed'(point_frac_x_q2);
-      point_error_z_q3 <= signed'(point_frac_z_q2);
+      point_error_x_q3 <= signed'(point_frac_x_q2[GeomFracW-1-:FixFracW]);
+      point_error_z_q3 <= signed'(point_frac_z_q2[GeomFracW-1-:FixFracW]);
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
       aperture_low_q3 <= (first_x < last_x) ? first_x : last_x;
       aperture_high_q3 <= (first_x < last_x) ? last_x : first_x;

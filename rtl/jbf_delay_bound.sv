@@ -33,15 +33,15 @@ module jbf_delay_bound
     input logic signed [CoordW-1:0] last_z,
 
     // Beam geometry from the line setup
-    input logic signed [  PointW-1:0] origin_x      [NumBeams],
-    input logic signed [  PointW-1:0] origin_z      [NumBeams],
-    input logic signed [   TrigW-1:0] sine          [NumBeams],
-    input logic signed [   TrigW-1:0] cosine        [NumBeams],
-    input logic signed [   TrigW-1:0] slant_cos     [NumBeams],
-    input logic        [ TrigFracW:0] slant_sin     [NumBeams],
-    input logic signed [ FixIntW-1:0] project       [NumBeams],
-    input logic signed [ FixIntW-1:0] cross_offset  [NumBeams],
-    input logic        [PointW+1-1:0] transmit_reach,
+    input logic signed [      PointW-1:0] origin_x      [NumBeams],
+    input logic signed [      PointW-1:0] origin_z      [NumBeams],
+    input logic signed [  BoundTrigW-1:0] sine          [NumBeams],
+    input logic signed [  BoundTrigW-1:0] cosine        [NumBeams],
+    input logic signed [  BoundTrigW-1:0] slant_cos     [NumBeams],
+    input logic        [BoundTrigFracW:0] slant_sin     [NumBeams],
+    input logic signed [     FixIntW-1:0] project       [NumBeams],
+    input logic signed [     FixIntW-1:0] cross_offset  [NumBeams],
+    input logic        [    PointW+1-1:0] transmit_reach,
 
     // Shared square-root unit
     output logic                     root_request,
@@ -388,7 +388,7 @@ module jbf_delay_bound
       for (int b = 0; b < NumBeams; b++) begin
         height_q[b] <= farthest(height_q[b], edge_q[b][0], edge_q[b][1]);
         if (rise_q[b] > 0) rise_q[b] <= '0;
-        lean_span_q[b] <= sine[b][TrigW-1] ? WideW'(origin_x[b]) - WideW'(x_low_q)
+        lean_span_q[b] <= sine[b][BoundTrigW-1] ? WideW'(origin_x[b]) - WideW'(x_low_q)
             : WideW'(x_high_q) - WideW'(origin_x[b]);
       end
     end
@@ -507,7 +507,7 @@ module jbf_delay_bound
   // Factor index 1 applies where the element lies on the side the beam leans towards
   function automatic logic aperture_side(input logic [BeamW-1:0] beam, input logic end_index);
     aperture_side = eta_q[beam][end_index] != '0 && sine[beam] != '0
-        && (eta_q[beam][end_index][ExtW-1] != sine[beam][TrigW-1]);
+        && (eta_q[beam][end_index][ExtW-1] != sine[beam][BoundTrigW-1]);
   endfunction
 
   // Depth that bounds the before-focus lateral term, m_b
@@ -545,13 +545,13 @@ module jbf_delay_bound
           else fn_square_q <= product[15:0];
         end
         PhaseSquare: square_q[beam] <= product[SquareW-1:0];
-        PhaseLean: lean_q[beam] <= WideW'(product >>> TrigFracW);
+        PhaseLean: lean_q[beam] <= WideW'(product >>> BoundTrigFracW);
         PhaseGamma: begin
           numerator_q[beam] <= DivideW'((product + signed'(NumeratorBias)) >>> 8);
         end
         PhaseSpan: begin
           unique case (index[3:2])
-            2'd0: far_q[beam] <= WideW'(origin_x[beam]) + WideW'(product >>> TrigFracW);
+            2'd0: far_q[beam] <= WideW'(origin_x[beam]) + WideW'(product >>> BoundTrigFracW);
             2'd1: spread_q[beam] <= WideW'(product >> ReachShift) + WideW'(1 + CentreSlack);
             2'd2: forward_q[beam] <= product;
             default: side_q[beam] <= product;
@@ -727,12 +727,12 @@ module jbf_delay_bound
       for (int b = 0; b < NumBeams; b++) begin
         centre_low_q[b] <= (far_q[b] < WideW'(origin_x[b])) ? far_q[b] : WideW'(origin_x[b]);
         centre_high_q[b] <= (far_q[b] > WideW'(origin_x[b])) ? far_q[b] : WideW'(origin_x[b]);
-        loss_q[b] <= WideW'({last_n_q[b], 8'b0}) + ~WideW'(forward_q[b] >>> TrigFracW)
-            + WideW'(forward_q[b][TrigFracW-1:0] == '0);
-        lateral_q[b] <= WideW'(side_q[b] >> TrigFracW) + WideW'(side_q[b] >> (TrigFracW + 6));
+        loss_q[b] <= WideW'({last_n_q[b], 8'b0}) + ~WideW'(forward_q[b] >>> BoundTrigFracW)
+            + WideW'(forward_q[b][BoundTrigFracW-1:0] == '0);
+        lateral_q[b] <= WideW'(side_q[b] >> BoundTrigFracW) + WideW'(side_q[b] >> (BoundTrigFracW + 6));
         axial_q[b] <= WideW'(project[b]) + WideW'({1'b0, focus_fine})
-            + WideW'(forward_q[b] >>> TrigFracW);
-        cross_low_q[b] <= WideW'(side_q[b] >> TrigFracW) - WideW'(cross_offset[b]) - WideW'(3);
+            + WideW'(forward_q[b] >>> BoundTrigFracW);
+        cross_low_q[b] <= WideW'(side_q[b] >> BoundTrigFracW) - WideW'(cross_offset[b]) - WideW'(3);
       end
     end
     if (phase_q == PhaseRange && count_q == CountW'(1)) begin

@@ -128,14 +128,14 @@ module jbf_delay_bound_beam
     if (form_bounds) begin
       logic signed [BeamSumW-1:0] first_end;
       logic signed [BeamSumW-1:0] last_end;
-      first_end = BeamSumW'(end_x[0] >>> TrigFracW);
-      last_end  = BeamSumW'(end_x[1] >>> TrigFracW);
+      first_end = BeamSumW'(end_x[0] >>> BoundTrigFracW);
+      last_end  = BeamSumW'(end_x[1] >>> BoundTrigFracW);
       if (is_curved) begin
-        first_end = BeamSumW'(end_sum_q[0] >>> TrigFracW);
-        last_end  = BeamSumW'(end_sum_q[1] >>> TrigFracW);
+        first_end = BeamSumW'(end_sum_q[0] >>> BoundTrigFracW);
+        last_end  = BeamSumW'(end_sum_q[1] >>> BoundTrigFracW);
       end
       nearest_q <= (first_end < last_end) ? first_end : last_end;
-      if (is_curved && arc_faces) nearest_q <= BeamSumW'(arc_sum_q >>> TrigFracW);
+      if (is_curved && arc_faces) nearest_q <= BeamSumW'(arc_sum_q >>> BoundTrigFracW);
       reach_max_q <= (reach_term[0] > reach_term[1]) ? reach_term[0] : reach_term[1];
       plane_low_q <= BeamSumW'(project) - BeamSumW'(loss);
     end

@@ -2,14 +2,21 @@
 
 package jbf_delay_pkg;
 
-  // Fixed-point points: signed fine units with FixFracW fraction bits
-  localparam int unsigned FixFracW = 14;
+  // Fixed-point points: signed fine units with GeomFracW fraction bits
+  localparam int unsigned GeomFracW = 17;
   localparam int unsigned FixIntW = 23;
 
-  // Angles in 1/128 degree and their sines with 22 fraction bits
+  // Rounding error of a point as the lanes take it
+  localparam int unsigned FixFracW = 14;
+
+  // Angles in 1/128 degree and their sines with 25 fraction bits
   localparam int unsigned AngleW = 16;
-  localparam int unsigned TrigW = 24;
-  localparam int unsigned TrigFracW = 22;
+  localparam int unsigned TrigW = 27;
+  localparam int unsigned TrigFracW = 25;
+
+  // Sines rounded to 22 fraction bits for the read-lag bound
+  localparam int unsigned BoundTrigW = 24;
+  localparam int unsigned BoundTrigFracW = 22;
 
   // Integer points, per-round steps and sums of successive points
   localparam int unsigned PointW = 22;

@@ -37,18 +37,21 @@ module jbf_delay_setup
     output logic signed [TrigW-1:0] gain[NumBeams],
     output logic signed [FixIntW-1:0] point_int_x[NumBeams],
     output logic signed [FixIntW-1:0] point_int_z[NumBeams],
-    output logic [FixFracW-1:0] point_frac_x[NumBeams],
-    output logic [FixFracW-1:0] point_frac_z[NumBeams],
+    output logic [GeomFracW-1:0] point_frac_x[NumBeams],
+    output logic [GeomFracW-1:0] point_frac_z[NumBeams],
     output logic signed [PointW-1:0] origin_x[NumBeams],
     output logic signed [PointW-1:0] origin_z[NumBeams],
     output logic signed [FixIntW-1:0] source_int_x[NumBeams],
     output logic signed [FixIntW-1:0] source_int_z[NumBeams],
-    output logic [FixFracW-1:0] source_frac_x[NumBeams],
-    output logic [FixFracW-1:0] source_frac_z[NumBeams],
+    output logic [GeomFracW-1:0] source_frac_x[NumBeams],
+    output logic [GeomFracW-1:0] source_frac_z[NumBeams],
     output logic signed [FixIntW-1:0] project_int[NumBeams],
-    output logic [FixFracW-1:0] project_frac[NumBeams],
+    output logic [GeomFracW-1:0] project_frac[NumBeams],
     output logic signed [FixIntW-1:0] cross_offset[NumBeams],
-    output logic [TrigFracW:0] slant_sin[NumBeams],
+    output logic signed [BoundTrigW-1:0] bound_sine[NumBeams],
+    output logic signed [BoundTrigW-1:0] bound_cosine[NumBeams],
+    output logic signed [BoundTrigW-1:0] bound_slant_cos[NumBeams],
+    output logic [BoundTrigFracW:0] slant_sin[NumBeams],
 
     // Line results
     output logic [     19:0] focus_fine,
@@ -102,12 +105,14 @@ module jbf_delay_setup
   localparam int unsigned ErrorProducts = SetupProducts + NumBeams;
   localparam int unsigned CrossProducts = ErrorProducts + NumBeams;
   localparam int unsigned SlantProducts = CrossProducts + NumBeams;
-  localparam int unsigned ErrorW = FixFracW + 1;
+  localparam int unsigned ErrorW = GeomFracW + 1;
   localparam int unsigned ErrorSumW = ErrorW + TrigW + 1;
   localparam int unsigned ErrorSlot = ErrorProducts % 8;
-  localparam int unsigned ProjectDropW = TrigFracW - FixFracW;
+  localparam int unsigned ProjectDropW = TrigFracW - GeomFracW;
   localparam int unsigned ReachW = FixIntW + 2;
   localparam int unsigned SlantMarginShift = 6;
+  localparam int unsigned TrigDropW = TrigFracW - BoundTrigFracW;
+  localparam int unsigned CorrectFracW = TrigFracW + GeomFracW;
 
   typedef enum logic [3:0] {
     PhaseIdle,
@@ -144,6 +149,8 @@ module jbf_delay_setup
   logic trig_out_valid;
   logic signed [TrigW-1:0] trig_sin;
   logic signed [TrigW-1:0] trig_cos;
+  logic signed [BoundTrigW-1:0] trig_sin_short;
+  logic signed [BoundTrigW-1:0] trig_cos_short;
   logic [CountW-1:0] trig_index;
   logic [CountW-1:0] trig_count_q;
 
@@ -164,20 +171,20 @@ module jbf_delay_setup
 
   logic signed [FixIntW-1:0] firing_int_x_q;
   logic signed [FixIntW-1:0] firing_int_z_q;
-  logic [FixFracW-1:0] firing_frac_x_q;
-  logic [FixFracW-1:0] firing_frac_z_q;
+  logic [GeomFracW-1:0] firing_frac_x_q;
+  logic [GeomFracW-1:0] firing_frac_z_q;
   logic signed [FixIntW-1:0] lean_int_x_q;
   logic signed [FixIntW-1:0] lean_int_z_q;
-  logic [FixFracW-1:0] lean_frac_x_q;
-  logic [FixFracW-1:0] lean_frac_z_q;
+  logic [GeomFracW-1:0] lean_frac_x_q;
+  logic [GeomFracW-1:0] lean_frac_z_q;
   logic signed [PointW-1:0] firing_x_q;
   logic signed [PointW-1:0] firing_z_q;
-  logic [FixFracW:0] virtual_frac_sum_x_q;
-  logic [FixFracW:0] virtual_frac_sum_z_q;
+  logic [GeomFracW:0] virtual_frac_sum_x_q;
+  logic [GeomFracW:0] virtual_frac_sum_z_q;
   logic signed [FixIntW-1:0] virtual_int_x_q;
   logic signed [FixIntW-1:0] virtual_int_z_q;
-  logic [FixFracW:0] wave_frac_x_q[NumBeams];
-  logic [FixFracW:0] wave_frac_z_q[NumBeams];
+  logic [GeomFracW:0] wave_frac_x_q[NumBeams];
+  logic [GeomFracW:0] wave_frac_z_q[NumBeams];
   logic signed [PointW-1:0] offset_x_q[NumBeams];
   logic signed [PointW-1:0] offset_z_q[NumBeams];
   logic signed [ErrorW-1:0] error_x_q[NumBeams];
@@ -317,6 +324,10 @@ module jbf_delay_setup
       .out_cos  (trig_cos)
   );
 
+  // Round to 22 fraction bits for the read-lag bound
+  assign trig_sin_short = BoundTrigW'((trig_sin + TrigW'(1 << (TrigDropW - 1))) >>> TrigDropW);
+  assign trig_cos_short = BoundTrigW'((trig_cos + TrigW'(1 << (TrigDropW - 1))) >>> TrigDropW);
+
   // Collect the results in request order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,6 +344,8 @@ module jbf_delay_setup
       if (trig_count_q < CountW'(NumBeams)) begin
         step_x[trig_count_q[1:0]] <= trig_sin;
         step_z[trig_count_q[1:0]] <= trig_cos;
+        bound_sine[trig_count_q[1:0]] <= trig_sin_short;
+        bound_cosine[trig_count_q[1:0]] <= trig_cos_short;
       end else if (trig_count_q < CountW'(2 * NumBeams)) begin
         phi_sin_q[trig_count_q[1:0]] <= trig_sin;
         phi_cos_q[trig_count_q[1:0]] <= trig_cos;
@@ -344,8 +357,9 @@ module jbf_delay_setup
         origin_cos_q <= trig_cos;
       end else begin
         gain[trig_count_q[1:0]-2'd2] <= trig_cos;
-        slant_sin[trig_count_q[1:0]-2'd2] <= trig_sin[TrigW-1] ? (TrigFracW + 1)'(-trig_sin)
-            : (TrigFracW + 1)'(trig_sin);
+        bound_slant_cos[trig_count_q[1:0]-2'd2] <= trig_cos_short;
+        slant_sin[trig_count_q[1:0]-2'd2] <= trig_sin_short[BoundTrigW-1]
+            ? (BoundTrigFracW + 1)'(-trig_sin_short) : (BoundTrigFracW + 1)'(trig_sin_short);
       end
     end
   end
@@ -447,9 +461,9 @@ module jbf_delay_setup
       for (int b = 0; b < NumBeams; b++) begin
         if (is_curved) begin
           point_int_x[b]  <= FixIntW'(arc_x_q[b] >>> TrigFracW);
-          point_frac_x[b] <= arc_x_q[b][TrigFracW-1-:FixFracW];
+          point_frac_x[b] <= arc_x_q[b][TrigFracW-1-:GeomFracW];
           point_int_z[b]  <= FixIntW'(arc_z_q[b] >>> TrigFracW) - FixIntW'(curve_radius);
-          point_frac_z[b] <= arc_z_q[b][TrigFracW-1-:FixFracW];
+          point_frac_z[b] <= arc_z_q[b][TrigFracW-1-:GeomFracW];
         end else begin
           point_int_x[b] <= (FixIntW'(origin) <<< 8)
               + (is_linear ? (FixIntW'(offset_q[b]) <<< 3) : '0);
@@ -460,19 +474,19 @@ module jbf_delay_setup
       end
       if (is_curved) begin
         firing_int_x_q  <= FixIntW'(arc_x_q[NumBeams] >>> TrigFracW);
-        firing_frac_x_q <= arc_x_q[NumBeams][TrigFracW-1-:FixFracW];
+        firing_frac_x_q <= arc_x_q[NumBeams][TrigFracW-1-:GeomFracW];
         firing_int_z_q  <= FixIntW'(arc_z_q[NumBeams] >>> TrigFracW) - FixIntW'(curve_radius);
-        firing_frac_z_q <= arc_z_q[NumBeams][TrigFracW-1-:FixFracW];
+        firing_frac_z_q <= arc_z_q[NumBeams][TrigFracW-1-:GeomFracW];
       end else begin
         firing_int_x_q  <= FixIntW'(origin) <<< 8;
         firing_frac_x_q <= '0;
         firing_int_z_q  <= '0;
         firing_frac_z_q <= '0;
       end
-      lean_int_x_q <= FixIntW'(arc_x_q[NumBeams+1] >>> (FixFracW - 5));
-      lean_frac_x_q <= {arc_x_q[NumBeams+1][FixFracW-6:0], 5'b0};
-      lean_int_z_q <= FixIntW'(arc_z_q[NumBeams+1] >>> (FixFracW - 5));
-      lean_frac_z_q <= {arc_z_q[NumBeams+1][FixFracW-6:0], 5'b0};
+      lean_int_x_q <= FixIntW'(arc_x_q[NumBeams+1] >>> (GeomFracW - 5));
+      lean_frac_x_q <= {arc_x_q[NumBeams+1][GeomFracW-6:0], 5'b0};
+      lean_int_z_q <= FixIntW'(arc_z_q[NumBeams+1] >>> (GeomFracW - 5));
+      lean_frac_z_q <= {arc_z_q[NumBeams+1][GeomFracW-6:0], 5'b0};
       focus_fine <= {focus, 13'b0};
     end
   end
@@ -481,26 +495,26 @@ module jbf_delay_setup
   always_ff @(posedge clk) begin
     if (phase_q == PhaseOrigin && count_q == OriginRound) begin
       for (int b = 0; b < NumBeams; b++) begin
-        origin_x[b] <= PointW'(point_int_x[b]) + PointW'(point_frac_x[b][FixFracW-1]);
-        origin_z[b] <= PointW'(point_int_z[b]) + PointW'(point_frac_z[b][FixFracW-1]);
+        origin_x[b] <= PointW'(point_int_x[b]) + PointW'(point_frac_x[b][GeomFracW-1]);
+        origin_z[b] <= PointW'(point_int_z[b]) + PointW'(point_frac_z[b][GeomFracW-1]);
       end
-      firing_x_q <= PointW'(firing_int_x_q) + PointW'(firing_frac_x_q[FixFracW-1]);
-      firing_z_q <= PointW'(firing_int_z_q) + PointW'(firing_frac_z_q[FixFracW-1]);
+      firing_x_q <= PointW'(firing_int_x_q) + PointW'(firing_frac_x_q[GeomFracW-1]);
+      firing_z_q <= PointW'(firing_int_z_q) + PointW'(firing_frac_z_q[GeomFracW-1]);
       virtual_frac_sum_x_q <= {1'b0, firing_frac_x_q} + {1'b0, lean_frac_x_q};
       virtual_frac_sum_z_q <= {1'b0, firing_frac_z_q} + {1'b0, lean_frac_z_q};
     end
   end
 
   // Rounding error of an origin coordinate, the fraction read as a signed number
-  function automatic logic signed [ErrorW-1:0] round_error(input logic [FixFracW-1:0] fraction);
-    round_error = {fraction[FixFracW-1], fraction};
+  function automatic logic signed [ErrorW-1:0] round_error(input logic [GeomFracW-1:0] fraction);
+    round_error = {fraction[GeomFracW-1], fraction};
   endfunction
 
   // Finish the virtual source and the beam offsets from the firing origin
   always_ff @(posedge clk) begin
     if (phase_q == PhaseOrigin && count_q == OriginOffset) begin
-      virtual_int_x_q <= firing_int_x_q + lean_int_x_q + FixIntW'(virtual_frac_sum_x_q[FixFracW]);
-      virtual_int_z_q <= firing_int_z_q + lean_int_z_q + FixIntW'(virtual_frac_sum_z_q[FixFracW]);
+      virtual_int_x_q <= firing_int_x_q + lean_int_x_q + FixIntW'(virtual_frac_sum_x_q[GeomFracW]);
+      virtual_int_z_q <= firing_int_z_q + lean_int_z_q + FixIntW'(virtual_frac_sum_z_q[GeomFracW]);
       for (int b = 0; b < NumBeams; b++) begin
         offset_x_q[b] <= origin_x[b] - firing_x_q;
         offset_z_q[b] <= origin_z[b] - firing_z_q;
@@ -514,16 +528,16 @@ module jbf_delay_setup
   always_ff @(posedge clk) begin
     if (phase_q == PhaseOrigin && count_q == OriginWaveFrac) begin
       for (int b = 0; b < NumBeams; b++) begin
-        wave_frac_x_q[b] <= {1'b0, point_frac_x[b]} - {1'b0, virtual_frac_sum_x_q[FixFracW-1:0]};
-        wave_frac_z_q[b] <= {1'b0, point_frac_z[b]} - {1'b0, virtual_frac_sum_z_q[FixFracW-1:0]};
+        wave_frac_x_q[b] <= {1'b0, point_frac_x[b]} - {1'b0, virtual_frac_sum_x_q[GeomFracW-1:0]};
+        wave_frac_z_q[b] <= {1'b0, point_frac_z[b]} - {1'b0, virtual_frac_sum_z_q[GeomFracW-1:0]};
       end
     end
     if (phase_q == PhaseOrigin && count_q == OriginWaveInt) begin
       for (int b = 0; b < NumBeams; b++) begin
-        source_int_x[b]  <= point_int_x[b] - virtual_int_x_q - FixIntW'(wave_frac_x_q[b][FixFracW]);
-        source_int_z[b]  <= point_int_z[b] - virtual_int_z_q - FixIntW'(wave_frac_z_q[b][FixFracW]);
-        source_frac_x[b] <= wave_frac_x_q[b][FixFracW-1:0];
-        source_frac_z[b] <= wave_frac_z_q[b][FixFracW-1:0];
+        source_int_x[b] <= point_int_x[b] - virtual_int_x_q - FixIntW'(wave_frac_x_q[b][GeomFracW]);
+        source_int_z[b] <= point_int_z[b] - virtual_int_z_q - FixIntW'(wave_frac_z_q[b][GeomFracW]);
+        source_frac_x[b] <= wave_frac_x_q[b][GeomFracW-1:0];
+        source_frac_z[b] <= wave_frac_z_q[b][GeomFracW-1:0];
       end
     end
   end
@@ -540,18 +554,18 @@ module jbf_delay_setup
       for (int b = 0; b < NumBeams; b++) begin
         project_int[b] <= FixIntW'(project_x_q[b] >>> TrigFracW)
             + FixIntW'(project_z_q[b] >>> TrigFracW) + FixIntW'(project_low_q[b][TrigFracW]);
-        project_frac[b] <= project_low_q[b][TrigFracW-1-:FixFracW];
+        project_frac[b] <= project_low_q[b][TrigFracW-1-:GeomFracW];
       end
     end
     if (phase_q == PhaseCross && count_q == CorrectFrac) begin
       for (int b = 0; b < NumBeams; b++) begin
         {correct_carry_q[b], project_frac[b]} <= {1'b0, project_frac[b]}
-            + {1'b0, correct_sum_q[b][TrigFracW+:FixFracW]};
+            + {1'b0, correct_sum_q[b][TrigFracW+:GeomFracW]};
       end
     end
     if (phase_q == PhaseCross && count_q == CorrectInt) begin
       for (int b = 0; b < NumBeams; b++) begin
-        project_int[b] <= project_int[b] + FixIntW'(correct_sum_q[b] >>> (TrigFracW + FixFracW))
+        project_int[b] <= project_int[b] + FixIntW'(correct_sum_q[b] >>> CorrectFracW)
             + FixIntW'(correct_carry_q[b]);
       end
     end
@@ -573,7 +587,7 @@ module jbf_delay_setup
     if (phase_q == PhaseCross && count_q == CorrectCarry) begin
       for (int b = 0; b < NumBeams; b++) begin
         correct_sum_q[b] <= correct_sum_q[b]
-            + ErrorSumW'({project_low_q[b][ProjectDropW-1:0], FixFracW'(0)});
+            + ErrorSumW'({project_low_q[b][ProjectDropW-1:0], GeomFracW'(0)});
       end
     end
   end
@@ -603,12 +617,13 @@ module jbf_delay_setup
     end
     if (phase_q == PhaseReach && count_q == ReachSlant) begin
       for (int b = 0; b < NumBeams; b++) begin
-        reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> TrigFracW);
+        reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> BoundTrigFracW);
       end
     end
     if (phase_q == PhaseReach && count_q == ReachMargin) begin
       for (int b = 0; b < NumBeams; b++) begin
-        reach_q[b] <= reach_q[b] + ReachW'(slant_product(b) >>> (TrigFracW + SlantMarginShift));
+        reach_q[b] <= reach_q[b] +
+            ReachW'(slant_product(b) >>> (BoundTrigFracW + SlantMarginShift));
       end
     end
   end

@@ -7,8 +7,9 @@
 module jbf_delay_setup_checker
   import jbf_pkg::*;
 #(
-    parameter int unsigned ErrorW = 15,
-    parameter int unsigned ErrorSumW = 40,
+    parameter int unsigned ErrorW = 18,
+    parameter int unsigned ErrorSumW = 46,
+    parameter int unsigned CorrectFracW = 42,
     parameter int unsigned ProductCountW = 5,
     parameter int unsigned CrossProducts = 14
 ) (
@@ -24,8 +25,8 @@ module jbf_delay_setup_checker
     input logic signed [    ErrorSumW-1:0] correct_sum_q    [NumBeams]
 );
 
-  // 1.5 fine units in Q36, above sqrt(2) times the largest error difference and the carried bits
-  localparam logic signed [ErrorSumW-1:0] CorrectLimit = ErrorSumW'(3) <<< 35;
+  // 1.5 fine units, above sqrt(2) times the largest error difference and the carried bits
+  localparam logic signed [ErrorSumW-1:0] CorrectLimit = ErrorSumW'(3) <<< (CorrectFracW - 1);
 
   // The error products have all landed, and no cross product yet, when the sum takes them
   a_error_products_landed :
@@ -49,6 +50,7 @@ endmodule
 bind jbf_delay_setup jbf_delay_setup_checker #(
     .ErrorW       (ErrorW),
     .ErrorSumW    (ErrorSumW),
+    .CorrectFracW (CorrectFracW),
     .ProductCountW(ProductCountW),
     .CrossProducts(CrossProducts)
 ) u_checker (

@@ -30,6 +30,10 @@ module jbf_tx_prep
 
   localparam int unsigned AngleW = 16;
   localparam int unsigned TrigW = 24;
+  localparam int unsigned TrigFracW = 22;
+  localparam int unsigned SinCosW = 27;
+  localparam int unsigned SinCosFracW = 25;
+  localparam int unsigned SinCosDropW = SinCosFracW - TrigFracW;
   localparam int unsigned PosW = 26;
   localparam int unsigned DiffW = PosW + 1;
   localparam int unsigned ClampW = CoordW + 2;
@@ -77,8 +81,10 @@ module jbf_tx_prep
   logic sincos_in_valid;
   logic signed [AngleW-1:0] sincos_in_angle;
   logic sincos_out_valid;
-  logic signed [TrigW-1:0] sincos_out_sin;
-  logic signed [TrigW-1:0] sincos_out_cos;
+  logic signed [SinCosW-1:0] sincos_out_sin;
+  logic signed [SinCosW-1:0] sincos_out_cos;
+  logic signed [TrigW-1:0] sincos_short_sin;
+  logic signed [TrigW-1:0] sincos_short_cos;
   logic signed [TrigW-1:0] dir_sin_q;
   logic signed [TrigW-1:0] dir_cos_q;
   logic signed [TrigW-1:0] arc_sin_q;
@@ -256,7 +262,10 @@ module jbf_tx_prep
   assign sincos_in_valid = state_q == PrepAngle && step_q < FlushW'(2) && !restart;
   assign sincos_in_angle = step_q == '0 ? dir_angle_q : arc_angle_q;
 
-  jbf_sincos u_sincos (
+  jbf_sincos #(
+      .OutW    (SinCosW),
+      .OutFracW(SinCosFracW)
+  ) u_sincos (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (sincos_in_valid),
@@ -280,14 +289,18 @@ module jbf_tx_prep
     end
   end
 
+  // Round to 22 fraction bits, which the transmit delays need
+  assign sincos_short_sin = TrigW'((sincos_out_sin + SinCosW'(1 << (SinCosDropW - 1))) >>> SinCosDropW);
+  assign sincos_short_cos = TrigW'((sincos_out_cos + SinCosW'(1 << (SinCosDropW - 1))) >>> SinCosDropW);
+
   always_ff @(posedge clk) begin
     if (state_q == PrepAngle && sincos_out_valid) begin
       if (sincos_received_q == '0) begin
-        dir_sin_q <= sincos_out_sin;
-        dir_cos_q <= sincos_out_cos;
+        dir_sin_q <= sincos_short_sin;
+        dir_cos_q <= sincos_short_cos;
       end else begin
-        arc_sin_q <= sincos_out_sin;
-        arc_cos_q <= sincos_out_cos;
+        arc_sin_q <= sincos_short_sin;
+        arc_cos_q <= sincos_short_cos;
       end
     end
   end
@@ -366,7 +379,7 @@ module jbf_tx_prep
     jbf_tx_mul #(
         .AW        (PosW),
         .BW        (TrigW),
-        .RoundShift(22)
+        .RoundShift(TrigFracW)
     ) u_mul (
         .clk        (clk),
         .rst_n      (rst_n),
