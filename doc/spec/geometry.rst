@@ -848,12 +848,16 @@ below. The requirement is 1/16 RF sample (8 fine units).
      - 2.9
    * - Transmit distance rounded to 1/32 unit, root rounded to nearest
      - 0.04
-   * - Sine and cosine error over 3,653 steps, transmit and receive
-     - 0.05
+   * - Sine and cosine error, transmit and receive
+     - 0.08
 
 The third term reaches 2.9 (twice the largest \|delta\|) only where the point
 lies on the element, and the second exceeds 0.04 only at ranges below 30 fine
-units. Apart from the sine and cosine error and the mean of -0.002 fine unit
+units. The sine and cosine term is the error of S and C, 0.6 x 2^-25 in each
+coordinate, over up to 4,094 steps of the point on the receive and on the
+transmit path and over the distance F to the virtual source. On a curved array
+the arc origins add up to 7.6 x 10^-8 Rc to it (0.01 at a radius of 40 mm).
+Apart from the sine and cosine error and the mean of -0.002 fine unit
 of F, every term has a mean of zero, so the delay carries no bias that is
 common to the channels of a beam. The element fractions resolve the programmed
 position to 1/64 fine unit, which you should round the true element positions
