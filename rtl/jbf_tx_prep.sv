@@ -34,6 +34,7 @@ module jbf_tx_prep
   localparam int unsigned SinCosW = 27;
   localparam int unsigned SinCosFracW = 25;
   localparam int unsigned SinCosDropW = SinCosFracW - TrigFracW;
+  localparam logic [SinCosW-1:0] SinCosHalf = SinCosW'(1) << (SinCosDropW - 1);
   localparam int unsigned PosW = 26;
   localparam int unsigned DiffW = PosW + 1;
   localparam int unsigned ClampW = CoordW + 2;
@@ -290,8 +291,8 @@ module jbf_tx_prep
   end
 
   // Round to 22 fraction bits, which the transmit delays need
-  assign sincos_short_sin = TrigW'((sincos_out_sin + SinCosW'(1 << (SinCosDropW - 1))) >>> SinCosDropW);
-  assign sincos_short_cos = TrigW'((sincos_out_cos + SinCosW'(1 << (SinCosDropW - 1))) >>> SinCosDropW);
+  assign sincos_short_sin = TrigW'((sincos_out_sin + signed'(SinCosHalf)) >>> SinCosDropW);
+  assign sincos_short_cos = TrigW'((sincos_out_cos + signed'(SinCosHalf)) >>> SinCosDropW);
 
   always_ff @(posedge clk) begin
     if (state_q == PrepAngle && sincos_out_valid) begin
