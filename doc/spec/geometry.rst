@@ -867,7 +867,7 @@ to. The phase is formed from tau256, so it carries the last four terms with
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry, with the elements at their exact positions before
 they are rounded to 1/64 fine unit. From 5 mm its sweeps (``delay_*``) measure
-the following in ``make test COVERAGE=1``.
+the following in ``make test UNIT=delay``.
 
 .. list-table::
    :header-rows: 1
@@ -876,21 +876,24 @@ the following in ``make test COVERAGE=1``.
    * - Figure
      - Measured
    * - Worst delay error (window position), also from range zero
-     - 0.0061 RF sample (0.78 fine unit)
+     - 0.0046 RF sample (0.59 fine unit)
    * - Mean error of the window position and of the phase, per sweep of
        100,000 pairs or more
-     - within 0.0309 fine unit
+     - within 0.0184 fine unit
    * - Rms error of the phase, per pair
-     - 0.0090 to 0.1056 fine unit
+     - 0.0060 to 0.0207 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
-     - 0.0066 to 0.1052 fine unit
+     - 0.0035 to 0.0184 fine unit
+   * - Delay error of the sine and cosine alone, from the unrounded Q17
+       point, source and D
+     - at most 0.0514 fine unit, 0.0016 to 0.0163 rms
 
-Almost all of the phase error is common to the channels of a beam. It grows
-with the depth of the line from the 22-bit sine and cosine of the beam step
-and of the firing direction, and is largest on the full-depth sweeps at the
-edge of the sector. The scan budgets of the Beamforming section
-(``make test-long UNIT=tb TEST='budget_*'``) measure the delay error shared by
-the aperture of a beam at 0.012 to 0.023 fine unit rms.
+Most of the phase error is common to the channels of a beam. It grows with
+the depth of the line from the sine and cosine of the beam step and of the
+firing direction, and is largest on the full-depth sweeps at the edge of the
+sector. The curved scan budget of the Beamforming section (``make test-long
+UNIT=tb TEST='budget_curved'``) measures the delay error shared by the
+aperture of a beam at 0.014 fine unit rms.
 
 The geometry must satisfy the following.
 
