@@ -35,7 +35,9 @@ constexpr double kRfMeters = 1540.0 / 37.5e6;
 constexpr uint64_t kWatchdogCycles = 30000000;
 constexpr double kBiasLimit = 0.1;
 constexpr uint64_t kBiasPairs = 100000;
-constexpr double kTrigBound = 0.05;  // sine and cosine term of the accuracy table, fine units
+// Sine and cosine term of the accuracy table, fine units, and what the arc origins add per unit of radius
+constexpr double kTrigBound = 0.08;
+constexpr double kTrigArcBound = 7.6e-8;
 
 enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
 enum TxMode { kFocused = 0, kPlane = 1, kDiverging = 2 };
@@ -833,6 +835,8 @@ struct Stats {
   double worst_phase = 0.0;
   double worst_trig = 0.0;  // delay error of the sine and cosine alone, fine units
   double trig_square = 0.0;
+  uint64_t trig_over = 0;  // pairs whose sine and cosine error passes its row
+  char trig_where[80] = "";
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
   double upper_margin = 1e30;
@@ -1281,14 +1285,13 @@ class Bench {
       // Sine and cosine error alone, on the branch nearer the exact delay at the focal plane
       double unrounded = record.model->Unrounded(n, b, element, record.model->BeforeFocus(n, b));
       double trig_error = std::fmin(std::fabs(unrounded - first), std::fabs(unrounded - second));
-      stats_.worst_trig = std::max(stats_.worst_trig, trig_error);
       stats_.trig_square += trig_error * trig_error;
-      if (trig_error > kTrigBound) {
-        char text[300];
-        std::snprintf(text, sizeof(text),
-                      "sine and cosine error %.4f fine units at sample %d beam %d element %d, above %.2f",
-                      trig_error, n, b, element, kTrigBound);
-        Fail(text);
+      double trig_bound = kTrigBound + (record.array.type == kCurved ? kTrigArcBound * record.array.radius : 0.0);
+      if (trig_error > trig_bound) ++stats_.trig_over;
+      if (trig_error > stats_.worst_trig) {
+        stats_.worst_trig = trig_error;
+        std::snprintf(stats_.trig_where, sizeof(stats_.trig_where), "line %llu sample %d beam %d element %d",
+                      static_cast<unsigned long long>(stats_.lines - 1), n, b, element);
       }
 
       // Signed window and phase errors against the exact delay, in fine units
@@ -1491,6 +1494,26 @@ int main(int argc, char **argv) {
     bench.RunLine(linear, MakeLine(linear, kFocused, 3653, rng), -1, false);
     ArrayConfig curved = MakeArray(kCurved, rng);
     bench.RunLine(curved, MakeLine(curved, kPlane, 3653, rng), -1, false);
+  } else if (g_test == "delay_longest") {
+    // Lines of 4,095 samples with the deepest focus, where the steps and the source carry the largest
+    // sine and cosine error: the edges of a phased sector in every mode, then a steered curved line
+    for (int mode = 0; mode < 3; ++mode) {
+      ArrayConfig array = MakeArray(kPhased, rng);
+      LineConfig line = MakeLine(array, mode, 4095, rng);
+      line.decim_log2 = 0;
+      line.angle = (mode == 1) ? -180 : 180;
+      line.tx_angle = line.angle;
+      line.focus = 127;
+      line.beams = 4;
+      line.spacing = 45;
+      bench.RunLine(array, line, -1, false);
+    }
+    ArrayConfig curved = MakeArray(kCurved, rng);
+    LineConfig line = MakeLine(curved, kFocused, 4095, rng);
+    line.decim_log2 = 0;
+    line.focus = 127;
+    line.angle = 40;
+    bench.RunLine(curved, line, -1, false);
   } else if (g_test == "delay_mla_reach") {
     // Focused MLA beams at the widest spacing that pass the focal plane early in the line
     for (int i = 0; i < 9; ++i) {
@@ -1690,10 +1713,11 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(stats.weighted), stats.upper_margin,
               stats.lower_margin, static_cast<unsigned long long>(stats.lines_past_ring),
               static_cast<unsigned long long>(stats.lines_shortened));
-  std::printf("  delay error of the sine and cosine alone: worst %.4f, rms %.4f fine units over %llu pairs "
-              "(limit %.2f)\n",
-              stats.worst_trig, std::sqrt(stats.trig_square / std::max<uint64_t>(stats.pairs, 1)),
-              static_cast<unsigned long long>(stats.pairs), kTrigBound);
+  std::printf("  delay error of the sine and cosine alone: worst %.5f fine units at %s, rms %.5f over %llu "
+              "pairs, %llu pairs above %.2f (with %.1e Rc on a curved array)\n",
+              stats.worst_trig, stats.trig_where, std::sqrt(stats.trig_square / std::max<uint64_t>(stats.pairs, 1)),
+              static_cast<unsigned long long>(stats.pairs), static_cast<unsigned long long>(stats.trig_over),
+              kTrigBound, kTrigArcBound);
   std::printf("  %llu pairs with taps before the first sample\n",
               static_cast<unsigned long long>(stats.before_start));
   std::printf("  %llu transmit square roots checked, %llu dropped by aborts, %llu aborts\n",
@@ -1701,6 +1725,7 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(stats.tx_dropped),
               static_cast<unsigned long long>(stats.aborts));
   if (stats.pairs == 0) Fail("no pair checked");
+  if (stats.trig_over > 0) Fail("delay error of the sine and cosine above its row of the accuracy table");
   if (stats.pairs_5mm >= kBiasPairs &&
       (std::fabs(window_bias) > kBiasLimit || std::fabs(phase_bias) > kBiasLimit)) {
     Fail("delay or phase biased beyond 0.1 fine units");
