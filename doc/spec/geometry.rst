@@ -881,12 +881,12 @@ the following in ``make test UNIT=delay``.
        100,000 pairs or more
      - within 0.0184 fine unit
    * - Rms error of the phase, per pair
-     - 0.0060 to 0.0207 fine unit
+     - 0.0060 to 0.0222 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
-     - 0.0035 to 0.0184 fine unit
+     - 0.0035 to 0.0211 fine unit
    * - Delay error of the sine and cosine alone, from the unrounded Q17
        point, source and D
-     - at most 0.0514 fine unit, 0.0016 to 0.0163 rms
+     - at most 0.0514 fine unit, 0.0016 to 0.0181 rms
 
 Most of the phase error is common to the channels of a beam. It grows with
 the depth of the line from the sine and cosine of the beam step and of the
