@@ -648,9 +648,12 @@ largest for the element at the end of the array towards which the beam
 leans, and l_b + 1 bounds it. When cos theta_b is below gamma no element is
 weighted beyond n_b, which rounds the quotient up.
 
-Admitted elements. The lateral test passes only when \|x_e - C_x\| fn <= 2048
-n, so by sample n_b only elements within 2048 n_b / fn <= r_b - 3 of the
-centre are weighted. C_x is Pi_x clipped to the array, and Pi_x lies within
+Admitted elements. The lateral test of ``jbf_apod`` passes only when the
+distance between the element and the centre in 1/64 fine unit, times fn, is
+at most 2^17 n. The fractions of the element and the centre add at most one
+unit, so \|x_e - C_x\| fn <= 2048 n + fn with C_x = ``center_x``, and by
+sample n_b only elements within 2048 n_b / fn + 1 <= r_b - 2 of the centre
+are weighted. C_x is Pi_x clipped to the array, and Pi_x lies within
 1.5 units of the segment from ox_b to p_b, or Oi_b on a curved array. Every
 bound below holds for each sample up to s_b and each element from lo_b to
 hi_b, so it holds for every weighted pair.
@@ -660,7 +663,7 @@ w_b + 0.71 for the rounding of Oi_b. For an element e, \|P' - e\| <= \|s d +
 (eta, 0)\| + \|oz_b - z_e\| with eta = rho_b - x_e, and the last term is at
 most zeta_b. The function f(s) = \|s d + (eta, 0)\| - s never increases with
 s. The lateral test passes only when \|x_e - C_x\| <= 8 s / fn (s in fine
-units, up to the rounding of Pi), and with C_x = Pi_x clipped to the array (or
+units, up to the rounding of Pi and the unit that the fractions add), and with C_x = Pi_x clipped to the array (or
 ox_b on a curved array) this gives eta / s <= 8 / fn + max(-sin theta_b, 0) for
 eta > 0 and -eta / s <= 8 / fn + max(sin theta_b, 0) for eta < 0, also when
 ox_b lies outside the array. The first depth at which an element can be
@@ -769,7 +772,15 @@ geometry leads the channel 0 token of its slot by 47 cycles. It carries
 ``point_x`` and ``point_z`` = Pi. For linear and phased arrays ``center_x`` is
 Pi_x clipped to the range between ``element_x[0]`` and
 ``element_x[element_last]`` and ``center_z`` is 0. For curved arrays the centre
-is Oi_b. In a token, ``sample_first`` is set for n = 0 and ``sample_last`` for
+is Oi_b.
+
+The centre also goes to ``jbf_apod`` in 1/64 fine unit as C64 = 64
+``center_x`` + ``center_x_frac``. For linear and phased arrays C64 is (P_x +
+2^7) >> 8 clipped to the range between X_0 and X_l, where X_j = 64
+``element_x[j]`` + ``element_x_frac[j]`` for the first and the last element
+(j = 0 and ``element_last``). For curved arrays C64 = (O_b,x + 2^7) >> 8.
+``center_x_frac`` is signed and lies in -32 to 32, because ``center_x`` is
+rounded from the same point. In a token, ``sample_first`` is set for n = 0 and ``sample_last`` for
 n = N - 1.
 
 Square-root unit

@@ -236,10 +236,12 @@ otherwise.
 
 Element e lies at ``ELEMENT_X[e]`` [20:0] + [29:24] / 64 fine units, and
 likewise in z. The fraction runs from -32 to 31, so [20:0] holds the position
-rounded to whole fine units, as it did before the fraction was added. Only the receive focusing reads the fractions (see Geometry,
-Rounding correction). The transmit delays, the apodization and the read-lag
-bound use the whole units in [20:0], and software that leaves [29:24] at zero
-gets whole-unit positions everywhere.
+rounded to whole fine units, as it did before the fraction was added. The
+receive focusing reads both fractions (see Geometry, Rounding correction), and
+the apodization reads the fraction of ``ELEMENT_X`` for its lateral distance
+and window (see Apodization, Element terms). The transmit delays, the
+directivity test and the read-lag bound use the whole units in [20:0], and
+software that leaves [29:24] at zero gets whole-unit positions everywhere.
 
 Scan table
 ~~~~~~~~~~
