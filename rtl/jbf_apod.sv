@@ -23,7 +23,9 @@ module jbf_apod
   localparam int unsigned LaneIndexW = (Lanes > 1) ? $clog2(Lanes) : 1;
   localparam int unsigned ChannelIndexW = (Channels > 1) ? $clog2(Channels) : 1;
   localparam int unsigned NormalW = 16;
-  localparam int unsigned MantW = 16;
+  localparam int unsigned NuW = 18;
+  localparam int unsigned TaperStepW = NuW - 8;
+  localparam int unsigned MantW = 20;
   localparam int unsigned RecipShiftW = $clog2(DepthW);
   localparam int unsigned TaperShiftW = 3;
   localparam int unsigned RadiusBitsW = $clog2(CurveW + 1);
@@ -39,6 +41,7 @@ module jbf_apod
     logic signed [CoordW-1:0] point_x;
     logic signed [CoordW-1:0] point_z;
     logic signed [CoordW-1:0] center_x;
+    logic signed [CenterFracW-1:0] center_x_frac;
   } beam_terms_t;
 
   // Register the configuration fields
@@ -64,7 +67,7 @@ module jbf_apod
   logic [RadiusShiftW-1:0] radius_shift_q;
   logic [ScaledRadiusW-1:0] radius_scaled_q;
   logic [14:0] cos_scaled_q;
-  logic [16:0] taper_threshold_q;
+  logic [NuW:0] taper_threshold_q;
 
   // Find the bit length of the radius
   always_comb begin
@@ -106,7 +109,7 @@ module jbf_apod
 
   always_ff @(posedge clk) begin
     cos_scaled_q      <= cos_product[30:16];
-    taper_threshold_q <= 17'h10000 - {1'b0, tukey_taper_q, 8'h00};
+    taper_threshold_q <= ((NuW + 1)'(1) << NuW) - ((NuW + 1)'(tukey_taper_q) << TaperStepW);
   end
 
   // Sweep the lane-channel slots
@@ -118,6 +121,9 @@ module jbf_apod
   logic [ElementW-1:0] refresh_element_1_q;
   logic signed [CoordW-1:0] refresh_x_2_q;
   logic signed [CoordW-1:0] refresh_z_2_q;
+  logic signed [CoordFracW-1:0] refresh_x_frac_2_q;
+  logic signed [CoordFracW-1:0] refresh_x_frac_3_q;
+  logic signed [CoordFracW-1:0] refresh_x_frac_4_q;
   logic refresh_dead_2_q;
   logic signed [CoordW-1:0] refresh_x_3_q;
   logic signed [CurveW:0] refresh_normal_z_3_q;
@@ -166,6 +172,7 @@ module jbf_apod
   always_ff @(posedge clk) begin
     refresh_x_2_q    <= regs_apod_cfg_q.element_x[refresh_element_1_q];
     refresh_z_2_q    <= regs_apod_cfg_q.element_z[refresh_element_1_q];
+    refresh_x_frac_2_q <= regs_apod_cfg_q.element_x_frac[refresh_element_1_q];
     refresh_dead_2_q <= regs_apod_cfg_q.dead_mask[refresh_element_1_q];
   end
 
@@ -173,6 +180,7 @@ module jbf_apod
   always_ff @(posedge clk) begin
     refresh_x_3_q <= refresh_x_2_q;
     refresh_z_3_q <= refresh_z_2_q;
+    refresh_x_frac_3_q <= refresh_x_frac_2_q;
     refresh_normal_z_3_q <= (CurveW + 1)'(refresh_z_2_q) + signed'({1'b0, curve_radius_q});
     refresh_dead_3_q <= refresh_dead_2_q;
   end
@@ -184,6 +192,7 @@ module jbf_apod
   always_ff @(posedge clk) begin
     refresh_x_4_q    <= refresh_x_3_q;
     refresh_z_4_q    <= refresh_z_3_q;
+    refresh_x_frac_4_q <= refresh_x_frac_3_q;
     refresh_dead_4_q <= refresh_dead_3_q;
     if (!curved_q) begin
       refresh_normal_x_4_q <= '0;
@@ -246,7 +255,8 @@ module jbf_apod
         pending_q[beam] <= '{
             point_x: delay_apod_beam_q.point_x,
             point_z: delay_apod_beam_q.point_z,
-            center_x: delay_apod_beam_q.center_x
+            center_x: delay_apod_beam_q.center_x,
+            center_x_frac: delay_apod_beam_q.center_x_frac
         };
       end
       if (slot_start && (slot_beam == BeamW'(beam)) && pending_valid_q[beam] &&
@@ -274,7 +284,8 @@ module jbf_apod
 
   jbf_recip #(
       .InW     (DepthW),
-      .PayloadW(1)
+      .PayloadW(1),
+      .MantW   (MantW)
   ) u_recip (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -303,11 +314,13 @@ module jbf_apod
   logic [Beams-1:0][CoordW-1:0] beam_point_x;
   logic [Beams-1:0][CoordW-1:0] beam_point_z;
   logic [Beams-1:0][CoordW-1:0] beam_center_x;
+  logic [Beams-1:0][CenterFracW-1:0] beam_center_x_frac;
 
   for (genvar beam = 0; beam < Beams; beam++) begin : gen_beam
     assign beam_point_x[beam]  = active_q[beam].point_x;
     assign beam_point_z[beam]  = active_q[beam].point_z;
     assign beam_center_x[beam] = active_q[beam].center_x;
+    assign beam_center_x_frac[beam] = active_q[beam].center_x_frac;
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
@@ -322,6 +335,7 @@ module jbf_apod
         .table_write_en(refresh_valid_q[4] && (refresh_lane_stage_q[4] == LaneIndexW'(lane))),
         .table_write_channel(refresh_channel_stage_q[4]),
         .table_write_x(refresh_x_4_q),
+        .table_write_x_frac(refresh_x_frac_4_q),
         .table_write_z(refresh_z_4_q),
         .table_write_normal_x(refresh_normal_x_4_q),
         .table_write_normal_z(refresh_normal_z_4_q),
@@ -329,6 +343,7 @@ module jbf_apod
         .beam_point_x(beam_point_x),
         .beam_point_z(beam_point_z),
         .beam_center_x(beam_center_x),
+        .beam_center_x_frac(beam_center_x_frac),
         .slot_recip_valid(slot_recip_valid),
         .slot_recip_mantissa(recip_mantissa),
         .cfg_fnumber(fnumber_q),

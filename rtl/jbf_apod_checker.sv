@@ -91,6 +91,13 @@ module jbf_apod_checker
     else $error("apod: beam geometry for a beam out of range");
   end
 
+  // Check the centre fraction, which lies within half a unit of the whole centre
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_apod_beam_q.valid |->
+          int'(delay_apod_beam_q.center_x_frac) >= -32 &&
+          int'(delay_apod_beam_q.center_x_frac) <= 32)
+  else $error("apod: centre fraction %0d out of range", delay_apod_beam_q.center_x_frac);
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
     pair_t pair;
     weighted_pair_t weighted;

@@ -8,7 +8,8 @@ module jbf_apod_lane
     parameter int unsigned Beams = NumBeams,
     localparam int unsigned ChannelIndexW = (Channels > 1) ? $clog2(Channels) : 1,
     localparam int unsigned NormalW = 16,
-    localparam int unsigned MantW = 16,
+    localparam int unsigned MantW = 20,
+    localparam int unsigned NuW = 18,
     localparam int unsigned NuShiftW = $clog2(DepthW),
     localparam int unsigned TaperShiftW = 3
 ) (
@@ -23,6 +24,7 @@ module jbf_apod_lane
     input logic                            table_write_en,
     input logic        [ChannelIndexW-1:0] table_write_channel,
     input logic signed [       CoordW-1:0] table_write_x,
+    input logic signed [   CoordFracW-1:0] table_write_x_frac,
     input logic signed [       CoordW-1:0] table_write_z,
     input logic signed [      NormalW-1:0] table_write_normal_x,
     input logic signed [      NormalW-1:0] table_write_normal_z,
@@ -32,6 +34,7 @@ module jbf_apod_lane
     input logic [Beams-1:0][CoordW-1:0] beam_point_x,
     input logic [Beams-1:0][CoordW-1:0] beam_point_z,
     input logic [Beams-1:0][CoordW-1:0] beam_center_x,
+    input logic [Beams-1:0][CenterFracW-1:0] beam_center_x_frac,
 
     // Range reciprocal of the slot
     input logic             slot_recip_valid,
@@ -41,24 +44,29 @@ module jbf_apod_lane
     input logic    [            7:0] cfg_fnumber,
     input window_e                   cfg_window,
     input logic    [           14:0] cfg_cos_scaled,
-    input logic    [           16:0] cfg_taper_threshold,
+    input logic    [            NuW:0] cfg_taper_threshold,
     input logic    [      MantW-1:0] cfg_taper_recip_mantissa,
     input logic    [TaperShiftW-1:0] cfg_taper_recip_shift
 );
 
   localparam int unsigned Latency = 15;
   localparam int unsigned DiffW = CoordW + 1;
-  localparam int unsigned LateralW = CoordW;
+  localparam int unsigned FineDiffW = DiffW + CoordFracW + 1;
+  localparam int unsigned LateralW = FineDiffW - 1;
   localparam int unsigned LateralLowW = 16;
   localparam int unsigned ApertureW = LateralW + 8;
+  localparam int unsigned LateralShift = 17;
   localparam int unsigned DotW = 32;
   localparam int unsigned ScaledRangeW = RangeW - 6;
-  localparam int unsigned NuW = 16;
-  localparam int unsigned NuProductW = 2 * MantW;
+  localparam int unsigned NuProductW = NuW + MantW;
+  localparam int unsigned NuDrop = MantW - 1 + LateralShift - NuW;
+  localparam int unsigned TaperDrop = MantW - 9;
+  localparam int unsigned StepW = NuW - WindowSegmentW;
   localparam logic [WeightW-1:0] WeightOne = WeightW'(1) << (WeightW - 1);
 
   typedef struct packed {
     logic signed [CoordW-1:0] x;
+    logic signed [CoordFracW-1:0] x_frac;
     logic signed [CoordW-1:0] z;
     logic signed [NormalW-1:0] normal_x;
     logic signed [NormalW-1:0] normal_z;
@@ -77,6 +85,7 @@ module jbf_apod_lane
       if (table_write_en && (table_write_channel == ChannelIndexW'(channel))) begin
         element_q[channel] <= '{
             x: table_write_x,
+            x_frac: table_write_x_frac,
             z: table_write_z,
             normal_x: table_write_normal_x,
             normal_z: table_write_normal_z,
@@ -119,6 +128,7 @@ module jbf_apod_lane
   logic signed [CoordW-1:0] point_x_2_q;
   logic signed [CoordW-1:0] point_z_2_q;
   logic signed [CoordW-1:0] center_x_2_q;
+  logic signed [CenterFracW-1:0] center_x_frac_2_q;
   logic [NuShiftW-1:0] nu_shift_2_q;
 
   assign channel_1 = ChannelIndexW'(pair_q[1].channel);
@@ -139,6 +149,7 @@ module jbf_apod_lane
       point_x_2_q  <= beam_point_x[beam_1];
       point_z_2_q  <= beam_point_z[beam_1];
       center_x_2_q <= beam_center_x[beam_1];
+      center_x_frac_2_q <= beam_center_x_frac[beam_1];
       nu_shift_2_q <= nu_shift_1;
     end
   end
@@ -161,8 +172,8 @@ module jbf_apod_lane
   // The sign of the right difference picks the magnitude, and offsets below
   // half an RF sample are not needed by the directivity test.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [DiffW-1:0] lateral_right_2;
-  logic signed [DiffW-1:0] lateral_left_2;
+  logic signed [FineDiffW-1:0] lateral_right_2;
+  logic signed [FineDiffW-1:0] lateral_left_2;
   logic signed [DiffW-1:0] delta_x_2;
   logic signed [DiffW-1:0] delta_z_2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -174,14 +185,16 @@ module jbf_apod_lane
   logic [ScaledRangeW-1:0] range_3_q;
   logic [NuShiftW-1:0] nu_shift_3_q;
 
-  assign lateral_right_2 = DiffW'(element_2_q.x) - DiffW'(center_x_2_q);
-  assign lateral_left_2 = DiffW'(center_x_2_q) - DiffW'(element_2_q.x);
+  assign lateral_right_2 = ((FineDiffW'(element_2_q.x) - FineDiffW'(center_x_2_q)) <<< CoordFracW) +
+      FineDiffW'(element_2_q.x_frac) - FineDiffW'(center_x_frac_2_q);
+  assign lateral_left_2 = ((FineDiffW'(center_x_2_q) - FineDiffW'(element_2_q.x)) <<< CoordFracW) +
+      FineDiffW'(center_x_frac_2_q) - FineDiffW'(element_2_q.x_frac);
   assign delta_x_2 = DiffW'(point_x_2_q) - DiffW'(element_2_q.x);
   assign delta_z_2 = DiffW'(point_z_2_q) - DiffW'(element_2_q.z);
 
   always_ff @(posedge clk) begin
     if (live_q[2]) begin
-      lateral_3_q  <= lateral_right_2[DiffW-1] ? lateral_left_2[LateralW-1:0] :
+      lateral_3_q  <= lateral_right_2[FineDiffW-1] ? lateral_left_2[LateralW-1:0] :
           lateral_right_2[LateralW-1:0];
       delta_x_3_q <= delta_x_2[DiffW-1:6];
       delta_z_3_q <= delta_z_2[DiffW-1:6];
@@ -227,29 +240,20 @@ module jbf_apod_lane
   end
 
   // Test aperture and directivity, normalize the aperture term
-  logic [MantW-1:0] aperture_norm_5;
-  logic [MantW-1:0] nu_aperture_6_q;
+  logic [NuW-1:0] nu_aperture_6_q;
   logic in_aperture_6_q;
-
-  always_comb begin
-    if (nu_shift_5_q >= NuShiftW'(4)) begin
-      aperture_norm_5 = MantW'(aperture_5_q >> (nu_shift_5_q - NuShiftW'(4)));
-    end else begin
-      aperture_norm_5 = MantW'(aperture_5_q << (NuShiftW'(4) - nu_shift_5_q));
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (live_q[5]) begin
-      nu_aperture_6_q <= aperture_norm_5;
+      nu_aperture_6_q <= NuW'(aperture_5_q >> nu_shift_5_q);
       in_aperture_6_q <= (kind_q[5] == PairData) &&
-          (aperture_5_q <= (ApertureW'(pair_q[5].sample) << 11)) &&
+          (aperture_5_q <= (ApertureW'(pair_q[5].sample) << LateralShift)) &&
           (dot_5_q >= signed'(limit_5_q));
     end
   end
 
   // Wait for the slot reciprocal
-  logic [8:7][MantW-1:0] nu_aperture_wait_q;
+  logic [8:7][NuW-1:0] nu_aperture_wait_q;
   logic [8:7] in_aperture_wait_q;
 
   always_ff @(posedge clk) begin
@@ -273,7 +277,7 @@ module jbf_apod_lane
   end
 
   // Multiply by the range reciprocal
-  // Product bits below 2^-16 of the position are dropped.
+  // Product bits below 2^-18 of the position are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NuProductW-1:0] nu_product_9_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -292,8 +296,8 @@ module jbf_apod_lane
   logic [NuW-1:0] nu_10_q;
   logic in_aperture_10_q;
 
-  assign nu_9 = (nu_product_9_q[NuProductW-1:NuW+14] != '0) ? NuW'(16'hffff) :
-      nu_product_9_q[NuW+13:14];
+  assign nu_9 = (nu_product_9_q[NuProductW-1:NuW+NuDrop] != '0) ? '1 :
+      nu_product_9_q[NuW+NuDrop-1:NuDrop];
 
   always_ff @(posedge clk) begin
     if (live_q[9]) begin
@@ -324,7 +328,7 @@ module jbf_apod_lane
   logic flat_12_q;
   logic in_aperture_12_q;
 
-  assign taper_scaled_11 = taper_product_11_q >> (5'd7 + 5'(cfg_taper_recip_shift));
+  assign taper_scaled_11 = taper_product_11_q >> (5'(TaperDrop) + 5'(cfg_taper_recip_shift));
 
   always_ff @(posedge clk) begin
     if (live_q[11]) begin
@@ -334,8 +338,8 @@ module jbf_apod_lane
           flat_12_q     <= 1'b0;
         end
         WindowTukey: begin
-          argument_12_q <= (taper_scaled_11 > NuProductW'(16'hffff)) ?
-              NuW'(16'hffff) : NuW'(taper_scaled_11);
+          argument_12_q <= (taper_scaled_11[NuProductW-1:NuW] != '0) ? '1 :
+              taper_scaled_11[NuW-1:0];
           flat_12_q <= taper_flat_11_q;
         end
         default: begin
@@ -350,7 +354,7 @@ module jbf_apod_lane
   // Read the window table
   logic [WindowValueW-1:0] window_value_13_q;
   logic signed [WindowSlopeW-1:0] window_slope_13_q;
-  logic [NuW-WindowSegmentW-1:0] window_step_13_q;
+  logic [StepW-1:0] window_step_13_q;
   logic flat_13_q;
   logic in_aperture_13_q;
 
@@ -358,14 +362,15 @@ module jbf_apod_lane
     if (live_q[12]) begin
       window_value_13_q <= WindowValue[argument_12_q[NuW-1-:WindowSegmentW]];
       window_slope_13_q <= WindowSlope[argument_12_q[NuW-1-:WindowSegmentW]];
-      window_step_13_q  <= argument_12_q[NuW-WindowSegmentW-1:0];
+      window_step_13_q  <= argument_12_q[StepW-1:0];
       flat_13_q         <= flat_12_q;
       in_aperture_13_q  <= in_aperture_12_q;
     end
   end
 
-  // Scale the segment slope
-  localparam int unsigned StepProductW = WindowSlopeW + NuW - WindowSegmentW + 1;
+  // Scale the segment slope, with half an LSB for rounding
+  localparam int unsigned StepProductW = WindowSlopeW + StepW + 1;
+  localparam logic signed [StepProductW-1:0] StepHalf = StepProductW'(1) << (StepW - 1);
   logic [WindowValueW-1:0] window_value_14_q;
   logic signed [StepProductW-1:0] window_delta_14_q;
   logic flat_14_q;
@@ -374,7 +379,7 @@ module jbf_apod_lane
   always_ff @(posedge clk) begin
     if (live_q[13]) begin
       window_value_14_q <= window_value_13_q;
-      window_delta_14_q <= window_slope_13_q * signed'({1'b0, window_step_13_q});
+      window_delta_14_q <= window_slope_13_q * signed'({1'b0, window_step_13_q}) + StepHalf;
       flat_14_q         <= flat_13_q;
       in_aperture_14_q  <= in_aperture_13_q;
     end
@@ -387,7 +392,7 @@ module jbf_apod_lane
   logic dead_15_q;
   logic [WeightW-1:0] weight_15_q;
 
-  assign window_delta_scaled_14 = WeightW'(window_delta_14_q >>> (NuW - WindowSegmentW));
+  assign window_delta_scaled_14 = WeightW'(window_delta_14_q >>> StepW);
   assign window_weight_14 = flat_14_q ? WeightOne : window_value_14_q + window_delta_scaled_14;
 
   // Register flags and weight, zero on idle tokens

@@ -507,6 +507,8 @@ module jbf_delay
       .time_offset        (time_offset),
       .first_x            (line_q.first_x),
       .last_x             (line_q.last_x),
+      .first_x_frac       (line_q.first_x_frac),
+      .last_x_frac        (line_q.last_x_frac),
       .mult_valid         (beam_mult_valid),
       .mult_x_a           (beam_mult_x_a),
       .mult_x_b           (beam_mult_x_b),

@@ -37,6 +37,8 @@ module jbf_delay_beam
     input logic        [   TimeW-1:0] time_offset,
     input logic signed [  CoordW-1:0] first_x,
     input logic signed [  CoordW-1:0] last_x,
+    input logic signed [CoordFracW-1:0] first_x_frac,
+    input logic signed [CoordFracW-1:0] last_x_frac,
 
     // Shared multipliers
     output logic                       mult_valid,
@@ -202,6 +204,20 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
 
+  // Point and array ends in 1/64 fine unit for the aperture centre
+  localparam int unsigned PointFineW = PointW + CoordFracW;
+  localparam int unsigned EndFineW = CoordW + CoordFracW;
+  localparam int unsigned FineDropW = FixFracW - CoordFracW;
+  logic signed [PointFineW-1:0] point_fine_x_q3;
+  logic signed [EndFineW-1:0] first_fine_x;
+  logic signed [EndFineW-1:0] last_fine_x;
+  logic signed [EndFineW-1:0] aperture_fine_low_q3;
+  logic signed [EndFineW-1:0] aperture_fine_high_q3;
+  logic signed [PointFineW-1:0] origin_fine_x;
+  logic signed [CoordW-1:0] center_whole_3;
+  logic signed [PointFineW-1:0] center_fine_3;
+  logic signed [CenterFracW-1:0] center_offset_3;
+
   // Rounding error of the point, P - Pi in Q14
   logic signed [FixFracW-1:0] point_error_x_q3;
   logic signed [FixFracW-1:0] point_error_z_q3;
@@ -211,6 +227,7 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] geom_point_z_q[NumBeams];
   logic signed [CoordW-1:0] geom_center_x_q[NumBeams];
   logic signed [CoordW-1:0] geom_center_z_q[NumBeams];
+  logic signed [CenterFracW-1:0] geom_center_frac_q[NumBeams];
   logic [GeomHold-1:0] hold_valid_q;
   logic [BeamW-1:0] hold_beam_q[GeomHold];
   logic geom_valid_q;
@@ -219,6 +236,7 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] geom_z_q;
   logic signed [CoordW-1:0] geom_center_x_out_q;
   logic signed [CoordW-1:0] geom_center_z_out_q;
+  logic signed [CenterFracW-1:0] geom_center_frac_out_q;
 
   // Square and sum
   logic [MultLatency:0] square_valid_q;
@@ -421,8 +439,21 @@ module jbf_delay_beam
       before_focus_q[beam_q2] <= project_int_q2 < signed'(FixIntW'(focus_fine));
       aperture_low_q3 <= (first_x < last_x) ? first_x : last_x;
       aperture_high_q3 <= (first_x < last_x) ? last_x : first_x;
+      point_fine_x_q3 <= round_fine(point_int_x_q2, point_frac_x_q2);
+      aperture_fine_low_q3 <= (first_fine_x < last_fine_x) ? first_fine_x : last_fine_x;
+      aperture_fine_high_q3 <= (first_fine_x < last_fine_x) ? last_fine_x : first_fine_x;
     end
   end
+
+  // Round a Q14 coordinate to 1/64 fine unit, half up
+  function automatic logic signed [PointFineW-1:0] round_fine(
+      input logic signed [FixIntW-1:0] whole, input logic [FixFracW-1:0] fraction);
+    return PointFineW'({whole, fraction[FixFracW-1-:CoordFracW]}) +
+        PointFineW'({1'b0, fraction[FineDropW-1]});
+  endfunction
+
+  assign first_fine_x = (EndFineW'(first_x) <<< CoordFracW) + EndFineW'(first_x_frac);
+  assign last_fine_x  = (EndFineW'(last_x) <<< CoordFracW) + EndFineW'(last_x_frac);
 
   // Stage 4: step, sum and rounding error for the lanes, aperture centre
   always_ff @(posedge clk) begin
@@ -445,22 +476,43 @@ module jbf_delay_beam
     end
   end
 
+  // Clip the centre to the array, in whole units and in 1/64 unit
+  assign origin_fine_x = round_fine(point_int_x[beam_q3], point_frac_x[beam_q3]);
+
+  always_comb begin
+    if (array_type == ArrayCurved) begin
+      center_whole_3 = CoordW'(origin_x[beam_q3]);
+      center_fine_3  = origin_fine_x;
+    end else begin
+      if (point_x_q3 < PointW'(aperture_low_q3)) begin
+        center_whole_3 = aperture_low_q3;
+      end else if (point_x_q3 > PointW'(aperture_high_q3)) begin
+        center_whole_3 = aperture_high_q3;
+      end else begin
+        center_whole_3 = CoordW'(point_x_q3);
+      end
+      if (point_fine_x_q3 < PointFineW'(aperture_fine_low_q3)) begin
+        center_fine_3 = PointFineW'(aperture_fine_low_q3);
+      end else if (point_fine_x_q3 > PointFineW'(aperture_fine_high_q3)) begin
+        center_fine_3 = PointFineW'(aperture_fine_high_q3);
+      end else begin
+        center_fine_3 = point_fine_x_q3;
+      end
+    end
+  end
+
+  assign center_offset_3 = CenterFracW'(center_fine_3 - (PointFineW'(center_whole_3) <<< CoordFracW));
+
   // Hold each beam's aperture geometry until its slot is close
   always_ff @(posedge clk) begin
     if (valid_q3) begin
       geom_point_x_q[beam_q3] <= CoordW'(point_x_q3);
       geom_point_z_q[beam_q3] <= CoordW'(point_z_q3);
+      geom_center_x_q[beam_q3] <= center_whole_3;
+      geom_center_frac_q[beam_q3] <= center_offset_3;
       if (array_type == ArrayCurved) begin
-        geom_center_x_q[beam_q3] <= CoordW'(origin_x[beam_q3]);
         geom_center_z_q[beam_q3] <= CoordW'(origin_z[beam_q3]);
       end else begin
-        if (point_x_q3 < PointW'(aperture_low_q3)) begin
-          geom_center_x_q[beam_q3] <= aperture_low_q3;
-        end else if (point_x_q3 > PointW'(aperture_high_q3)) begin
-          geom_center_x_q[beam_q3] <= aperture_high_q3;
-        end else begin
-          geom_center_x_q[beam_q3] <= CoordW'(point_x_q3);
-        end
         geom_center_z_q[beam_q3] <= '0;
       end
     end
@@ -491,6 +543,7 @@ module jbf_delay_beam
       geom_z_q <= geom_point_z_q[hold_beam_q[GeomHold-1]];
       geom_center_x_out_q <= geom_center_x_q[hold_beam_q[GeomHold-1]];
       geom_center_z_out_q <= geom_center_z_q[hold_beam_q[GeomHold-1]];
+      geom_center_frac_out_q <= geom_center_frac_q[hold_beam_q[GeomHold-1]];
     end
   end
 
@@ -501,6 +554,7 @@ module jbf_delay_beam
     geom.point_z = geom_z_q;
     geom.center_x = geom_center_x_out_q;
     geom.center_z = geom_center_z_out_q;
+    geom.center_x_frac = geom_center_frac_out_q;
   end
 
   // Square the distance to the virtual source

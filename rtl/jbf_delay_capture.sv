@@ -73,6 +73,8 @@ module jbf_delay_capture
       line_q.first_z <= cfg.element_z[0];
       line_q.last_x <= cfg.element_x[cfg.element_last];
       line_q.last_z <= cfg.element_z[cfg.element_last];
+      line_q.first_x_frac <= cfg.element_x_frac[0];
+      line_q.last_x_frac <= cfg.element_x_frac[cfg.element_last];
     end
 
     // Run on past the depth so that the post filter completes its last output

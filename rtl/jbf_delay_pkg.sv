@@ -77,6 +77,8 @@ package jbf_delay_pkg;
     logic signed [jbf_pkg::CoordW-1:0] first_z;
     logic signed [jbf_pkg::CoordW-1:0] last_x;
     logic signed [jbf_pkg::CoordW-1:0] last_z;
+    logic signed [jbf_pkg::CoordFracW-1:0] first_x_frac;
+    logic signed [jbf_pkg::CoordFracW-1:0] last_x_frac;
   } line_cfg_t;
 
   // Square-root request sources

@@ -33,6 +33,8 @@ package jbf_pkg;
   localparam int unsigned FineFracW = 7;
   localparam int unsigned CoordW = 21;
   localparam int unsigned CoordFracW = 6;
+  // The centre fraction reaches +32 when the whole centre rounds down
+  localparam int unsigned CenterFracW = CoordFracW + 1;
   localparam int unsigned CoordFracLsb = 24;
   localparam int unsigned RangeW = 21;
   localparam int unsigned DelayW = 24;
@@ -202,6 +204,7 @@ package jbf_pkg;
     logic [CurveW-1:0] curve_radius;
     logic [NumElements-1:0][CoordW-1:0] element_x;
     logic [NumElements-1:0][CoordW-1:0] element_z;
+    logic [NumElements-1:0][CoordFracW-1:0] element_x_frac;
     logic [NumElements-1:0][ElementW-1:0] channel_map;
     logic [NumElements-1:0] dead_mask;
     logic [7:0] fnumber;
@@ -282,6 +285,7 @@ package jbf_pkg;
     view.curve_radius = cfg.curve_radius;
     view.element_x = cfg.element_x;
     view.element_z = cfg.element_z;
+    view.element_x_frac = cfg.element_x_frac;
     view.channel_map = cfg.channel_map;
     view.dead_mask = cfg.dead_mask;
     view.fnumber = cfg.fnumber;
@@ -399,6 +403,7 @@ package jbf_pkg;
     logic signed [CoordW-1:0] point_z;
     logic signed [CoordW-1:0] center_x;
     logic signed [CoordW-1:0] center_z;
+    logic signed [CenterFracW-1:0] center_x_frac;
   } beam_geom_t;
 
   typedef enum logic [1:0] {

@@ -3,8 +3,8 @@
 module jbf_recip #(
     parameter int unsigned InW = 24,
     parameter int unsigned PayloadW = 1,
-    localparam int unsigned ShiftW = $clog2(InW),
-    localparam int unsigned MantW = 16
+    parameter int unsigned MantW = 16,
+    localparam int unsigned ShiftW = $clog2(InW)
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -21,24 +21,30 @@ module jbf_recip #(
   localparam int unsigned ProductW = 2 * MantW;
   localparam int unsigned SeedIndexW = 4;
 
-  // Seed at the midpoints of sixteen steps of [1, 2), round(2^20 / (33 + 2i))
+  // Seed at the midpoints of sixteen steps of [1, 2), round(2^(MantW+4) / (33 + 2i))
+  function automatic logic [MantW-1:0] seed_value(input int unsigned index);
+    longint unsigned divisor;
+    divisor = 64'(33 + 2 * index);
+    return MantW'(((64'd1 << (MantW + 5)) + divisor) / (2 * divisor));
+  endfunction
+
   localparam logic [MantW-1:0] Seed[2**SeedIndexW] = '{
-      16'd31775,
-      16'd29959,
-      16'd28340,
-      16'd26887,
-      16'd25575,
-      16'd24385,
-      16'd23302,
-      16'd22310,
-      16'd21400,
-      16'd20560,
-      16'd19784,
-      16'd19065,
-      16'd18396,
-      16'd17772,
-      16'd17190,
-      16'd16644
+      seed_value(0),
+      seed_value(1),
+      seed_value(2),
+      seed_value(3),
+      seed_value(4),
+      seed_value(5),
+      seed_value(6),
+      seed_value(7),
+      seed_value(8),
+      seed_value(9),
+      seed_value(10),
+      seed_value(11),
+      seed_value(12),
+      seed_value(13),
+      seed_value(14),
+      seed_value(15)
   };
 
   logic [Stages-1:0] valid_q;
@@ -60,7 +66,7 @@ module jbf_recip #(
   logic [MantW-1:0] estimate_4_q;
   logic [MantW-1:0] estimate_5_q;
   logic [MantW-1:0] estimate_6_q;
-  // Only bits 30:15 of the products form the error term.
+  // Only bits 2 MantW - 2 to MantW - 1 of the products form the error term.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ProductW-1:0] product_4_q;
   logic [ProductW-1:0] product_6_q;
