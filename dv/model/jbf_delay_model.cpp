@@ -250,6 +250,7 @@ struct LineGeometry::State {
   std::array<int64_t, 4> last_px{}, last_pz{};
   std::array<std::array<int64_t, 128>, 4> range{}, remainder{};
   int64_t center_low = 0, center_high = 0;
+  int64_t center64_low = 0, center64_high = 0;  // array ends with their fractions, 1/64 fine unit
   // Exact geometry, on the element positions of the probe
   std::array<BeamGeometry, 4> ideal_beam{};
   double ideal_center_low = 0.0, ideal_center_high = 0.0;
@@ -361,6 +362,10 @@ LineGeometry::LineGeometry(const Config& config, const Line& line, int64_t t0, i
   st.nco_phase = int64_t((uint64_t(config.nco_step) * uint64_t(4 * fire_round)) & 0xFFFF);
   st.center_low = std::min(e0x, elx);
   st.center_high = std::max(e0x, elx);
+  int64_t first64 = 64 * e0x + config.element_x_frac[0];
+  int64_t last64 = 64 * elx + config.element_x_frac[config.element_last & 127];
+  st.center64_low = std::min(first64, last64);
+  st.center64_high = std::max(first64, last64);
   double first_x = element_position(config, 0).x;
   double last_x = element_position(config, int(config.element_last & 127)).x;
   st.ideal_center_low = std::min(first_x, last_x);
@@ -415,9 +420,11 @@ void LineGeometry::step(unsigned n) {
     if (curved) {
       point.center_x = round_q14(st.origin_x[b]);
       point.center_z = round_q14(st.origin_z[b]);
+      point.center_x64 = (st.origin_x[b] + (1 << 7)) >> 8;
     } else {
       point.center_x = std::clamp(pix, st.center_low, st.center_high);
       point.center_z = 0;
+      point.center_x64 = std::clamp((px + (1 << 7)) >> 8, st.center64_low, st.center64_high);
     }
 
     point.error_x = px - (pix << 14);

@@ -230,7 +230,7 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
       for (int slot = 0; slot < 128; slot++) {
         const PairGeometry& pair = geometry.pair(b, slot);
         int element = config.channel_map[slot] & 127;
-        apods[slot] = apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x,
+        apods[slot] = apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x64,
                               point.ideal_center_x);
         if (!apods[slot].in_aperture) continue;
         shared_weight += apods[slot].ideal_weight;

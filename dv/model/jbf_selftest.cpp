@@ -47,6 +47,18 @@ void check_reciprocal() {
   }
   expect(worst < 9.2e-5, "reciprocal relative error (spec below 9.2e-5)", worst);
   expect(!above, "reciprocal never above the exact value", above);
+
+  // Every mantissa of the 20-bit form
+  worst = 0.0;
+  above = false;
+  for (uint64_t x = 1; x < (1u << 20); x++) {
+    Reciprocal r = reciprocal(x, 20);
+    double exact = std::ldexp(1.0, 19 + r.shift) / double(x);
+    worst = std::max(worst, (exact - double(r.y)) / exact);
+    if (double(r.y) > exact) above = true;
+  }
+  expect(worst < 5.8e-6, "20-bit reciprocal relative error (spec below 5.8e-6)", worst);
+  expect(!above, "20-bit reciprocal never above the exact value", above);
 }
 
 void check_kernel() {

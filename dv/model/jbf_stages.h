@@ -61,11 +61,12 @@ class Demodulator {
   std::array<std::deque<Sample>, 128> baseband_{};
 };
 
+// Newton-Raphson reciprocal of jbf_recip, y with mantissa_bits - 1 fraction bits
 struct Reciprocal {
-  int64_t y;  // unsigned 1.15
+  int64_t y;
   int shift;
 };
-Reciprocal reciprocal(uint64_t x);
+Reciprocal reciprocal(uint64_t x, int mantissa_bits = 16);
 
 struct ApodTerms {
   int shift = 0;
@@ -83,7 +84,7 @@ struct ApodResult {
 
 ApodTerms apod_terms(const Config& config);
 ApodResult apodize(const Config& config, const ApodTerms& terms, int element, unsigned n, int64_t range,
-                   int64_t point_x, int64_t point_z, int64_t center_x, double ideal_center_x);
+                   int64_t point_x, int64_t point_z, int64_t center_x64, double ideal_center_x);
 
 std::array<double, 4> interp_kernel(double mu);
 std::array<double, 4> interp_kernel_fast(double mu);
@@ -132,6 +133,7 @@ struct BeamPoint {
   int64_t z = 0;
   int64_t center_x = 0;
   int64_t center_z = 0;
+  int64_t center_x64 = 0;  // aperture centre in 1/64 fine unit, as jbf_apod takes it
   int64_t error_x = 0;  // point rounding error P - 2^14 Pi, Q14
   int64_t error_z = 0;
   double ideal_x = 0.0;

@@ -180,7 +180,7 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
       for (int slot = 0; slot < 128; slot++) {
         const jbf::PairGeometry& pair = geometry.pair(b, slot);
         int element = config.channel_map[slot] & 127;
-        jbf::ApodResult apod = jbf::apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x,
+        jbf::ApodResult apod = jbf::apodize(config, terms, element, n, pair.range, point.x, point.z, point.center_x64,
                                             point.ideal_center_x);
         if (apod.in_aperture && !inside[b][slot] && n > 0) forecast.entered++;
         inside[b][slot] = apod.in_aperture;

@@ -392,7 +392,7 @@ SharedDelay shared_delay(const jbf::Config& config) {
           const jbf::PairGeometry& pair = geometry.pair(b, slot);
           int element = config.channel_map[slot] & 127;
           jbf::ApodResult apod = jbf::apodize(config, terms, element, n, pair.range, point.x, point.z,
-                                              point.center_x, point.ideal_center_x);
+                                              point.center_x64, point.ideal_center_x);
           if (!apod.in_aperture || apod.dead || apod.ideal_weight <= 0.0) continue;
 
           // Range from the rounded point to the whole-unit element against the programmed geometry

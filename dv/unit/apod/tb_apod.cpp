@@ -1,5 +1,6 @@
 // Apodization unit test
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -22,7 +23,6 @@ using unit_bench::floor_shift;
 using unit_bench::get_bits;
 using unit_bench::put_bits;
 using unit_bench::Recip;
-using unit_bench::reference_recip;
 
 // Build size, overridden with -D for the reduced builds
 #ifndef JBF_LANES
@@ -42,6 +42,10 @@ constexpr long kWatchdogCycles = 2000000;
 constexpr int kPairW = 88;
 constexpr int kWeightedW = 106;
 constexpr int kCoordW = 21;
+constexpr int kCoordFracW = 6;
+constexpr int kBeamGeomW = 94;
+constexpr int kNuBits = 18;
+constexpr int64_t kNuOne = int64_t{1} << kNuBits;
 
 enum PairKind { kPairIdle = 0, kPairData = 1, kPairAbort = 2 };
 enum Window { kRect = 0, kHann = 1, kTukey = 2 };
@@ -108,6 +112,8 @@ struct Config {
   int cos_limit = 0;
   int64_t element_x[kElements] = {};
   int64_t element_z[kElements] = {};
+  int element_x_frac[kElements] = {};
+  int element_z_frac[kElements] = {};
   int channel_map[kElements] = {};
   bool dead[kElements] = {};
   int element_last = kElements - 1;
@@ -118,6 +124,7 @@ struct Geometry {
   int64_t point_z = 0;
   int64_t center_x = 0;
   int64_t center_z = 0;
+  int center_x_frac = 0;
 };
 
 struct Expected {
@@ -126,6 +133,8 @@ struct Expected {
   int dead = 0;
   int weight = 0;
   bool lateral = false;
+  bool on_edge = false;
+  bool past_edge = false;
 };
 
 // Reference model written from the Apodization section
@@ -134,6 +143,26 @@ int64_t saturate_normal(int64_t value) {
   if (value > 32767) return 32767;
   if (value < -32767) return -32767;
   return value;
+}
+
+// Reciprocal with a 20-bit mantissa (19 fraction bits), two Newton-Raphson steps from a 16-entry seed
+Recip reference_recip20(uint32_t value) {
+  static uint32_t seed[16];
+  static bool ready = false;
+  if (!ready) {
+    for (int i = 0; i < 16; i++) seed[i] = static_cast<uint32_t>(std::floor(std::ldexp(1.0, 24) / (33 + 2 * i) + 0.5));
+    ready = true;
+  }
+  uint64_t x = value == 0 ? 1 : value;
+  int lead = 63 - __builtin_clzll(x);
+  uint64_t mant = ((x << 19) >> lead) & 0xFFFFF;
+  uint64_t y = seed[(mant >> 15) & 15];
+  for (int step = 0; step < 2; step++) {
+    uint64_t product = mant * y;
+    uint64_t error = (((1ull << 39) - 1 - product) >> 19) & 0xFFFFF;
+    y = ((y * error) >> 19) & 0xFFFFF;
+  }
+  return {static_cast<uint32_t>(y), lead};
 }
 
 struct WindowTable {
@@ -166,8 +195,8 @@ class ApodModel {
       scaled = (cfg.curve_radius >> shift_) & 0x7FFF;
     }
     cos_scaled_ = ((static_cast<int64_t>(cfg.cos_limit) * scaled) >> 16) & 0x7FFF;
-    threshold_ = 65536 - cfg.taper * 256;
-    taper_recip_ = reference_recip(cfg.taper);
+    threshold_ = kNuOne - cfg.taper * 1024;
+    taper_recip_ = reference_recip20(cfg.taper);
     for (int e = 0; e < kElements; e++) {
       if (curved) {
         normal_x_[e] = saturate_normal(floor_shift(cfg.element_x[e], shift_));
@@ -186,35 +215,35 @@ class ApodModel {
     int element = cfg_.channel_map[lane * 16 + pair.channel];
     int64_t ex = cfg_.element_x[element];
     int64_t ez = cfg_.element_z[element];
+    int64_t ex64 = ex * 64 + cfg_.element_x_frac[element];
+    int64_t center64 = geom.center_x * 64 + geom.center_x_frac;
     out.dead = cfg_.dead[element] ? 1 : 0;
 
     // Aperture and directivity
-    int64_t lateral = std::llabs(ex - geom.center_x);
+    int64_t lateral = std::llabs(ex64 - center64);
     int64_t aperture = lateral * cfg_.fnumber;
+    int64_t half_width = static_cast<int64_t>(pair.sample) << 17;
     int64_t dx = floor_shift(geom.point_x - ex, 6);
     int64_t dz = floor_shift(geom.point_z - ez, 6);
     int64_t dot = dx * normal_x_[element] + dz * normal_z_[element];
     int64_t limit = cos_scaled_ * (pair.range >> 6);
-    out.lateral = aperture <= (static_cast<int64_t>(pair.sample) << 11);
+    out.lateral = aperture <= half_width;
+    out.on_edge = cfg_.fnumber != 0 && aperture == half_width;
+    out.past_edge = cfg_.fnumber != 0 && aperture > half_width && aperture - cfg_.fnumber <= half_width;
     bool directive = dot >= limit;
     out.in_aperture = (out.lateral && directive) ? 1 : 0;
 
     // Normalized position
-    Recip nu_recip = reference_recip(pair.sample);
-    uint64_t nu_aperture;
-    if (nu_recip.shift >= 4) {
-      nu_aperture = (static_cast<uint64_t>(aperture) >> (nu_recip.shift - 4)) & 0xFFFF;
-    } else {
-      nu_aperture = (static_cast<uint64_t>(aperture) << (4 - nu_recip.shift)) & 0xFFFF;
-    }
+    Recip nu_recip = reference_recip20(pair.sample);
+    uint64_t nu_aperture = (static_cast<uint64_t>(aperture) >> nu_recip.shift) & (kNuOne - 1);
     uint64_t nu_product = nu_aperture * nu_recip.mantissa;
-    int64_t nu = (nu_product >> 30) != 0 ? 0xFFFF : ((nu_product >> 14) & 0xFFFF);
+    int64_t nu = (nu_product >> (2 * kNuBits)) != 0 ? kNuOne - 1 : ((nu_product >> kNuBits) & (kNuOne - 1));
 
     // Taper position
     int64_t offset = nu - threshold_;
-    uint64_t taper_product = static_cast<uint64_t>(offset & 0xFFFF) * taper_recip_.mantissa;
-    uint64_t taper_arg = taper_product >> (7 + (taper_recip_.shift & 7));
-    if (taper_arg > 0xFFFF) taper_arg = 0xFFFF;
+    uint64_t taper_product = static_cast<uint64_t>(offset & (kNuOne - 1)) * taper_recip_.mantissa;
+    uint64_t taper_arg = taper_product >> (11 + (taper_recip_.shift & 7));
+    if (taper_arg > static_cast<uint64_t>(kNuOne - 1)) taper_arg = kNuOne - 1;
 
     int64_t argument = nu;
     bool flat = true;
@@ -225,9 +254,9 @@ class ApodModel {
       flat = offset <= 0;
     }
     static const WindowTable table;
-    int index = static_cast<int>(argument >> 8);
-    int step = static_cast<int>(argument & 0xFF);
-    int64_t weight = table.value[index] + floor_shift(static_cast<int64_t>(table.slope[index]) * step, 8);
+    int index = static_cast<int>(argument >> 10);
+    int step = static_cast<int>(argument & 1023);
+    int64_t weight = table.value[index] + floor_shift(static_cast<int64_t>(table.slope[index]) * step + 512, 10);
     if (flat) weight = 0x8000;
     out.weight = out.in_aperture ? static_cast<int>(weight & 0xFFFF) : 0;
     return out;
@@ -257,6 +286,7 @@ class Harness {
   ~Harness() { top_->final(); }
 
   bool run() {
+    if (!check_references()) return false;
     reset();
     int configs = 24;
     for (int index = 0; index < configs && failures_ == 0; index++) {
@@ -274,6 +304,31 @@ class Harness {
   }
 
   std::string reason() const { return reason_; }
+
+  // Bounds that the Apodization section states for the reciprocal and the window table
+  bool check_references() {
+    double worst_recip = 0.0;
+    bool above = false;
+    for (uint32_t x = 1; x < (1u << 20); x++) {
+      Recip r = reference_recip20(x);
+      double exact = std::ldexp(1.0, 19 + r.shift) / x;
+      worst_recip = std::max(worst_recip, (exact - r.mantissa) / exact);
+      above = above || r.mantissa > exact;
+    }
+    static const WindowTable table;
+    double worst_window = 0.0;
+    for (int64_t u = 0; u < kNuOne; u++) {
+      int64_t w = table.value[u >> 10] + floor_shift(static_cast<int64_t>(table.slope[u >> 10]) * (u & 1023) + 512, 10);
+      double exact = 16384.0 * (1.0 + std::cos(M_PI * u / kNuOne));
+      worst_window = std::max(worst_window, std::fabs(w - exact) / 32768.0);
+    }
+    std::printf("references: 20-bit reciprocal relative error %.3g (bound 5.8e-06)%s, window %.3g of full scale "
+                "(bound 3.4e-05)\n",
+                worst_recip, above ? ", above the exact value" : "", worst_window);
+    if (worst_recip >= 5.8e-6 || above) return fail_coverage("20-bit reciprocal outside its stated bound");
+    if (worst_window >= 3.4e-5) return fail_coverage("window interpolation outside its stated bound");
+    return true;
+  }
 
  private:
   Config make_config(int index) {
@@ -293,25 +348,37 @@ class Harness {
     cfg.taper = std::uniform_int_distribution<int>(0, 255)(rng_);
     if (index % 12 == 1) cfg.taper = 0;
     cfg.fnumber = std::uniform_int_distribution<int>(12, 48)(rng_);
+    if (index % 4 == 2) cfg.fnumber = 16 << coin(rng_);
     if (index % 12 == 5 && test == "random") cfg.fnumber = 0;
+    if (test == "wide") cfg.fnumber = std::uniform_int_distribution<int>(1, 6)(rng_);
     cfg.cos_limit = coin(rng_) ? std::uniform_int_distribution<int>(20000, 60000)(rng_) : 0;
     if (cfg.array_type == kCurved) cfg.cos_limit = std::uniform_int_distribution<int>(40000, 62000)(rng_);
 
-    // Element positions in fine units (128 per RF sample, about 41 um)
+    // Element positions in fine units (128 per RF sample, about 41 um), off the whole-unit grid
     double pitch = std::uniform_real_distribution<double>(500.0, 1200.0)(rng_);
+    if (test == "wide") pitch = std::uniform_real_distribution<double>(8000.0, 16300.0)(rng_);
+    std::uniform_real_distribution<double> jitter(-0.5, 0.5);
     if (cfg.array_type == kCurved) {
       cfg.curve_radius = std::uniform_int_distribution<int64_t>(100000, 400000)(rng_);
       double step = pitch / cfg.curve_radius;
       for (int e = 0; e < kElements; e++) {
         double angle = (e - 63.5) * step;
-        cfg.element_x[e] = std::llround(cfg.curve_radius * std::sin(angle));
-        cfg.element_z[e] = std::llround(cfg.curve_radius * std::cos(angle)) - cfg.curve_radius;
+        place(cfg, e, cfg.curve_radius * std::sin(angle) + jitter(rng_),
+              cfg.curve_radius * std::cos(angle) - cfg.curve_radius + jitter(rng_));
       }
     } else {
       cfg.curve_radius = std::uniform_int_distribution<int64_t>(0, (1 << 24) - 1)(rng_);
-      for (int e = 0; e < kElements; e++) {
-        cfg.element_x[e] = std::llround((e - 63.5) * pitch);
-        cfg.element_z[e] = 0;
+      for (int e = 0; e < kElements; e++) place(cfg, e, (e - 63.5) * pitch + jitter(rng_), jitter(rng_));
+    }
+
+    // Force the extreme fractions on a few elements
+    for (int count = 0; count < 8; count++) {
+      int e = std::uniform_int_distribution<int>(0, kElements - 1)(rng_);
+      int fraction = coin(rng_) ? -32 : 31;
+      if (coin(rng_)) {
+        cfg.element_x_frac[e] = fraction;
+      } else {
+        cfg.element_z_frac[e] = fraction;
       }
     }
 
@@ -325,6 +392,18 @@ class Harness {
     return cfg;
   }
 
+  // Split a position into whole fine units and a signed fraction in 1/64 unit, as ELEMENT_X holds it
+  static void program(double position, int64_t* whole, int* fraction) {
+    int64_t steps = std::llround(std::ldexp(position, 6));
+    *whole = floor_shift(steps + 32, 6);
+    *fraction = static_cast<int>(steps - *whole * 64);
+  }
+
+  static void place(Config& cfg, int element, double x, double z) {
+    program(x, &cfg.element_x[element], &cfg.element_x_frac[element]);
+    program(z, &cfg.element_z[element], &cfg.element_z_frac[element]);
+  }
+
   void apply_config(const Config& cfg) {
     top_->array_type = cfg.array_type;
     top_->curve_radius = static_cast<uint32_t>(cfg.curve_radius);
@@ -335,6 +414,8 @@ class Harness {
     for (int e = 0; e < kElements; e++) {
       put_bits(&top_->element_x[0], e * kCoordW, kCoordW, static_cast<uint64_t>(cfg.element_x[e]));
       put_bits(&top_->element_z[0], e * kCoordW, kCoordW, static_cast<uint64_t>(cfg.element_z[e]));
+      put_bits(&top_->element_x_frac[0], e * kCoordFracW, kCoordFracW, static_cast<uint64_t>(cfg.element_x_frac[e]));
+      put_bits(&top_->element_z_frac[0], e * kCoordFracW, kCoordFracW, static_cast<uint64_t>(cfg.element_z_frac[e]));
       put_bits(&top_->channel_map[0], e * 7, 7, cfg.channel_map[e]);
       put_bits(&top_->dead_mask[0], e, 1, cfg.dead[e] ? 1 : 0);
     }
@@ -351,7 +432,7 @@ class Harness {
 
   void clear_inputs() {
     for (int lane = 0; lane < kLanes; lane++) pack_pair(&top_->pair_in[0], lane * kPairW, Pair());
-    put_bits(&top_->beam_in[0], 86, 1, 0);
+    put_bits(&top_->beam_in[0], kBeamGeomW - 1, 1, 0);
   }
 
   void idle_cycles(int count) {
@@ -430,27 +511,61 @@ class Harness {
       oz = cfg.curve_radius * std::cos(arc) - cfg.curve_radius;
       direction = arc + angle;
     }
-    geom.point_x = std::llround(ox + 256.0 * sample * std::sin(direction));
-    geom.point_z = std::llround(oz + 256.0 * sample * std::cos(direction));
+    double px = ox + 256.0 * sample * std::sin(direction);
+    double pz = oz + 256.0 * sample * std::cos(direction);
+    geom.point_x = std::llround(px);
+    geom.point_z = std::llround(pz);
+
+    // Centre to 1/64 unit, on the array or at the beam origin
+    int64_t center64 = 0;
     if (cfg.array_type == kCurved) {
       geom.center_x = std::llround(ox);
       geom.center_z = std::llround(oz);
+      center64 = std::llround(std::ldexp(ox, 6));
     } else {
+      int64_t first64 = cfg.element_x[0] * 64 + cfg.element_x_frac[0];
+      int64_t last64 = cfg.element_x[cfg.element_last] * 64 + cfg.element_x_frac[cfg.element_last];
       int64_t low = std::min(cfg.element_x[0], cfg.element_x[cfg.element_last]);
       int64_t high = std::max(cfg.element_x[0], cfg.element_x[cfg.element_last]);
       geom.center_x = std::min(std::max(geom.point_x, low), high);
+      int64_t exact64 = std::llround(std::ldexp(px, 6));
+      center64 = std::min(std::max(exact64, std::min(first64, last64)), std::max(first64, last64));
     }
+    set_center(geom, center64);
     return geom;
+  }
+
+  // Split a centre in 1/64 unit into center_x and a fraction in -32 to 32, keeping center_x where it can
+  static void set_center(Geometry& geom, int64_t center64) {
+    int64_t fraction = center64 - geom.center_x * 64;
+    if (fraction < -32 || fraction > 32) {
+      geom.center_x = floor_shift(center64 + 32, 6);
+      fraction = center64 - geom.center_x * 64;
+    }
+    geom.center_x_frac = static_cast<int>(fraction);
+  }
+
+  // Move the centre so that one element lies at the lateral edge of the aperture, just inside or just outside
+  void centre_on_edge(const Config& cfg, Geometry& geom, int element, int sample) {
+    if (cfg.fnumber == 0) return;
+    int64_t reach = (static_cast<int64_t>(sample) << 17) / cfg.fnumber;
+    reach += std::uniform_int_distribution<int>(0, 1)(rng_);
+    int64_t side = std::uniform_int_distribution<int>(0, 1)(rng_) ? 1 : -1;
+    int64_t center64 = cfg.element_x[element] * 64 + cfg.element_x_frac[element] + side * reach;
+    if (std::llabs(floor_shift(center64 + 32, 6)) >= (int64_t{1} << (kCoordW - 1))) return;
+    set_center(geom, center64);
+    edges_forced_++;
   }
 
   void drive_geometry(int beam, const Geometry& geom) {
     uint32_t* words = &top_->beam_in[0];
-    put_bits(words, 0, 21, static_cast<uint64_t>(geom.center_z));
-    put_bits(words, 21, 21, static_cast<uint64_t>(geom.center_x));
-    put_bits(words, 42, 21, static_cast<uint64_t>(geom.point_z));
-    put_bits(words, 63, 21, static_cast<uint64_t>(geom.point_x));
-    put_bits(words, 84, 2, beam);
-    put_bits(words, 86, 1, 1);
+    put_bits(words, 0, 7, static_cast<uint64_t>(geom.center_x_frac));
+    put_bits(words, 7, 21, static_cast<uint64_t>(geom.center_z));
+    put_bits(words, 28, 21, static_cast<uint64_t>(geom.center_x));
+    put_bits(words, 49, 21, static_cast<uint64_t>(geom.point_z));
+    put_bits(words, 70, 21, static_cast<uint64_t>(geom.point_x));
+    put_bits(words, 91, 2, beam);
+    put_bits(words, 93, 1, 1);
   }
 
   // One or two lines of rounds with per-round geometry
@@ -467,6 +582,11 @@ class Harness {
     int abort_round = abort_line ? std::uniform_int_distribution<int>(5, rounds - 5)(rng_) : -1;
     int abort_cycle = std::uniform_int_distribution<int>(0, kChannels * beams - 1)(rng_);
     double origin = std::uniform_real_distribution<double>(-20000.0, 20000.0)(rng_);
+    bool edge_rounds = options_.test == "edge" || index % 4 == 2;
+    if (options_.test == "wide") {
+      start_sample = std::uniform_int_distribution<int>(1000, 3000)(rng_);
+      sample_step = std::uniform_int_distribution<int>(1, 25)(rng_);
+    }
     double angle_limit = cfg.array_type == kPhased ? 0.78 : 0.35;
     double angle = std::uniform_real_distribution<double>(-angle_limit, angle_limit)(rng_);
 
@@ -480,6 +600,15 @@ class Harness {
         int sample = start_sample + round * sample_step;
         for (int beam = 0; beam < beams; beam++) {
           geometry[round][beam] = beam_geometry(cfg, beam, sample, origin, angle);
+          if (std::uniform_int_distribution<int>(0, 7)(rng_) == 0) {
+            Geometry& geom = geometry[round][beam];
+            geom.center_x_frac = std::uniform_int_distribution<int>(0, 1)(rng_) ? 32 : -32;
+          }
+          if (edge_rounds && std::uniform_int_distribution<int>(0, 2)(rng_) == 0) {
+            int slot = std::uniform_int_distribution<int>(0, kLanes * kChannels - 1)(rng_);
+            centre_on_edge(cfg, geometry[round][beam], cfg.channel_map[(slot / kChannels) * 16 + slot % kChannels],
+                           sample);
+          }
           geometry_at[base + round * kRoundCycles + beam * kChannels - lead] = {beam, geometry[round][beam]};
         }
       }
@@ -532,7 +661,7 @@ class Harness {
               if (pair.range > (1 << 21) - 1) pair.range = (1 << 21) - 1;
               pack_pair(&top_->pair_in[0], lane * kPairW, pair);
               want[lane] = model.evaluate(lane, pair, geom);
-              tally(cfg, lane, pair, want[lane], previous);
+              tally(cfg, lane, pair, geom, want[lane], previous);
             }
             expected_[now + kLatency] = want;
           }
@@ -547,7 +676,7 @@ class Harness {
     }
   }
 
-  void tally(const Config& cfg, int lane, const Pair& pair, const Expected& want,
+  void tally(const Config& cfg, int lane, const Pair& pair, const Geometry& geom, const Expected& want,
              std::vector<int>& previous) {
     int key = (lane * kChannels + pair.channel) * 4 + pair.beam;
     if (previous[key] == 0 && want.in_aperture == 1) entered_++;
@@ -556,6 +685,11 @@ class Harness {
     if (want.lateral && !want.in_aperture && cfg.array_type == kCurved) directivity_cut_++;
     if (want.in_aperture && want.weight > 0 && want.weight < 0x8000) tapered_[cfg.window]++;
     if (want.in_aperture) in_aperture_[cfg.window]++;
+    if (want.on_edge && want.in_aperture) on_edge_++;
+    if (want.past_edge) past_edge_++;
+    int fraction = cfg.element_x_frac[cfg.channel_map[lane * 16 + pair.channel]];
+    if (want.in_aperture && (fraction == -32 || fraction == 31)) extreme_element_++;
+    if (want.in_aperture && std::abs(geom.center_x_frac) == 32) extreme_center_++;
   }
 
   bool check_coverage() {
@@ -563,8 +697,20 @@ class Harness {
                 "tapered hann %ld tukey %ld, in aperture rect %ld hann %ld tukey %ld\n",
                 entered_, dead_in_aperture_, directivity_cut_, tapered_[kHann], tapered_[kTukey],
                 in_aperture_[kRect], in_aperture_[kHann], in_aperture_[kTukey]);
+    std::printf("coverage: %ld centres moved to an edge, %ld pairs on the lateral edge, %ld one step past it, "
+                "%ld in aperture with an element fraction of -32 or 31, %ld with a centre fraction of +-32\n",
+                edges_forced_, on_edge_, past_edge_, extreme_element_, extreme_center_);
     const std::string& test = options_.test;
     if (entered_ == 0) return fail_coverage("no element entered the aperture mid-line");
+    if ((test == "random" || test == "edge") && (on_edge_ == 0 || past_edge_ == 0)) {
+      return fail_coverage("no pair on the lateral edge of the aperture or one step past it");
+    }
+    if (test != "wide" && extreme_element_ == 0) {
+      return fail_coverage("no element with an extreme fraction inside the aperture");
+    }
+    if (test == "random" && extreme_center_ == 0) {
+      return fail_coverage("no centre fraction of +-32 with a pair inside the aperture");
+    }
     if (dead_in_aperture_ == 0) return fail_coverage("no dead element inside the aperture");
     if ((test == "curved" || test == "random") && directivity_cut_ == 0) {
       return fail_coverage("directivity never excluded an element");
@@ -593,6 +739,11 @@ class Harness {
   long dead_in_aperture_ = 0;
   long directivity_cut_ = 0;
   long tapered_[3] = {};
+  long on_edge_ = 0;
+  long past_edge_ = 0;
+  long edges_forced_ = 0;
+  long extreme_element_ = 0;
+  long extreme_center_ = 0;
   long in_aperture_[3] = {};
 };
 
