@@ -188,6 +188,7 @@ struct GeomFields {
   int64_t point_z;
   int64_t center_x;
   int64_t center_z;
+  int64_t center_x64;  // 1/64 fine unit
 };
 
 // Bit-exact model of the Geometry section
@@ -263,8 +264,9 @@ class BitModel {
   bool Lateral(int n, int b, int lane, int channel) const {
     int element = array_.channel_map[lane * 16 + channel];
     GeomFields g = Geom(n, b);
-    int64_t reach = std::llabs(array_.element_x[element] - g.center_x) * array_.fnumber;
-    return reach <= 2048ll * n;
+    int64_t element_x64 = 64 * int64_t(array_.element_x[element]) + array_.element_x_frac[element];
+    int64_t reach = std::llabs(element_x64 - g.center_x64) * array_.fnumber;
+    return reach <= (int64_t{1} << 17) * n;
   }
 
   GeomFields Geom(int n, int b) const {
@@ -276,11 +278,17 @@ class BitModel {
     if (array_.type == kCurved) {
       g.center_x = origin_x_[b];
       g.center_z = origin_z_[b];
+      g.center_x64 = FloorShift(point_x_[b] + 128, 8);
     } else {
       int64_t low = std::min(array_.element_x[0], array_.element_x[array_.element_last]);
       int64_t high = std::max(array_.element_x[0], array_.element_x[array_.element_last]);
       g.center_x = std::clamp(px, low, high);
       g.center_z = 0;
+      int64_t first64 = 64 * int64_t(array_.element_x[0]) + array_.element_x_frac[0];
+      int64_t last64 =
+          64 * int64_t(array_.element_x[array_.element_last]) + array_.element_x_frac[array_.element_last];
+      g.center_x64 = std::clamp(FloorShift(point_x_[b] + n * step_x_[b] + 128, 8), std::min(first64, last64),
+                                std::max(first64, last64));
     }
     return g;
   }
@@ -1123,11 +1131,15 @@ class Bench {
       if (static_cast<int>(top_->geom_beam) != geom_beam ||
           Wrap(top_->geom_point_x, 21) != g.point_x || Wrap(top_->geom_point_z, 21) != g.point_z ||
           Wrap(top_->geom_center_x, 21) != g.center_x ||
-          Wrap(top_->geom_center_z, 21) != g.center_z) {
+          Wrap(top_->geom_center_z, 21) != g.center_z ||
+          Wrap(top_->geom_center_x_frac, 7) != g.center_x64 - 64 * g.center_x) {
         Fail("beam geometry of beam " + std::to_string(geom_beam) + " sample " +
              std::to_string(geom_n) + ": point " + std::to_string(Wrap(top_->geom_point_x, 21)) +
              "," + std::to_string(Wrap(top_->geom_point_z, 21)) + " expected " +
-             std::to_string(g.point_x) + "," + std::to_string(g.point_z));
+             std::to_string(g.point_x) + "," + std::to_string(g.point_z) + ", centre " +
+             std::to_string(Wrap(top_->geom_center_x, 21)) + " + " +
+             std::to_string(Wrap(top_->geom_center_x_frac, 7)) + "/64 expected " + std::to_string(g.center_x64) +
+             "/64");
       }
     }
 

@@ -72,6 +72,7 @@ module tb_delay
     output logic [CoordW-1:0] geom_point_z,
     output logic [CoordW-1:0] geom_center_x,
     output logic [CoordW-1:0] geom_center_z,
+    output logic [CenterFracW-1:0] geom_center_x_frac,
     output logic              line_done,
     output logic              lag_error,
     output logic [      31:0] demod_delay_fine
@@ -240,5 +241,6 @@ module tb_delay
   assign geom_point_z = geom.point_z;
   assign geom_center_x = geom.center_x;
   assign geom_center_z = geom.center_z;
+  assign geom_center_x_frac = geom.center_x_frac;
 
 endmodule
