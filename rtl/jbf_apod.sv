@@ -317,8 +317,8 @@ module jbf_apod
   logic [Beams-1:0][CenterFracW-1:0] beam_center_x_frac;
 
   for (genvar beam = 0; beam < Beams; beam++) begin : gen_beam
-    assign beam_point_x[beam]  = active_q[beam].point_x;
-    assign beam_point_z[beam]  = active_q[beam].point_z;
+    assign beam_point_x[beam] = active_q[beam].point_x;
+    assign beam_point_z[beam] = active_q[beam].point_z;
     assign beam_center_x[beam] = active_q[beam].center_x;
     assign beam_center_x_frac[beam] = active_q[beam].center_x_frac;
   end

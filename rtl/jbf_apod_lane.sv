@@ -44,7 +44,7 @@ module jbf_apod_lane
     input logic    [            7:0] cfg_fnumber,
     input window_e                   cfg_window,
     input logic    [           14:0] cfg_cos_scaled,
-    input logic    [            NuW:0] cfg_taper_threshold,
+    input logic    [          NuW:0] cfg_taper_threshold,
     input logic    [      MantW-1:0] cfg_taper_recip_mantissa,
     input logic    [TaperShiftW-1:0] cfg_taper_recip_shift
 );
@@ -145,9 +145,9 @@ module jbf_apod_lane
 
   always_ff @(posedge clk) begin
     if (live_q[1]) begin
-      element_2_q  <= element_q[channel_1];
-      point_x_2_q  <= beam_point_x[beam_1];
-      point_z_2_q  <= beam_point_z[beam_1];
+      element_2_q <= element_q[channel_1];
+      point_x_2_q <= beam_point_x[beam_1];
+      point_z_2_q <= beam_point_z[beam_1];
       center_x_2_q <= beam_center_x[beam_1];
       center_x_frac_2_q <= beam_center_x_frac[beam_1];
       nu_shift_2_q <= nu_shift_1;
