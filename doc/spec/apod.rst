@@ -53,7 +53,7 @@ between half a round and one round before the channel 0 token of its slot
 (32 to 64 cycles in the full build), once for every slot. Geometry that
 arrived before a ``PairAbort`` token and was not yet applied is discarded.
 ``center_z`` is not used. The aperture centre is ``C_x`` = 64 ``center_x`` +
-``center_x_frac`` in 1/64 fine unit (see Geometry, Pair stream timing).
+``center_x_frac`` in 1/64 fine unit (see Geometry, Line events).
 
 Element data is refreshed from the configuration continuously, one lane-channel
 slot per cycle, so a change of ``element_x``, ``element_x_frac``,
