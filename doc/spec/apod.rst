@@ -120,8 +120,8 @@ slot, and ``F`` = ``fnumber`` (unsigned 4.4). Then::
   directive   = d_x n_x + d_z n_z >= kappa * floor(R / 64)
   in_aperture = lateral and directive
 
-``L`` is the lateral distance in 1/64 fine unit (below 2^27), and ``A`` is
-below 2^35. ``lateral`` is the F-number test ``|X_e - C_x| / 64 * 2F <= 2n``
+``L`` is the lateral distance in 1/64 fine unit (below 2^28), and ``A`` is
+below 2^36. ``lateral`` is the F-number test ``|X_e - C_x| / 64 * 2F <= 2n``
 RF samples, made exact by multiplication. ``directive`` is ``(P - e) . nrm >=
 cos_limit / 2^16 * R`` evaluated on half-sample coordinates. A ``cos_limit`` of 0 admits every
 element with ``P`` in front of it or on its plane. An ``fnumber`` of 0 admits
