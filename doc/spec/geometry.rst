@@ -681,8 +681,8 @@ units, up to the rounding of Pi and the unit that the fractions add), and
 with C_x = Pi_x clipped to the array (or ox_b on a curved array) this gives
 eta / s <= 8 / fn + max(-sin theta_b, 0) for eta > 0 and -eta / s <= 8 /
 fn + max(sin theta_b, 0) for eta < 0, also when ox_b lies outside the array.
-The first depth at which an element can be weighted is therefore at least \|eta\| divided by that ratio, and f there
-equals \|eta\| (sqrt(fn^2 + 16 fn \|sin theta_b\| + 64) - fn) / 8 when eta
+The first depth at which an element can be weighted is therefore at least
+\|eta\| divided by that ratio, and f there equals \|eta\| (sqrt(fn^2 + 16 fn \|sin theta_b\| + 64) - fn) / 8 when eta
 and sin theta_b have the same sign, and \|eta\| (sqrt(fn^2 cos^2 theta_b +
 64) - fn) / (8 + fn \|sin theta_b\|) otherwise. g_out and g_in are 2048
 times these factors rounded up, the second with its divisor taken as 8 and
