@@ -677,18 +677,18 @@ w_b + 0.71 for the rounding of Oi_b. For an element e, \|P' - e\| <= \|s d +
 (eta, 0)\| + \|oz_b - z_e\| with eta = rho_b - x_e, and the last term is at
 most zeta_b. The function f(s) = \|s d + (eta, 0)\| - s never increases with
 s. The lateral test passes only when \|x_e - C_x\| <= 8 s / fn (s in fine
-units, up to the rounding of Pi and the unit that the fractions add), and
-with C_x = Pi_x clipped to the array (or ox_b on a curved array) this gives
-eta / s <= 8 / fn + max(-sin theta_b, 0) for eta > 0 and -eta / s <= 8 /
-fn + max(sin theta_b, 0) for eta < 0, also when ox_b lies outside the array.
-The first depth at which an element can be weighted is therefore at least
-\|eta\| divided by that ratio, and f there equals \|eta\| (sqrt(fn^2 + 16 fn \|sin theta_b\| + 64) - fn) / 8 when eta
-and sin theta_b have the same sign, and \|eta\| (sqrt(fn^2 cos^2 theta_b +
-64) - fn) / (8 + fn \|sin theta_b\|) otherwise. g_out and g_in are 2048
-times these factors rounded up, the second with its divisor taken as 8 and
-never below zero. Both factors increase with \|eta\|, which is largest at lo_b
-or hi_b. With fn = 0 every element is admitted at n = 0, and g_out = g_in =
-2049 covers f(0) = \|eta\|.
+units, up to the rounding of Pi and the unit that the fractions add), and with
+C_x = Pi_x clipped to the array (or ox_b on a curved array) this gives eta / s
+<= 8 / fn + max(-sin theta_b, 0) for eta > 0 and -eta / s <= 8 / fn + max(sin
+theta_b, 0) for eta < 0, also when ox_b lies outside the array. The first
+depth at which an element can be weighted is therefore at least \|eta\|
+divided by that ratio, and f there equals \|eta\| (sqrt(fn^2 + 16 fn \|sin
+theta_b\| + 64) - fn) / 8 when eta and sin theta_b have the same sign, and
+\|eta\| (sqrt(fn^2 cos^2 theta_b + 64) - fn) / (8 + fn \|sin theta_b\|)
+otherwise. g_out and g_in are 2048 times these factors rounded up, the second
+with its divisor taken as 8 and never below zero. Both factors increase with
+\|eta\|, which is largest at lo_b or hi_b. With fn = 0 every element is
+admitted at n = 0, and g_out = g_in = 2049 covers f(0) = \|eta\|.
 
 Receive term, lower bound. \|P - e\| >= (P - e) . d, so R - s >= (O_b - e) .
 d for every element and depth. On linear and phased arrays the x part is
