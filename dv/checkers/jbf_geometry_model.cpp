@@ -16,8 +16,11 @@ constexpr double kFinePerSample = 256.0;
 constexpr double kCoordLimit = 1048576.0;
 constexpr double kDistanceLimit = 2097152.0;
 constexpr double kBranchBand = 4.0;
-constexpr double kEdgeFine = 2.0;
-constexpr double kNuRelative = 2e-4;
+// Lateral position error of the block: centre rounded to 1/64 unit and the sine and cosine of the point, with margin
+constexpr double kLateralFine = 0.25;
+constexpr double kNuRelative = 1e-5;
+constexpr double kNuAbsolute = 1.0 / 65536.0;
+constexpr double kWeightBase = 3.0;
 
 std::vector<Line>& lines() {
   static std::vector<Line> table;
@@ -176,23 +179,23 @@ WeightResult check_weight(const Line& line, const PairInput& pair, int in_apertu
   Point point = line.point(pair.beam, pair.sample);
   result.dead_expected = line.dead[element];
 
-  // Aperture centre on the array
+  // Aperture centre on the array, whose ends carry their fractions
   double center_x = 0.0;
   if (line.array_type == kArrayCurved) {
     center_x = line.beam_origin(pair.beam).x;
   } else {
-    double first = line.element_x[0];
-    double last = line.element_x[line.element_last];
+    double first = line.element(0).x;
+    double last = line.element(line.element_last).x;
     center_x = std::clamp(point.x, std::min(first, last), std::max(first, last));
   }
 
-  // Lateral F-number test, with a band at the edge
+  // Lateral F-number test on the element position with its fraction, with a band at the edge
   double fnumber = line.fnumber;
-  double lateral_distance = std::fabs(element_x - center_x);
+  double lateral_distance = std::fabs(line.element(element).x - center_x);
   double half_width = 2048.0 * pair.sample;
   double spread = lateral_distance * fnumber;
   bool lateral = line.fnumber == 0 || spread <= half_width;
-  bool lateral_edge = line.fnumber != 0 && std::fabs(spread - half_width) <= fnumber * kEdgeFine;
+  bool lateral_edge = line.fnumber != 0 && std::fabs(spread - half_width) <= fnumber * kLateralFine;
 
   // Directivity test against the element normal
   double normal_x = 0.0;
@@ -218,7 +221,7 @@ WeightResult check_weight(const Line& line, const PairInput& pair, int in_apertu
   double nu_error = 0.0;
   if (line.fnumber != 0 && pair.sample > 0) {
     nu = spread / half_width;
-    nu_error = kEdgeFine * fnumber / half_width + kNuRelative * nu + 1.0 / 32768.0;
+    nu_error = kLateralFine * fnumber / half_width + kNuRelative * nu + kNuAbsolute;
   } else if (line.fnumber != 0) {
     nu_error = 1.0;
   }
@@ -237,7 +240,7 @@ WeightResult check_weight(const Line& line, const PairInput& pair, int in_apertu
     if (nu + nu_error > start) slope = M_PI / (2.0 * taper);
   }
   result.weight_expected = in_aperture ? expected : 0.0;
-  result.weight_tolerance = in_aperture ? 8.0 + 32768.0 * slope * nu_error : 0.0;
+  result.weight_tolerance = in_aperture ? kWeightBase + 32768.0 * slope * nu_error : 0.0;
   result.weight_error = weight - result.weight_expected;
   return result;
 }

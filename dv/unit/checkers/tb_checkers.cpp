@@ -96,7 +96,8 @@ void tb_geometry_encode(int handle, int lane, int channel, int beam, int sample,
                                        std::floor(point.z + 0.5) - line->element_z[element]));
 }
 
-void tb_geometry_point(int handle, int beam, int sample, int* point_x, int* point_z, int* center_x) {
+void tb_geometry_point(int handle, int beam, int sample, int* point_x, int* point_z, int* center_x,
+                       int* center_x_frac) {
   const jbf_checker::Line* line = jbf_checker::line_get(handle);
   jbf_checker::Point point = line->point(beam, sample);
   *point_x = static_cast<int>(std::floor(point.x + 0.5));
@@ -104,5 +105,12 @@ void tb_geometry_point(int handle, int beam, int sample, int* point_x, int* poin
   int first = line->element_x[0];
   int last = line->element_x[line->element_last];
   *center_x = std::clamp(*point_x, std::min(first, last), std::max(first, last));
+
+  // Centre in 1/64 unit, clipped to the ends with their fractions
+  int64_t first64 = 64 * int64_t(first) + line->element_x_frac[0];
+  int64_t last64 = 64 * int64_t(last) + line->element_x_frac[line->element_last];
+  int64_t center64 = std::clamp(static_cast<int64_t>(std::floor(64.0 * point.x + 0.5)), std::min(first64, last64),
+                                std::max(first64, last64));
+  *center_x_frac = static_cast<int>(center64 - 64 * int64_t(*center_x));
 }
 }

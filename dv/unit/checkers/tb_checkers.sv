@@ -298,7 +298,8 @@ module tb_checkers
     input  int sample,
     output int point_x,
     output int point_z,
-    output int center_x
+    output int center_x,
+    output int center_x_frac
   );
 
   localparam int GeometryFireCycle = 200;
@@ -457,13 +458,15 @@ module tb_checkers
         int point_x;
         int point_z;
         int center_x;
+        int center_x_frac;
         tb_geometry_point(geometry_handle, int'((ahead % 64) / Channels), int'(ahead / 64), point_x,
-                          point_z, center_x);
+                          point_z, center_x, center_x_frac);
         geometry_beam.valid <= 1'b1;
         geometry_beam.beam <= BeamW'((ahead % 64) / Channels);
         geometry_beam.point_x <= CoordW'(point_x);
         geometry_beam.point_z <= CoordW'(point_z);
         geometry_beam.center_x <= CoordW'(center_x);
+        geometry_beam.center_x_frac <= CenterFracW'(center_x_frac);
       end
 
       if (since > 64 * GeometryDepth + 64) geometry_finished <= 1'b1;
