@@ -244,4 +244,7 @@ output field of every token with a C++ model of this section. It requires that e
 middle of a line, that a dead element lies inside the aperture, that every
 window is used and the Hann and Tukey windows give weights between 0 and 1,
 and that the directivity limit removes elements of a curved array. Aborts in
-the middle of a slot are included.
+the middle of a slot are included. The edge runs place pairs on the lateral
+threshold and one step of ``A`` past it, the wide runs use low F-numbers on
+wide arrays, and every run checks the stated bounds of ``recip20`` and of
+the interpolated taper on the C++ model over all of their operands.
