@@ -46,9 +46,21 @@ Values are two's complement unless marked unsigned.
      - 16
      - 0
      - ring LSB
-   * - Interpolation coefficient ``H``
-     - 16
+   * - Window position ``fraction``, unsigned
      - 14
+     - 14
+     - baseband sample
+   * - Table entry ``H``
+     - 18
+     - 16
+     -
+   * - Table step ``D``
+     - 9
+     - 16
+     -
+   * - Interpolation coefficient ``c``
+     - 18
+     - 16
      -
    * - Interpolated sample ``v``
      - 30
@@ -88,21 +100,32 @@ is live and 0 otherwise.
 
 Interpolation
   Tap ``t`` holds ring index ``window_index + t``. The interpolated point lies
-  ``mu = fraction / 512`` after tap 1. The kernel is the 4-tap least-squares
+  ``mu = fraction / 16384`` after tap 1. The kernel is the 4-tap least-squares
   fit to an ideal fractional delay over the band of plus and minus 0.35 of the
   baseband rate. For each ``mu``, ``h(mu)`` solves ``G h = g`` with
   ``G[t][k] = 0.7 sinc(0.7 (t - k))``, ``g[t] = 0.7 sinc(0.7 (t - 1 - mu))`` and
   ``sinc(x) = sin(pi x) / (pi x)``. The kernel passes tap 1 unchanged at
-  ``mu`` = 0 and is symmetric, ``h_t(mu) = h_(3-t)(1 - mu)``. Its worst error
-  against an ideal delay inside the band is 0.19, at the band edge and
-  ``mu`` = 0.5. The tables ``InterpTap0`` to ``InterpTap3`` in
-  ``rtl/jbf_interp_pkg.sv`` hold ``H[f][t] = round(2^14 h_t(f / 512))`` for
-  ``f`` = 0 to 511. The interpolated sample keeps every fraction bit of the
-  products and is clamped to 30 bits, for I and Q separately::
+  ``mu`` = 0 and is symmetric, ``h_t(mu) = h_(3-t)(1 - mu)``. Taps 0 and 3 lie
+  in -0.136 to 0 and taps 1 and 2 in 0 to 1. Its worst error against an ideal
+  delay inside the band is 0.19, at the band edge and ``mu`` = 0.5.
 
-    v = clamp(sum over t of H[fraction][t] * x_t, -2^29, 2^29 - 1)
+  The coefficients are interpolated linearly between 512 table points. The
+  tables ``InterpTap0`` to ``InterpTap3`` in ``rtl/jbf_interp_pkg.sv`` hold
+  ``H[f][t] = round(2^16 h_t(f / 512))`` for ``f`` = 0 to 511, and
+  ``InterpStep0`` to ``InterpStep3`` hold the step ``D[f][t] = H[f + 1][t] -
+  H[f][t]``. The step of the last point ends on the kernel at ``mu`` = 1,
+  ``H[512][t] = 2^16 h_t(1)``, which is 2^16 for tap 2 and 0 for the others.
+  With ``f = floor(fraction / 32)`` and ``l = fraction mod 32``, and for I and
+  Q separately::
 
-  The clamp is reached only by taps of alternating sign near full scale.
+    c_t = H[f][t] + floor((D[f][t] * l + 16) / 32)
+    v   = clamp(floor((sum over t of c_t * x_t + 2) / 4), -2^29, 2^29 - 1)
+
+  The products and their sum are exact, and ``v`` is rounded half up to 14
+  fraction bits. At ``fraction`` = 0 the coefficients are 0, 2^16, 0 and 0,
+  so ``v`` is tap 1 exactly. Every ``c_t`` is within 1.6e-5 of
+  ``h_t(mu)``, with an rms error of 5.7e-6. The clamp is reached only by
+  taps of alternating sign near full scale.
 
 Rotation
   The rotation ``exp(+j theta)`` uses all 16 bits of the phase. The top 12
@@ -264,8 +287,7 @@ output range.
 Accuracy
 ~~~~~~~~
 
-The widths above keep the arithmetic error well below the error of the
-quantized delay (``fraction`` in 1/512 of a sample). The unit test measures
+The unit test measures
 the beamformed IQ against a double-precision model of the same algorithm,
 which uses the unquantized delay, phase, weight, kernel and ``all / live``.
 The echoes come from a 128-element linear array of 0.3 mm pitch at 5 MHz,

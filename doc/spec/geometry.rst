@@ -414,17 +414,13 @@ For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
    * - Value
      - Definition
    * - Z
-     - tau_w + 32 DemodDelayFine + 16 - 4096 (c mod 4), 32-bit two's
-       complement
-   * - K
-     - Z >> 5, the window position in fine units (1/512 baseband sample),
-       rounded to nearest
+     - tau_w + 32 DemodDelayFine - 4096 (c mod 4), 32-bit two's complement
    * - k_f
      - Z >> 14, the whole baseband sample
    * - ``window_index``
      - (``fire_round`` + k_f - 1) mod 2^16
    * - ``fraction``
-     - K mod 512
+     - Z mod 2^14, the position within the sample in 1/32 fine unit
    * - ``tap_before_start[t]``
      - k_f - 1 + t < 0, for t = 0 to 3
    * - ``phase``
@@ -433,11 +429,11 @@ For channel c, with DemodDelayFine from ``jbf_filter_pkg``:
    * - ``range``
      - R
 
-K is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau_w / 32
-the delay in fine units, and a baseband sample is 512 fine units, so
-``fraction`` carries 9 fraction bits of the window position. Values of Z with
-Z mod 32 = 16 round up, which adds a mean of at most 1/64 fine unit to the
-window position and nothing to the phase. The phase is the NCO phase of the
+Z / 32 is the value tau - 128 (c mod 4) + DemodDelayFine, with tau = tau_w /
+32 the delay in fine units. A baseband sample is 512 fine units, so Z counts
+2^14 steps per sample and ``fraction`` carries the window position to 1/16,384
+of a sample. The window position is rounded only to the 1/32 fine unit of
+tau_w, which adds a mean of at most 1/512 fine unit. The phase is the NCO phase of the
 geometric residual tau - 512 n, the delay less the time of the output sample,
 at ``nco_step`` per RF sample (128 fine units), rounded to nearest. Only
 tau256 - 131072 n modulo 2^31 affects it.
@@ -825,8 +821,6 @@ below. The requirement is 1/16 RF sample (8 fine units).
 
    * - Source
      - Bound, fine units
-   * - Window position rounded to whole fine units
-     - 0.5
    * - Root fraction F, and the window position to 1/32 unit
      - 0.04
    * - Point and element rounded to whole units for the range, less the
@@ -837,14 +831,14 @@ below. The requirement is 1/16 RF sample (8 fine units).
    * - Sine and cosine error over 3,653 steps, transmit and receive
      - 0.4
 
-The third term reaches 2.9 (twice the largest \|delta\|) only where the point
-lies on the element, and the second exceeds 0.04 only at ranges below 30 fine
+The second term reaches 2.9 (twice the largest \|delta\|) only where the point
+lies on the element, and the first exceeds 0.04 only at ranges below 30 fine
 units. Apart from the sine and cosine error and the mean of -0.002 fine unit
 of F, every term has a mean of zero, so the delay carries no bias that is
 common to the channels of a beam. The element fractions resolve the programmed
 position to 1/64 fine unit, which you should round the true element positions
-to. The phase is formed from tau256, so it carries the last four terms with
-0.021 for the second.
+to. The phase is formed from tau256, so it carries the same terms with 0.021
+for the first.
 
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry, with the elements at their exact positions before
