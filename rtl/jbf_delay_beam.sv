@@ -108,7 +108,6 @@ module jbf_delay_beam
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned SampleTimeShift = FineFracW + 2 + PairFracW;
-  localparam int unsigned HalfTime = 1 << (TimeFracW - 1);
 
   // Per-beam state
   logic signed [FixIntW-1:0] state_point_int_x_q[NumBeams];
@@ -266,9 +265,9 @@ module jbf_delay_beam
   logic [BeamW-1:0] slot_beam_q;
 
 
-  // Window offset per residue in 1/32 unit, 32 DemodDelayFine + 16 - 4096 (c mod 4)
+  // Window offset per residue in 1/32 unit, 32 DemodDelayFine - 4096 (c mod 4)
   function automatic logic signed [TimeW-1:0] residue_offset(input logic [1:0] residue);
-    residue_offset = TimeW'((DemodDelayFine << TimeFracW) + HalfTime)
+    residue_offset = TimeW'(DemodDelayFine << TimeFracW)
         - (TimeW'(residue) << (FineFracW + TimeFracW));
   endfunction
 

@@ -447,7 +447,7 @@ module jbf_delay_lane
   always_ff @(posedge clk) begin
     if (valid_q[LoopStages+2]) begin
       window_q   <= window_base + RingIndexW'(sample_floor);
-      fraction_q <= window_round_q[SampleShift-1:TimeFracW];
+      fraction_q <= window_round_q[SampleShift-1:0];
       for (int t = 0; t < TapCount; t++) begin
         before_q[t] <= sample_floor < FloorW'(1 - t);
       end

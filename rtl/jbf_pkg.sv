@@ -37,7 +37,7 @@ package jbf_pkg;
   localparam int unsigned RangeW = 21;
   localparam int unsigned DelayW = 24;
   localparam int unsigned CurveW = 24;
-  localparam int unsigned FracW = 9;
+  localparam int unsigned FracW = 14;
   localparam int unsigned PhaseW = 16;
   localparam int unsigned WeightW = 16;
   localparam int unsigned GainW = 12;

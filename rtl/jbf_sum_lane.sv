@@ -35,11 +35,20 @@ module jbf_sum_lane
   localparam int unsigned RotateShift = SinCosW - 1;
   localparam int RotateHalf = 1 << (RotateShift - 1);
 
-  // Full-width interpolated sample, split into high and low parts
-  localparam int unsigned ValueLowW = InterpCoefFracW;
+  // Coefficient interpolation between table points
+  localparam int unsigned InterpLowW = InterpFractionW - InterpPointW;
+  localparam int unsigned InterpSlopeW = InterpStepW + InterpLowW + 1;
+  localparam int InterpLowHalf = 1 << (InterpLowW - 1);
+  localparam int unsigned InterpProductW = IqW + InterpCoefW;
+  localparam int unsigned InterpSumW = InterpProductW + 2;
+
+  // Interpolated sample with 14 fraction bits, split into high and low parts
+  localparam int unsigned ValueLowW = 14;
   localparam int unsigned ValueHighW = IqW;
   localparam int unsigned ValueW = ValueHighW + ValueLowW;
   localparam int ValueMax = (1 << (ValueW - 1)) - 1;
+  localparam int unsigned ValueShift = InterpCoefFracW - ValueLowW;
+  localparam int ValueHalf = 1 << (ValueShift - 1);
 
   // Pair term with 8 fraction bits
   localparam int unsigned TermFracW = 8;
@@ -120,8 +129,11 @@ module jbf_sum_lane
   logic [2:0] octant_1;
   logic [SinCosIndexW-1:0] sincos_index_1;
   logic [SinCosResidualW:0] step_index_1;
+  logic [InterpPointW-1:0] point_1;
   iq_t [TapCount-1:0] taps_2_q;
-  logic [TapCount-1:0][InterpCoefW-1:0] coef_2_q;
+  logic [TapCount-1:0][InterpCoefW-1:0] point_coef_2_q;
+  logic [TapCount-1:0][InterpStepW-1:0] point_step_2_q;
+  logic [InterpLowW-1:0] point_low_2_q;
   logic [2*SinCosW-1:0] sincos_2_q;
   logic signed [SinCosW-1:0] step_2_q;
   logic [2:0] octant_2_q;
@@ -129,16 +141,18 @@ module jbf_sum_lane
   assign octant_1 = phase_1_q[PhaseW-1-:3];
   assign sincos_index_1 = phase_1_q[SinCosResidualW+:SinCosIndexW] ^ {SinCosIndexW{octant_1[0]}};
   assign step_index_1 = {octant_1[1], phase_1_q[SinCosResidualW-1:0]};
+  assign point_1 = fraction_1_q[InterpLowW+:InterpPointW];
 
   always_ff @(posedge clk) begin
     if (token_q[1]) begin
       taps_2_q <= taps_1_q;
-      coef_2_q <= {
-        InterpTap3[fraction_1_q],
-        InterpTap2[fraction_1_q],
-        InterpTap1[fraction_1_q],
-        InterpTap0[fraction_1_q]
+      point_coef_2_q <= {
+        InterpTap3[point_1], InterpTap2[point_1], InterpTap1[point_1], InterpTap0[point_1]
       };
+      point_step_2_q <= {
+        InterpStep3[point_1], InterpStep2[point_1], InterpStep1[point_1], InterpStep0[point_1]
+      };
+      point_low_2_q <= fraction_1_q[InterpLowW-1:0];
       sincos_2_q <= sincos_index_1[SinCosIndexW-1] ?
           {CosTable1[sincos_index_1[SinCosIndexW-2:0]], SinTable1[sincos_index_1[SinCosIndexW-2:0]]} :
           {CosTable0[sincos_index_1[SinCosIndexW-2:0]], SinTable0[sincos_index_1[SinCosIndexW-2:0]]};
@@ -147,13 +161,14 @@ module jbf_sum_lane
     end
   end
 
-  // Multiply taps by coefficients, and the folded table by the residual step
+  // Interpolate the coefficients, multiply the folded table by the residual step
   logic signed [SinCosW-1:0] table_cos_2;
   logic signed [SinCosW-1:0] table_sin_2;
   logic signed [SinCosW-1:0] near_2;
   logic signed [SinCosW-1:0] far_2;
-  logic signed [TapCount-1:0][ProductW-1:0] interp_i_3_q;
-  logic signed [TapCount-1:0][ProductW-1:0] interp_q_3_q;
+  logic signed [TapCount-1:0][InterpSlopeW-1:0] slope_2;
+  iq_t [TapCount-1:0] taps_3_q;
+  logic signed [TapCount-1:0][InterpCoefW-1:0] coef_3_q;
   logic signed [SinCosW-1:0] near_3_q;
   logic signed [SinCosW-1:0] far_3_q;
   logic signed [ProductW-1:0] near_step_3_q;
@@ -165,11 +180,16 @@ module jbf_sum_lane
   assign near_2 = (octant_2_q[0] ^ octant_2_q[1]) ? table_sin_2 : table_cos_2;
   assign far_2 = (octant_2_q[0] ^ octant_2_q[1]) ? table_cos_2 : table_sin_2;
 
+  for (genvar tap = 0; tap < TapCount; tap++) begin : gen_slope
+    assign slope_2[tap] = signed'(point_step_2_q[tap]) * signed'({1'b0, point_low_2_q})
+        + InterpSlopeW'(InterpLowHalf);
+  end
+
   always_ff @(posedge clk) begin
     if (token_q[2]) begin
+      taps_3_q <= taps_2_q;
       for (int tap = 0; tap < TapCount; tap++) begin
-        interp_i_3_q[tap] <= taps_2_q[tap].i * signed'(coef_2_q[tap]);
-        interp_q_3_q[tap] <= taps_2_q[tap].q * signed'(coef_2_q[tap]);
+        coef_3_q[tap] <= signed'(point_coef_2_q[tap]) + InterpCoefW'(signed'(slope_2[tap]) >>> InterpLowW);
       end
       near_3_q       <= near_2;
       far_3_q        <= far_2;
@@ -180,11 +200,9 @@ module jbf_sum_lane
     end
   end
 
-  // Add tap pairs, correct the table by the residual angle
-  logic signed [ProductW-1:0] interp_i_low_4_q;
-  logic signed [ProductW-1:0] interp_i_high_4_q;
-  logic signed [ProductW-1:0] interp_q_low_4_q;
-  logic signed [ProductW-1:0] interp_q_high_4_q;
+  // Multiply taps by coefficients, correct the table by the residual angle
+  logic signed [TapCount-1:0][InterpProductW-1:0] interp_i_4_q;
+  logic signed [TapCount-1:0][InterpProductW-1:0] interp_q_4_q;
   logic signed [SinCosW-1:0] near_4_q;
   logic signed [SinCosW-1:0] far_4_q;
   logic cos_negate_4_q;
@@ -202,20 +220,20 @@ module jbf_sum_lane
 
   always_ff @(posedge clk) begin
     if (token_q[3]) begin
-      interp_i_low_4_q  <= interp_i_3_q[0] + interp_i_3_q[1];
-      interp_i_high_4_q <= interp_i_3_q[2] + interp_i_3_q[3];
-      interp_q_low_4_q  <= interp_q_3_q[0] + interp_q_3_q[1];
-      interp_q_high_4_q <= interp_q_3_q[2] + interp_q_3_q[3];
-      near_4_q          <= correct(near_3_q, far_step_3_q, 1'b1);
-      far_4_q           <= correct(far_3_q, near_step_3_q, 1'b0);
-      cos_negate_4_q    <= cos_negate_3_q;
-      sin_negate_4_q    <= sin_negate_3_q;
+      for (int tap = 0; tap < TapCount; tap++) begin
+        interp_i_4_q[tap] <= taps_3_q[tap].i * signed'(coef_3_q[tap]);
+        interp_q_4_q[tap] <= taps_3_q[tap].q * signed'(coef_3_q[tap]);
+      end
+      near_4_q       <= correct(near_3_q, far_step_3_q, 1'b1);
+      far_4_q        <= correct(far_3_q, near_step_3_q, 1'b0);
+      cos_negate_4_q <= cos_negate_3_q;
+      sin_negate_4_q <= sin_negate_3_q;
     end
   end
 
-  // Add the tap sums, multiply the weight
-  logic signed [ProductW-1:0] interp_i_5_q;
-  logic signed [ProductW-1:0] interp_q_5_q;
+  // Add the taps with the rounding bias, multiply the weight
+  logic signed [InterpSumW-1:0] interp_i_5_q;
+  logic signed [InterpSumW-1:0] interp_q_5_q;
   logic signed [ProductW-1:0] weight_cos_5_q;
   logic signed [ProductW-1:0] weight_sin_5_q;
   logic cos_negate_5_q;
@@ -224,10 +242,20 @@ module jbf_sum_lane
 
   assign live_weight_4 = signed'({1'b0, live_weight_q[4]});
 
+  function automatic logic signed [InterpSumW-1:0] sum_taps(
+      input logic signed [TapCount-1:0][InterpProductW-1:0] product);
+    logic signed [InterpSumW-1:0] sum;
+    sum = InterpSumW'(ValueHalf);
+    for (int tap = 0; tap < TapCount; tap++) begin
+      sum = sum + InterpSumW'(signed'(product[tap]));
+    end
+    return sum;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (token_q[4]) begin
-      interp_i_5_q   <= interp_i_low_4_q + interp_i_high_4_q;
-      interp_q_5_q   <= interp_q_low_4_q + interp_q_high_4_q;
+      interp_i_5_q   <= sum_taps(interp_i_4_q);
+      interp_q_5_q   <= sum_taps(interp_q_4_q);
       weight_cos_5_q <= ProductW'(live_weight_4 * near_4_q);
       weight_sin_5_q <= ProductW'(live_weight_4 * far_4_q);
       cos_negate_5_q <= cos_negate_4_q;
@@ -235,19 +263,22 @@ module jbf_sum_lane
     end
   end
 
-  // Clamp the sample, sign and round the rotation
+  // Round and clamp the sample, sign and round the rotation
   logic signed [ ValueW-1:0] value_i_6_q;
   logic signed [ ValueW-1:0] value_q_6_q;
   logic signed [SinCosW-1:0] rotate_cos_6_q;
   logic signed [SinCosW-1:0] rotate_sin_6_q;
 
-  function automatic logic signed [ValueW-1:0] clamp_sample(input logic signed [ProductW-1:0] sum);
-    if (sum > ProductW'(ValueMax)) begin
+  function automatic logic signed [ValueW-1:0] clamp_sample(
+      input logic signed [InterpSumW-1:0] sum);
+    logic signed [InterpSumW-1:0] value;
+    value = sum >>> ValueShift;
+    if (value > InterpSumW'(ValueMax)) begin
       return ValueW'(ValueMax);
-    end else if (sum < -ProductW'(ValueMax) - ProductW'(1)) begin
+    end else if (value < -InterpSumW'(ValueMax) - InterpSumW'(1)) begin
       return ValueW'(-ValueMax - 1);
     end
-    return ValueW'(sum);
+    return ValueW'(value);
   endfunction
 
   // A negated product takes its two's complement inside the rounding adder, so that the sign

@@ -17,9 +17,11 @@ WINDOW_SLOPE_W = 10
 
 # Interpolation kernel
 INTERP_BAND = 0.35
-INTERP_FRACTION_W = 9
-INTERP_COEF_W = 16
-INTERP_COEF_FRAC_W = 14
+INTERP_POINT_W = 9
+INTERP_FRACTION_W = 14
+INTERP_COEF_W = 18
+INTERP_COEF_FRAC_W = 16
+INTERP_STEP_W = 9
 
 # Rotation table and its first-order correction
 PHASE_W = 16
@@ -71,34 +73,66 @@ def interp_kernel(mu):
 
 
 def interp_table():
-    steps = 1 << INTERP_FRACTION_W
-    table = np.zeros((steps, 4), dtype=int)
-    for fraction in range(steps):
-        kernel = interp_kernel(fraction / steps)
-        table[fraction] = np.round(kernel * (1 << INTERP_COEF_FRAC_W))
-    return table
+    points = 1 << INTERP_POINT_W
+    table = np.zeros((points + 1, 4), dtype=np.int64)
+    for point in range(points + 1):
+        kernel = interp_kernel(point / points)
+        table[point] = np.round(kernel * (1 << INTERP_COEF_FRAC_W))
+    step = table[1:] - table[:-1]
+    return table[:-1], step
 
 
-def check_interp(table):
+def interp_eval(table, step, fraction):
+    low_w = INTERP_FRACTION_W - INTERP_POINT_W
+    point = fraction >> low_w
+    low = (fraction & ((1 << low_w) - 1))[:, None]
+    return table[point] + ((step[point] * low + (1 << (low_w - 1))) >> low_w)
+
+
+def check_interp(table, step):
+    # The last step must end on the kernel at mu = 1, which is tap 2 alone
+    if list(table[-1] + step[-1]) != [0, 0, 1 << INTERP_COEF_FRAC_W, 0]:
+        sys.exit("last interpolation step does not end on mu = 1")
+    if list(table[0]) != [0, 1 << INTERP_COEF_FRAC_W, 0, 0]:
+        sys.exit("interpolation kernel does not pass tap 1 at mu = 0")
+
+    # Sweep every fraction against the kernel, in value and over the band
     steps = 1 << INTERP_FRACTION_W
+    fraction = np.arange(steps)
+    coef = interp_eval(table, step, fraction)
+    scale = float(1 << INTERP_COEF_FRAC_W)
     freq = np.linspace(-INTERP_BAND, INTERP_BAND, 141)
+    phasor = np.exp(2j * np.pi * np.outer(freq, np.arange(4) - 1))
     worst_design = 0.0
     worst_quant = 0.0
-    for fraction in range(steps):
-        mu = fraction / steps
+    worst_coef = 0.0
+    square_sum = 0.0
+    for index in fraction:
+        mu = index / steps
         exact = np.exp(2j * np.pi * freq * mu)
         design = interp_kernel(mu)
-        quant = table[fraction] / float(1 << INTERP_COEF_FRAC_W)
-        phasor = np.exp(2j * np.pi * np.outer(freq, np.arange(4) - 1))
+        error = coef[index] / scale - design
         worst_design = max(worst_design, np.max(np.abs(phasor @ design - exact)))
-        worst_quant = max(worst_quant, np.max(np.abs(phasor @ (quant - design))))
+        worst_quant = max(worst_quant, np.max(np.abs(phasor @ error)))
+        worst_coef = max(worst_coef, np.max(np.abs(error)))
+        square_sum += float(np.sum(error**2))
+    rms = math.sqrt(square_sum / (4 * steps))
+    tap_power = 10 * math.log10(square_sum / steps)
     print(f"interp: band +-{INTERP_BAND}, kernel error {worst_design:.3e}, "
-          f"coefficient rounding {worst_quant:.3e}")
+          f"coefficient error worst {worst_coef:.2e} rms {rms:.2e}, "
+          f"summed over taps {tap_power:.1f} dB, in band {worst_quant:.3e}")
+    print(f"interp: coefficients {coef.min()} to {coef.max()}, "
+          f"largest sum of magnitudes {np.max(np.sum(np.abs(coef), axis=1))}")
+
     limit = 1 << (INTERP_COEF_W - 1)
-    if np.max(np.abs(table)) >= limit:
+    if max(np.max(np.abs(table)), np.max(np.abs(coef))) >= limit:
         sys.exit("interpolation coefficient does not fit")
-    if worst_quant > 2e-4:
-        sys.exit("coefficient rounding error above 2e-4")
+    if np.max(step) >= 1 << (INTERP_STEP_W - 1) or np.min(step) < -(1 << (INTERP_STEP_W - 1)):
+        sys.exit("interpolation step does not fit")
+    if worst_coef > 2e-5:
+        sys.exit("interpolated coefficient error above 2e-5")
+    if worst_quant > 5e-5:
+        sys.exit("coefficient error in band above 5e-5")
 
 
 def sincos_table():
@@ -226,7 +260,7 @@ def write_window_pkg(value, slope):
     (ROOT / "rtl" / "jbf_window_pkg.sv").write_text("\n".join(lines))
 
 
-def write_interp_pkg(table, cosine, sine, step):
+def write_interp_pkg(table, interp_step, cosine, sine, step):
     half = len(cosine) // 2
     lines = [
         "// Juterbog-BF interpolation and rotation tables",
@@ -234,9 +268,11 @@ def write_interp_pkg(table, cosine, sine, step):
         "",
         "package jbf_interp_pkg;",
         "",
+        f"  localparam int unsigned InterpPointW = {INTERP_POINT_W};",
         f"  localparam int unsigned InterpFractionW = {INTERP_FRACTION_W};",
         f"  localparam int unsigned InterpCoefW = {INTERP_COEF_W};",
         f"  localparam int unsigned InterpCoefFracW = {INTERP_COEF_FRAC_W};",
+        f"  localparam int unsigned InterpStepW = {INTERP_STEP_W};",
         f"  localparam int unsigned SinCosPhaseW = {SINCOS_PHASE_W};",
         "  localparam int unsigned SinCosIndexW = SinCosPhaseW - 3;",
         f"  localparam int unsigned SinCosW = {SINCOS_W};",
@@ -249,6 +285,9 @@ def write_interp_pkg(table, cosine, sine, step):
     for tap in range(4):
         lines.append(f"  // Least-squares kernel for +-{INTERP_BAND} of the sample rate, tap {tap}")
         emit_array(lines, f"InterpTap{tap}", "InterpCoefW", table[:, tap], INTERP_COEF_W)
+        lines.append("")
+        lines.append(f"  // Step to the next point of tap {tap}, the last one ending at mu = 1")
+        emit_array(lines, f"InterpStep{tap}", "InterpStepW", interp_step[:, tap], INTERP_STEP_W)
         lines.append("")
     for name, values in (("Cos", cosine), ("Sin", sine)):
         for part, label in ((0, "lower"), (1, "upper")):
@@ -289,14 +328,14 @@ def main():
     write_window_pkg(value, slope)
 
     print("gen_tables: interpolation kernel")
-    table = interp_table()
-    check_interp(table)
+    table, interp_step = interp_table()
+    check_interp(table, interp_step)
 
     print("gen_tables: rotation")
     cosine, sine = sincos_table()
     step = sincos_step_table()
     check_sincos(cosine, sine, step)
-    write_interp_pkg(table, cosine, sine, step)
+    write_interp_pkg(table, interp_step, cosine, sine, step)
 
     print("gen_tables: nudge normalization")
     gain = nudge_table()
