@@ -287,14 +287,13 @@ output range.
 Accuracy
 ~~~~~~~~
 
-The unit test measures
-the beamformed IQ against a double-precision model of the same algorithm,
-which uses the unquantized delay, phase, weight, kernel and ``all / live``.
-The echoes come from a 128-element linear array of 0.3 mm pitch at 5 MHz,
-with a Gaussian pulse and four beams 1,000 fine units apart. The delay and
-phase of the pairs are rounded to nearest. Each scene runs with three dead
-elements in the aperture, so that every sample is renormalized, and with
-every element live.
+The unit test measures the beamformed IQ against a double-precision model of
+the same algorithm, which uses the unquantized delay, phase, weight, kernel
+and ``all / live``. The echoes come from a 128-element linear array of 0.3 mm
+pitch at 5 MHz, with a Gaussian pulse and four beams 1,000 fine units apart.
+The delay and phase of the pairs are rounded to nearest. Each scene runs with
+three dead elements in the aperture, so that every sample is renormalized, and
+with every element live.
 
 .. list-table::
    :header-rows: 1
