@@ -9,13 +9,17 @@ namespace jbf_checker {
 
 namespace {
 
-constexpr int kFractionSteps = 512;
+constexpr int kFractionBits = 14;
+constexpr int kFractionSteps = 1 << kFractionBits;
+constexpr int kPoints = 512;
+constexpr int kPointShift = 5;  // fraction bits between table points
 
 struct Tables {
-  int interp[kFractionSteps][4];
+  int entry[kPoints + 1][4];
+  int step[kPoints][4];
   int cosine[512];
   int sine[512];
-  int64_t step[16];
+  int64_t residual[16];
   Tables();
 };
 
@@ -47,9 +51,9 @@ void solve4(double matrix[4][4], double rhs[4], double out[4]) {
 }
 
 Tables::Tables() {
-  // Build the least-squares kernel from its definition
-  for (int f = 0; f < kFractionSteps; f++) {
-    double mu = f / double(kFractionSteps);
+  // Build the least-squares kernel at the table points from its definition, in 16 fraction bits
+  for (int f = 0; f < kPoints; f++) {
+    double mu = f / double(kPoints);
     double gram[4][4];
     double target[4];
     double taps[4];
@@ -58,8 +62,13 @@ Tables::Tables() {
       target[t] = 0.7 * sinc(0.7 * (t - 1 - mu));
     }
     solve4(gram, target, taps);
-    for (int t = 0; t < 4; t++) interp[f][t] = static_cast<int>(std::lround(16384.0 * taps[t]));
+    for (int t = 0; t < 4; t++) entry[f][t] = static_cast<int>(std::lround(65536.0 * taps[t]));
   }
+
+  // End on the kernel at mu = 1, then take the steps between points
+  for (int t = 0; t < 4; t++) entry[kPoints][t] = t == 2 ? 65536 : 0;
+  for (int f = 0; f < kPoints; f++)
+    for (int t = 0; t < 4; t++) step[f][t] = entry[f + 1][t] - entry[f][t];
 
   // Build the first octant of the rotation table
   for (int j = 0; j < 512; j++) {
@@ -69,7 +78,7 @@ Tables::Tables() {
   }
 
   // Build the residual steps of the low phase bits
-  for (int e = 0; e < 16; e++) step[e] = std::llround(33554432.0 * 2.0 * M_PI * (e - 8) / 65536.0);
+  for (int e = 0; e < 16; e++) residual[e] = std::llround(33554432.0 * 2.0 * M_PI * (e - 8) / 65536.0);
 }
 
 const Tables& tables() {
@@ -92,7 +101,13 @@ int bit_length(uint64_t value) {
 
 }  // namespace
 
-int interp_coef(int fraction, int tap) { return tables().interp[fraction & (kFractionSteps - 1)][tap & 3]; }
+int interp_coef(int fraction, int tap) {
+  const Tables& table = tables();
+  int f = (fraction & (kFractionSteps - 1)) >> kPointShift;
+  int64_t low = fraction & ((1 << kPointShift) - 1);
+  int64_t step = table.step[f][tap & 3];
+  return static_cast<int>(table.entry[f][tap & 3] + floor_shift(step * low + 16, kPointShift));
+}
 
 void rotation(int phase, int* cosine, int* sine) {
   const Tables& table = tables();
@@ -109,7 +124,7 @@ void rotation(int phase, int* cosine, int* sine) {
   static const int kStepSign[8] = {1, 1, -1, -1, 1, 1, -1, -1};
   int64_t a = kSwap[octant] ? s : k;
   int64_t b = kSwap[octant] ? k : s;
-  int64_t e = kStepSign[octant] * table.step[residual_index];
+  int64_t e = kStepSign[octant] * table.residual[residual_index];
 
   // Correct the table angle by the residual, to first order
   int64_t a_corrected = floor_shift(256 * a - floor_shift(b * e, 17) + 128, 8);
@@ -142,8 +157,8 @@ void pair_term(int fraction, int phase, int weight, const int tap_i[4], const in
     acc_i += int64_t{interp_coef(fraction, t)} * tap_i[t];
     acc_q += int64_t{interp_coef(fraction, t)} * tap_q[t];
   }
-  int64_t v_i = clamp(acc_i, -(int64_t{1} << 29), (int64_t{1} << 29) - 1);
-  int64_t v_q = clamp(acc_q, -(int64_t{1} << 29), (int64_t{1} << 29) - 1);
+  int64_t v_i = clamp(floor_shift(acc_i + 2, 2), -(int64_t{1} << 29), (int64_t{1} << 29) - 1);
+  int64_t v_q = clamp(floor_shift(acc_q + 2, 2), -(int64_t{1} << 29), (int64_t{1} << 29) - 1);
 
   // Fold the weight into the rotation
   int cosine = 0;

@@ -477,12 +477,11 @@ void LineGeometry::step(unsigned n) {
       int64_t tau256 = wrap_signed(cp + 256 * range + correction.fraction + kappa, 31);
       int64_t tau_window = cb + 32 * range + ((correction.fraction + kappa + 4) >> 3);
 
-      int64_t z = wrap32(tau_window + 32 * kDemodDelayFine + 16 - 4096 * (c % 4));
-      int64_t k = z >> 5;
-      int64_t kf = z >> 14;
+      int64_t z = wrap32(tau_window + 32 * kDemodDelayFine - 4096 * (c % 4));
+      int64_t kf = z >> kFractionBits;
       PairGeometry& pair = pairs_[b][slot];
       pair.window_index = fire_round_ + kf - 1;
-      pair.fraction = unsigned(k & (kFractionSteps - 1));
+      pair.fraction = unsigned(z & (kFractionSteps - 1));
       pair.tap_before_start = 0;
       for (int t = 0; t < 4; t++)
         if (kf - 1 + t < 0) pair.tap_before_start |= 1u << t;
@@ -500,7 +499,7 @@ void LineGeometry::step(unsigned n) {
       pair.ideal_position = double(fire_round_) + position;
       pair.ideal_phase = double(st.nco_phase) / 65536.0 +
                          double(config.nco_step) * (tau - 512.0 * n) / 128.0 / 65536.0;
-      pair.reference_position = double(fire_round_) + double(z - 16) / 16384.0;
+      pair.reference_position = double(fire_round_) + double(z) / double(kFractionSteps);
       pair.reference_phase =
           double(st.nco_phase) / 65536.0 + double(config.nco_step) * double(residual) / 32768.0 / 65536.0;
     }

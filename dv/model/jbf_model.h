@@ -26,10 +26,10 @@ enum Stage : unsigned {
   kStageRingRound = 1u << 1,    // rounding and clamp of the ring sample
   kStageGeometry = 1u << 2,     // integer geometry of delay and phase, unquantized
   kStageFraction = 1u << 3,     // delay fraction and 16-bit phase
-  kStageKernel = 1u << 4,       // Q14 interpolation coefficients
+  kStageKernel = 1u << 4,       // interpolation coefficients from the table and its steps
   kStageRotation = 1u << 5,     // 12-bit angle and sine table
   kStageWeight = 1u << 6,       // weights and the reciprocal of the renormalization
-  kStageSampleRound = 1u << 7,  // interpolated sample rounded before the rotation
+  kStageSampleRound = 1u << 7,  // interpolated sample rounded to 14 fraction bits and clamped
   kStageAccumulate = 1u << 8,   // weighted rotation, pair term and renormalization rounding
   kStagePost = 1u << 9,         // post filter rounding
   kStageOutput = 1u << 10,      // output gain rounding and clamp

@@ -68,6 +68,13 @@ const std::array<double, 4>& kernel_at_fraction(unsigned fraction) {
   return cache[fraction];
 }
 
+// Interpolated coefficients of the Beamforming section at a quantized fraction
+std::array<double, 4> coefficients_at_fraction(unsigned fraction) {
+  const std::array<int, 4>& c = interp_coefficients()[fraction];
+  const double one = double(1 << kKernelFractionBits);
+  return {c[0] / one, c[1] / one, c[2] / one, c[3] / one};
+}
+
 // Ring sample of one tap in the arithmetic a budget mask selects
 std::complex<double> tap_value(unsigned mask, const Demodulator::Sample& sample) {
   std::complex<double> value = (mask & kStageDemod) ? sample.unrounded : sample.ideal;
@@ -84,17 +91,22 @@ std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slo
   const double turn = double(1 << kPhaseBits);
   int64_t base;
   double phase;
+  double mu = 0.0;
+  int grid = -1;  // the fraction when the position lies on the fraction grid
   std::array<double, 4> h;
   if ((mask & kStageGeometry) && (mask & kStageFraction)) {
     base = pair.window_index + 1;
     phase = double(pair.phase);
-    h = kernel_at_fraction(pair.fraction);
+    grid = int(pair.fraction);
   } else if (mask & (kStagePosition | kStagePhase)) {
     double position = (mask & kStagePosition) ? double(pair.window_index + 1) + pair.fraction / steps : pair.ideal_position;
     double cycles = (mask & kStagePhase) ? double(pair.phase) / turn : pair.ideal_phase;
     base = int64_t(std::floor(position));
     phase = (cycles - std::floor(cycles)) * turn;
-    h = (mask & kStagePosition) ? kernel_at_fraction(pair.fraction) : interp_kernel_fast(position - double(base));
+    if (mask & kStagePosition)
+      grid = int(pair.fraction);
+    else
+      mu = position - double(base);
   } else {
     double position = (mask & kStageGeometry) ? pair.reference_position : pair.ideal_position;
     double cycles = (mask & kStageGeometry) ? pair.reference_phase : pair.ideal_phase;
@@ -104,11 +116,23 @@ std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slo
     }
     base = int64_t(std::floor(position));
     phase = (cycles - std::floor(cycles)) * turn;
-    double mu = position - double(base);
-    h = (mask & kStageFraction) ? kernel_at_fraction(unsigned(std::lround(mu * steps))) : interp_kernel_fast(mu);
+    mu = position - double(base);
+    if (mask & kStageFraction) grid = int(std::lround(mu * steps));
   }
-  if (mask & kStageKernel)
-    for (double& coefficient : h) coefficient = double(std::lround(16384.0 * coefficient)) / 16384.0;
+  if (grid >= 0) {
+    h = (mask & kStageKernel) ? coefficients_at_fraction(unsigned(grid)) : kernel_at_fraction(unsigned(grid));
+  } else {
+    h = interp_kernel_fast(mu);
+
+    // Add the coefficient error of the nearest fraction, so that the position itself stays exact. Past the last
+    // fraction the nearest point is fraction 0 of the next sample, whose coefficients are exact.
+    long nearest = std::lround(mu * steps);
+    if ((mask & kStageKernel) && nearest < kFractionSteps) {
+      std::array<double, 4> specified = coefficients_at_fraction(unsigned(nearest));
+      const std::array<double, 4>& exact = kernel_at_fraction(unsigned(nearest));
+      for (int t = 0; t < 4; t++) h[t] += specified[t] - exact[t];
+    }
+  }
 
   // Interpolate
   std::complex<double> v = 0.0;
@@ -119,8 +143,10 @@ std::complex<double> mixed_term(unsigned mask, const Demodulator& demod, int slo
     if (sample) v += h[t] * tap_value(mask, *sample);
   }
   if (mask & kStageSampleRound) {
-    auto clamp30 = [](double x) { return std::clamp(x, -32768.0, 32768.0 - 1.0 / 16384.0); };
-    v = {clamp30(v.real()), clamp30(v.imag())};
+    auto round30 = [](double x) {
+      return std::clamp(std::floor(x * 16384.0 + 0.5) / 16384.0, -32768.0, 32768.0 - 1.0 / 16384.0);
+    };
+    v = {round30(v.real()), round30(v.imag())};
   }
 
   // Rotate and weight

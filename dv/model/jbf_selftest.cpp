@@ -51,13 +51,56 @@ void check_reciprocal() {
 
 void check_kernel() {
   const auto& table = interp_table();
-  expect(table[0][0] == 0 && table[0][1] == 16384 && table[0][2] == 0 && table[0][3] == 0,
+  const int one = 1 << kKernelFractionBits;
+  expect(table[0][0] == 0 && table[0][1] == one && table[0][2] == 0 && table[0][3] == 0,
          "kernel passes tap 1 at mu 0", table[0][1]);
   int asymmetry = 0;
-  for (int f = 1; f < kFractionSteps; f++)
+  for (int f = 1; f < kKernelPoints; f++)
     for (int t = 0; t < 4; t++)
-      asymmetry = std::max(asymmetry, std::abs(table[f][t] - table[kFractionSteps - f][3 - t]));
+      asymmetry = std::max(asymmetry, std::abs(table[f][t] - table[kKernelPoints - f][3 - t]));
   expect(asymmetry <= 1, "kernel symmetry h_t(mu) = h_3-t(1-mu), LSB", asymmetry);
+
+  // Entries and steps within their stated widths
+  int widest_entry = 0;
+  int widest_step = 0;
+  for (int f = 0; f <= kKernelPoints; f++)
+    for (int t = 0; t < 4; t++) {
+      widest_entry = std::max(widest_entry, std::abs(table[f][t]));
+      if (f < kKernelPoints) widest_step = std::max(widest_step, std::abs(table[f + 1][t] - table[f][t]));
+    }
+  bool steps_fit = true;
+  for (int f = 0; f < kKernelPoints; f++)
+    for (int t = 0; t < 4; t++) {
+      int step = table[f + 1][t] - table[f][t];
+      steps_fit = steps_fit && step >= -(1 << (kKernelStepBits - 1)) && step < (1 << (kKernelStepBits - 1));
+    }
+  expect(widest_entry < (1 << (kKernelEntryBits - 1)), "largest table entry within 18 bits", widest_entry);
+  expect(steps_fit, "largest table step within 9 bits", widest_step);
+
+  // Interpolated coefficients against the kernel at every fraction
+  const auto& coefficients = interp_coefficients();
+  double worst = 0.0;
+  double power = 0.0;
+  bool coefficients_fit = true;
+  for (int fraction = 0; fraction < kFractionSteps; fraction++) {
+    std::array<double, 4> h = interp_kernel(fraction / double(kFractionSteps));
+    for (int t = 0; t < 4; t++) {
+      double error = coefficients[fraction][t] / double(one) - h[t];
+      worst = std::max(worst, std::fabs(error));
+      power += error * error;
+      coefficients_fit = coefficients_fit && std::abs(coefficients[fraction][t]) < (1 << (kKernelEntryBits - 1));
+    }
+  }
+  double rms = std::sqrt(power / (4.0 * kFractionSteps));
+  expect(worst <= 1.6e-5, "worst coefficient error at any fraction (spec 1.6e-5)", worst);
+  expect(rms <= 5.7e-6 * 1.05, "rms coefficient error over every fraction (spec 5.7e-6)", rms);
+  expect(coefficients_fit, "every coefficient within 18 bits", coefficients_fit);
+  bool on_points = true;
+  for (int f = 0; f < kKernelPoints; f++)
+    for (int t = 0; t < 4; t++)
+      on_points = on_points && coefficients[f << (kFractionBits - kKernelPointBits)][t] == table[f][t];
+  expect(on_points, "coefficients equal the table at its points", on_points);
+
   double difference = 0.0;
   for (int k = 0; k <= 1000; k++) {
     std::array<double, 4> solved = interp_kernel(k / 1000.0);

@@ -14,9 +14,16 @@
 namespace jbf {
 
 // Widths of the delay fraction and of the pair phase
-constexpr int kFractionBits = 9;
+constexpr int kFractionBits = 14;
 constexpr int kFractionSteps = 1 << kFractionBits;
 constexpr int kPhaseBits = 16;
+
+// Interpolation kernel table: points, coefficient fraction bits, and the widths of entries and steps
+constexpr int kKernelPointBits = 9;
+constexpr int kKernelPoints = 1 << kKernelPointBits;
+constexpr int kKernelFractionBits = 16;
+constexpr int kKernelEntryBits = 18;
+constexpr int kKernelStepBits = 9;
 
 struct PostOutput {
   std::vector<int16_t> exact;
@@ -87,7 +94,10 @@ ApodResult apodize(const Config& config, const ApodTerms& terms, int element, un
 
 std::array<double, 4> interp_kernel(double mu);
 std::array<double, 4> interp_kernel_fast(double mu);
-const std::array<std::array<int, 4>, kFractionSteps>& interp_table();
+// Table entries H[f] for f = 0 to kKernelPoints, the last one the kernel at mu = 1
+const std::array<std::array<int, 4>, kKernelPoints + 1>& interp_table();
+// Coefficients c_t of every fraction, interpolated between the table entries
+const std::array<std::array<int, 4>, kFractionSteps>& interp_coefficients();
 void rotation(unsigned phase, int* cosine, int* sine);
 std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
                                 unsigned weight);

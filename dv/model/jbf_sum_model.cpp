@@ -81,16 +81,37 @@ std::array<double, 4> interp_kernel_fast(double mu) {
   return h;
 }
 
-const std::array<std::array<int, 4>, kFractionSteps>& interp_table() {
-  static std::array<std::array<int, 4>, kFractionSteps> table;
-  static bool ready = false;
-  if (!ready) {
-    for (int f = 0; f < kFractionSteps; f++) {
-      std::array<double, 4> h = interp_kernel(f / double(kFractionSteps));
-      for (int t = 0; t < 4; t++) table[f][t] = int(std::lround(16384.0 * h[t]));
+const std::array<std::array<int, 4>, kKernelPoints + 1>& interp_table() {
+  static const std::array<std::array<int, 4>, kKernelPoints + 1> table = [] {
+    std::array<std::array<int, 4>, kKernelPoints + 1> h{};
+    const double one = double(1 << kKernelFractionBits);
+    for (int f = 0; f < kKernelPoints; f++) {
+      std::array<double, 4> kernel = interp_kernel(f / double(kKernelPoints));
+      for (int t = 0; t < 4; t++) h[f][t] = int(std::lround(one * kernel[t]));
     }
-    ready = true;
-  }
+
+    // End the last step on the kernel at mu = 1, which is tap 2 alone
+    h[kKernelPoints] = {0, 0, 1 << kKernelFractionBits, 0};
+    return h;
+  }();
+  return table;
+}
+
+const std::array<std::array<int, 4>, kFractionSteps>& interp_coefficients() {
+  static const std::array<std::array<int, 4>, kFractionSteps> table = [] {
+    const auto& h = interp_table();
+    const int low_bits = kFractionBits - kKernelPointBits;
+    std::array<std::array<int, 4>, kFractionSteps> c{};
+    for (int fraction = 0; fraction < kFractionSteps; fraction++) {
+      int f = fraction >> low_bits;
+      int64_t l = fraction & ((1 << low_bits) - 1);
+      for (int t = 0; t < 4; t++) {
+        int64_t step = h[f + 1][t] - h[f][t];
+        c[fraction][t] = int(h[f][t] + floor_div(step * l + (1 << (low_bits - 1)), int64_t{1} << low_bits));
+      }
+    }
+    return c;
+  }();
   return table;
 }
 
@@ -132,17 +153,17 @@ void rotation(unsigned phase, int* cosine, int* sine) {
 
 std::complex<int64_t> pair_term(const std::array<std::complex<int>, 4>& taps, unsigned fraction, unsigned phase,
                                 unsigned weight) {
-  // Interpolate at full width
-  const std::array<int, 4>& h = interp_table()[fraction % kFractionSteps];
+  // Interpolate, then round half up to 14 fraction bits
+  const std::array<int, 4>& c_t = interp_coefficients()[fraction % kFractionSteps];
   int64_t sum_i = 0;
   int64_t sum_q = 0;
   for (int t = 0; t < 4; t++) {
-    sum_i += int64_t(h[t]) * taps[t].real();
-    sum_q += int64_t(h[t]) * taps[t].imag();
+    sum_i += int64_t(c_t[t]) * taps[t].real();
+    sum_q += int64_t(c_t[t]) * taps[t].imag();
   }
   const int64_t limit = int64_t{1} << 29;
-  int64_t v_i = std::clamp<int64_t>(sum_i, -limit, limit - 1);
-  int64_t v_q = std::clamp<int64_t>(sum_q, -limit, limit - 1);
+  int64_t v_i = std::clamp<int64_t>(floor_div(sum_i + 2, 4), -limit, limit - 1);
+  int64_t v_q = std::clamp<int64_t>(floor_div(sum_q + 2, 4), -limit, limit - 1);
 
   // Rotate with the weight folded in, then round to 8 fraction bits
   int cosine = 0;

@@ -39,8 +39,9 @@ constexpr int kLatency = 15;
 constexpr long kWatchdogCycles = 2000000;
 
 // Packed field layout
-constexpr int kPairW = 88;
-constexpr int kWeightedW = 106;
+constexpr int kFractionW = 14;
+constexpr int kPairW = 79 + kFractionW;
+constexpr int kWeightedW = kPairW + 18;
 constexpr int kCoordW = 21;
 
 enum PairKind { kPairIdle = 0, kPairData = 1, kPairAbort = 2 };
@@ -65,30 +66,30 @@ struct Pair {
 void pack_pair(uint32_t* words, int lsb, const Pair& pair) {
   put_bits(words, lsb + 0, 21, pair.range);
   put_bits(words, lsb + 21, 16, pair.phase);
-  put_bits(words, lsb + 37, 9, pair.fraction);
-  put_bits(words, lsb + 46, 4, pair.tap_before_start);
-  put_bits(words, lsb + 50, 16, pair.window_index);
-  put_bits(words, lsb + 66, 1, pair.last);
-  put_bits(words, lsb + 67, 1, pair.first);
-  put_bits(words, lsb + 68, 12, pair.sample);
-  put_bits(words, lsb + 80, 4, pair.channel);
-  put_bits(words, lsb + 84, 2, pair.beam);
-  put_bits(words, lsb + 86, 2, pair.kind);
+  put_bits(words, lsb + 37, kFractionW, pair.fraction);
+  put_bits(words, lsb + 37 + kFractionW, 4, pair.tap_before_start);
+  put_bits(words, lsb + 41 + kFractionW, 16, pair.window_index);
+  put_bits(words, lsb + 57 + kFractionW, 1, pair.last);
+  put_bits(words, lsb + 58 + kFractionW, 1, pair.first);
+  put_bits(words, lsb + 59 + kFractionW, 12, pair.sample);
+  put_bits(words, lsb + 71 + kFractionW, 4, pair.channel);
+  put_bits(words, lsb + 75 + kFractionW, 2, pair.beam);
+  put_bits(words, lsb + 77 + kFractionW, 2, pair.kind);
 }
 
 Pair unpack_pair(const uint32_t* words, int lsb) {
   Pair pair;
   pair.range = get_bits(words, lsb + 0, 21);
   pair.phase = get_bits(words, lsb + 21, 16);
-  pair.fraction = get_bits(words, lsb + 37, 9);
-  pair.tap_before_start = get_bits(words, lsb + 46, 4);
-  pair.window_index = get_bits(words, lsb + 50, 16);
-  pair.last = get_bits(words, lsb + 66, 1);
-  pair.first = get_bits(words, lsb + 67, 1);
-  pair.sample = get_bits(words, lsb + 68, 12);
-  pair.channel = get_bits(words, lsb + 80, 4);
-  pair.beam = get_bits(words, lsb + 84, 2);
-  pair.kind = get_bits(words, lsb + 86, 2);
+  pair.fraction = get_bits(words, lsb + 37, kFractionW);
+  pair.tap_before_start = get_bits(words, lsb + 37 + kFractionW, 4);
+  pair.window_index = get_bits(words, lsb + 41 + kFractionW, 16);
+  pair.last = get_bits(words, lsb + 57 + kFractionW, 1);
+  pair.first = get_bits(words, lsb + 58 + kFractionW, 1);
+  pair.sample = get_bits(words, lsb + 59 + kFractionW, 12);
+  pair.channel = get_bits(words, lsb + 71 + kFractionW, 4);
+  pair.beam = get_bits(words, lsb + 75 + kFractionW, 2);
+  pair.kind = get_bits(words, lsb + 77 + kFractionW, 2);
   return pair;
 }
 
@@ -523,7 +524,7 @@ class Harness {
               pair.last = round == rounds - 1;
               pair.window_index = any(rng_);
               pair.tap_before_start = any(rng_) & 15;
-              pair.fraction = any(rng_) & 511;
+              pair.fraction = any(rng_) & ((1 << kFractionW) - 1);
               pair.phase = any(rng_);
               int element = cfg.channel_map[lane * 16 + channel];
               double ddx = static_cast<double>(geom.point_x - cfg.element_x[element]);

@@ -84,10 +84,13 @@ void tb_geometry_encode(int handle, int lane, int channel, int beam, int sample,
                         int* phase, int* range) {
   const jbf_checker::Line* line = jbf_checker::line_get(handle);
   double delay = jbf_checker::exact_delay(*line, lane, channel, beam, sample);
-  int64_t position = static_cast<int64_t>(std::floor(delay + 4480.0 - 128.0 * (channel % 4) + 0.5));
-  int64_t whole = position >> 9;
+  int bits = line->fraction_bits;
+  double steps_per_fine = std::ldexp(1.0, bits - 9);
+  int64_t position =
+      static_cast<int64_t>(std::floor((delay + 4480.0 - 128.0 * (channel % 4)) * steps_per_fine + 0.5));
+  int64_t whole = position >> bits;
   *window_index = static_cast<int>((line->fire_round + whole - 1) & 0xFFFF);
-  *fraction = static_cast<int>(position & 511);
+  *fraction = static_cast<int>(position & ((int64_t{1} << bits) - 1));
   double turns = line->nco_phase + line->nco_step * (delay - 512.0 * sample) / 128.0;
   *phase = static_cast<int>(static_cast<int64_t>(std::floor(turns + 0.5)) & 0xFFFF);
   jbf_checker::Point point = line->point(beam, sample);

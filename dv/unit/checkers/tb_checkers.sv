@@ -16,6 +16,7 @@ module tb_checkers
 
   localparam int unsigned RoundLength = 4 * Channels;
   localparam int unsigned RetireSlots = 2000;
+  localparam int unsigned FractionPerFine = 2 ** (FracW - 9);
 
   string test_name;
   logic retire_test;
@@ -280,6 +281,11 @@ module tb_checkers
     input int nco_phase
   );
 
+  import "DPI-C" function void jbf_geometry_line_fraction(
+    input int handle,
+    input int fraction_bits
+  );
+
   import "DPI-C" function void tb_geometry_encode(
     input  int handle,
     input  int lane,
@@ -386,6 +392,7 @@ module tb_checkers
     end
     jbf_geometry_line_apod(geometry_handle, 'h18, test_name == "weight_tukey" ? 2 : 1, 'h80, 0);
     jbf_geometry_line_phase(geometry_handle, GeometryNcoStep, GeometryNcoPhase);
+    jbf_geometry_line_fraction(geometry_handle, int'(FracW));
   end
 
   // Fire one line and stream its pairs and beam geometry on the schedule
@@ -504,7 +511,8 @@ module tb_checkers
     checked_delay_pair = geometry_pair;
     if (delay_fault_now) begin
       case (test_name)
-        "geometry_delay": checked_delay_pair[0].fraction = geometry_pair[0].fraction + FracW'(10);
+        "geometry_delay":
+        checked_delay_pair[0].fraction = geometry_pair[0].fraction + FracW'(10 * FractionPerFine);
         "geometry_window":
         checked_delay_pair[0].window_index = geometry_pair[0].window_index + 1'b1;
         "geometry_phase": checked_delay_pair[0].phase = geometry_pair[0].phase + PhaseW'(3000);

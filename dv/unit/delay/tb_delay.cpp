@@ -20,6 +20,7 @@ namespace {
 constexpr int kLanes = 8;
 constexpr int kChannels = 16;
 constexpr int kElements = 128;
+constexpr int kFracW = 14;
 constexpr int kPairLatency = 21;
 constexpr int kGeomOffset = 38;
 constexpr int kTxSqrtLatency = 28;
@@ -383,11 +384,11 @@ class BitModel {
     int64_t tau = delay + 32 * range + FloorShift(fix.fraction + fix.kappa + 4, 3);
     int64_t phase_delay =
         Wrap(256 * (line_.t0 + array_.sys_offset) + Transmit256(n, b) + 256 * range + fix.fraction + fix.kappa, 31);
-    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
-    int64_t floor_k = FloorShift(window_sum, 14);
+    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine - 4096 * (channel % 4), 32);
+    int64_t floor_k = FloorShift(window_sum, kFracW);
     PairFields f{};
     f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
-    f.fraction = static_cast<int>((window_sum >> 5) & 0x1ff);
+    f.fraction = static_cast<int>(window_sum & ((1 << kFracW) - 1));
     f.before = 0;
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
@@ -1175,7 +1176,7 @@ class Bench {
       PairFields got{};
       got.window = static_cast<int>(GetBits(top_->pair_window, 16 * lane, 16));
       got.before = static_cast<int>(GetNarrow(top_->pair_before, lane, 4));
-      got.fraction = static_cast<int>(GetBits(top_->pair_fraction, 9 * lane, 9));
+      got.fraction = static_cast<int>(GetBits(top_->pair_fraction, kFracW * lane, kFracW));
       got.phase = static_cast<int>(GetBits(top_->pair_phase, 16 * lane, 16));
       got.range = static_cast<int>(GetBits(top_->pair_range, 21 * lane, 21));
       if (got.window != want.window || got.before != want.before ||
@@ -1234,7 +1235,7 @@ class Bench {
                       record.lag, n, b, lane, c, -late_slack);
         Fail(text);
       }
-      double k = floor_k + got.fraction / 512.0;
+      double k = floor_k + std::ldexp(got.fraction, -kFracW);
       double used = 512.0 * k + 128.0 * (c % 4) - g_demod_delay_fine;
       double first = 0;
       double second = 0;

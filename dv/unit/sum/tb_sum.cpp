@@ -38,10 +38,13 @@ constexpr int kElements = kLanes * kChannels;
 constexpr int kTreeLevels = kLanes > 4 ? 3 : kLanes > 2 ? 2 : kLanes > 1 ? 1 : 0;
 constexpr int kLatency = 26 + kTreeLevels;
 constexpr long kWatchdogCycles = 2000000;
-constexpr int kWindowPairW = 235;
 constexpr double kSnrTarget = 70.0;
-constexpr int kFractionW = 9;
+constexpr int kFractionW = 14;
 constexpr int kFractionSteps = 1 << kFractionW;
+constexpr int kWindowPairW = 226 + kFractionW;
+constexpr int kPairKindLsb = 147 + 77 + kFractionW;
+constexpr int kKernelPoints = 512;
+constexpr int kPointShift = kFractionW - 9;
 
 enum PairKind { kPairIdle = 0, kPairData = 1, kPairAbort = 2 };
 enum BeamKind { kBeamIdle = 0, kBeamData = 1, kBeamAbort = 2 };
@@ -87,14 +90,15 @@ void pack_window_pair(uint32_t* words, int lsb, const WindowPair& pair) {
   put_bits(words, base + 0, 21, 0);
   put_bits(words, base + 21, 16, pair.phase);
   put_bits(words, base + 37, kFractionW, pair.fraction);
-  put_bits(words, base + 46, 4, 0);
-  put_bits(words, base + 50, 16, 0);
-  put_bits(words, base + 66, 1, pair.last);
-  put_bits(words, base + 67, 1, pair.first);
-  put_bits(words, base + 68, 12, pair.sample);
-  put_bits(words, base + 80, 4, pair.channel);
-  put_bits(words, base + 84, 2, pair.beam);
-  put_bits(words, base + 86, 2, pair.kind);
+  int upper = base + 37 + kFractionW;
+  put_bits(words, upper + 0, 4, 0);
+  put_bits(words, upper + 4, 16, 0);
+  put_bits(words, upper + 20, 1, pair.last);
+  put_bits(words, upper + 21, 1, pair.first);
+  put_bits(words, upper + 22, 12, pair.sample);
+  put_bits(words, upper + 34, 4, pair.channel);
+  put_bits(words, upper + 38, 2, pair.beam);
+  put_bits(words, upper + 40, 2, pair.kind);
 }
 
 struct BeamSample {
@@ -135,15 +139,29 @@ void design_kernel(double mu, double kernel[4]) {
 }
 
 struct Tables {
+  int point[kKernelPoints + 1][4];
   int coef[kFractionSteps][4];
   int cosine[512];
   int sine[512];
   int step[16];
   Tables() {
-    for (int fraction = 0; fraction < kFractionSteps; fraction++) {
+    // Kernel at the table points in 16 fraction bits, ending on tap 2 alone at mu = 1
+    for (int f = 0; f < kKernelPoints; f++) {
       double kernel[4];
-      design_kernel(static_cast<double>(fraction) / kFractionSteps, kernel);
-      for (int tap = 0; tap < 4; tap++) coef[fraction][tap] = static_cast<int>(std::lround(kernel[tap] * 16384.0));
+      design_kernel(static_cast<double>(f) / kKernelPoints, kernel);
+      for (int tap = 0; tap < 4; tap++) point[f][tap] = static_cast<int>(std::lround(kernel[tap] * 65536.0));
+    }
+    for (int tap = 0; tap < 4; tap++) point[kKernelPoints][tap] = tap == 2 ? 65536 : 0;
+
+    // Coefficients interpolated between the points with the low fraction bits
+    for (int fraction = 0; fraction < kFractionSteps; fraction++) {
+      int f = fraction >> kPointShift;
+      int64_t low = fraction & ((1 << kPointShift) - 1);
+      for (int tap = 0; tap < 4; tap++) {
+        int64_t step_value = point[f + 1][tap] - point[f][tap];
+        coef[fraction][tap] =
+            static_cast<int>(point[f][tap] + floor_shift(step_value * low + (1 << (kPointShift - 1)), kPointShift));
+      }
     }
     for (int index = 0; index < 512; index++) {
       double angle = 2.0 * M_PI * (index + 0.5) / 4096.0;
@@ -207,15 +225,15 @@ LaneTerm reference_pair(const WindowPair& pair) {
   int64_t weight_cos = floor_shift(weight * cosine + (1 << 14), 15);
   int64_t weight_sin = floor_shift(weight * sine + (1 << 14), 15);
 
-  // Interpolation at full width
+  // Interpolation, rounded half up to 14 fraction bits
   int64_t sum_i = 0;
   int64_t sum_q = 0;
   for (int tap = 0; tap < 4; tap++) {
     sum_i += static_cast<int64_t>(pair.tap_i[tap]) * tables().coef[pair.fraction][tap];
     sum_q += static_cast<int64_t>(pair.tap_q[tap]) * tables().coef[pair.fraction][tap];
   }
-  int64_t value_i = saturate(sum_i, 30);
-  int64_t value_q = saturate(sum_q, 30);
+  int64_t value_i = saturate(floor_shift(sum_i + 2, 2), 30);
+  int64_t value_q = saturate(floor_shift(sum_q + 2, 2), 30);
   int64_t rotated_i = value_i * weight_cos - value_q * weight_sin;
   int64_t rotated_q = value_i * weight_sin + value_q * weight_cos;
   term.i = floor_shift(rotated_i + (1 << 20), 21);
@@ -316,6 +334,11 @@ class Harness {
                 renormalized_, g_clamps[0], g_clamps[1]);
     if (options_.test == "renorm" && renormalized_ == 0) return fail_now("no renormalized sample");
     if (options_.test == "extreme" && g_clamps[0] == 0) return fail_now("interpolation never saturated");
+    if (options_.test == "sweep") {
+      long fractions = std::count(fraction_seen_.begin(), fraction_seen_.end(), true);
+      std::printf("coverage: %ld of %d fractions swept\n", fractions, kFractionSteps);
+      if (fractions != kFractionSteps) return fail_now("sweep missed a fraction");
+    }
     if (options_.test == "point" || options_.test == "speckle") {
       double snr = 10.0 * std::log10(signal_power_ / std::max(error_power_, 1e-30));
       std::printf("SNR against the double-precision model: %.1f dB over %ld samples "
@@ -345,7 +368,7 @@ class Harness {
 
   void clear_inputs() {
     for (int lane = 0; lane < kLanes; lane++) {
-      put_bits(&top_->echo_sum_pair_q[0], lane * kWindowPairW + 147 + 86, 2, kPairIdle);
+      put_bits(&top_->echo_sum_pair_q[0], lane * kWindowPairW + kPairKindLsb, 2, kPairIdle);
     }
   }
 
@@ -468,7 +491,7 @@ class Harness {
     step();
   }
 
-  // Every phase once, and every fraction 128 times, each pair live at full weight on random taps
+  // Every phase once, and every fraction four times, each pair live at full weight on random taps
   void run_sweep() {
     std::uniform_int_distribution<int> tap(-20000, 20000);
     const int phases = 65536;
@@ -486,6 +509,7 @@ class Harness {
           pair.last = 1;
           pair.phase = phase;
           pair.fraction = (phase * 7) & (kFractionSteps - 1);
+          fraction_seen_[pair.fraction] = true;
           pair.in_aperture = 1;
           pair.weight = 0x8000;
           for (int t = 0; t < 4; t++) {
@@ -686,6 +710,7 @@ class Harness {
   std::map<long, BeamSample> expected_;
   LaneTerm slot_;
   bool slot_open_ = false;
+  std::vector<bool> fraction_seen_ = std::vector<bool>(kFractionSteps, false);
   double signal_power_ = 0.0;
   double error_power_ = 0.0;
   double quantized_signal_[3] = {};
