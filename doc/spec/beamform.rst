@@ -304,20 +304,20 @@ with every element live.
      - SNR, all live
    * - Six point targets
      - 1,600
-     - 80.3 dB
-     - 84.5 dB
+     - 81.7 dB
+     - 90.8 dB
    * - Speckle, 6,000 random scatterers
      - 1,600
-     - 78.9 dB
-     - 81.6 dB
+     - 81.8 dB
+     - 90.6 dB
 
-The requirement is 70 dB. With every element live, most of the error comes
-from the 1/512-sample delay of the pair. When the reference uses the quantized
-delay, phase and weight, the figures rise to 90.8 dB (point targets) and
-90.3 dB (speckle), which is the error of the arithmetic above. With dead
-elements, the renormalization gain ``g`` limits both scenes to 81.7 dB,
-because its error is the same for every sample with the same ``all`` and
-``live``.
+The requirement is 70 dB. With every element live, the quantized delay of the
+pair costs little. When the reference uses the quantized delay, phase and
+weight, the figures are 91.1 dB (point targets) and 90.9 dB (speckle), which
+is the error of the arithmetic above. With dead elements, the renormalization
+gain ``g`` limits both scenes to about 81.7 dB, because its error is the same
+for every sample with the same ``all`` and ``live``. The figures are measured
+by ``make test UNIT=sum``.
 
 The unit test (``dv/unit/sum``) also checks every output bit-exactly against a
 C++ model of this section, on random taps, weights, flags and phases, on
