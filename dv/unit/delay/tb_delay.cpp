@@ -799,6 +799,7 @@ struct Stats {
   uint64_t coherent_samples = 0;
   double phase_square = 0.0;
   double worst_phase = 0.0;
+  double worst_window_phase = 0.0;  // window delay less the phase delay, fine units
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
   double upper_margin = 1e30;
@@ -1265,6 +1266,22 @@ class Bench {
         ++stats_.pairs_5mm;
       }
       stats_.worst_phase = std::max(stats_.worst_phase, std::fabs(phase_fine) / 128.0);
+
+      // Compare the window delay with the phase delay. Both come from the same R, F and kappa, so they differ
+      // only by the roundings of T32, T256, the window term to 1/32 unit and the phase to a whole unit.
+      if (record.array.nco_step > 0) {
+        double apart = std::fabs((used - exact) - phase_fine);
+        double allowed = 2.0 / 64.0 + 1.0 / 512.0 + 64.0 / record.array.nco_step + 1e-6;
+        stats_.worst_window_phase = std::max(stats_.worst_window_phase, apart);
+        if (apart > allowed) {
+          char text[240];
+          std::snprintf(text, sizeof(text),
+                        "window delay %.4f fine units from the phase delay at sample %d beam %d element %d "
+                        "(allowed %.4f)",
+                        apart, n, b, element, allowed);
+          Fail(text);
+        }
+      }
       if (256.0 * n >= fine_per_5mm) stats_.worst_5mm = std::max(stats_.worst_5mm, error);
       if (error > 1.0 / 16.0) {
         char text[300];
@@ -1628,6 +1645,7 @@ int main(int argc, char **argv) {
               std::sqrt(stats.window_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               stats.worst_phase);
+  std::printf("  window delay at most %.4f fine units from the phase delay\n", stats.worst_window_phase);
   std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
               "units over %llu beam samples (%.4f without kappa)\n",
               std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
