@@ -20,6 +20,7 @@ namespace {
 constexpr int kLanes = 8;
 constexpr int kChannels = 16;
 constexpr int kElements = 128;
+constexpr int kFracW = 14;
 constexpr int kPairLatency = 21;
 constexpr int kGeomOffset = 38;
 constexpr int kTxSqrtLatency = 28;
@@ -400,11 +401,11 @@ class BitModel {
     int64_t tau = delay + 32 * range + FloorShift(fix.fraction + fix.kappa + 4, 3);
     int64_t phase_delay =
         Wrap(256 * (line_.t0 + array_.sys_offset) + Transmit256(n, b) + 256 * range + fix.fraction + fix.kappa, 31);
-    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine + 16 - 4096 * (channel % 4), 32);
-    int64_t floor_k = FloorShift(window_sum, 14);
+    int64_t window_sum = Wrap(tau + 32 * g_demod_delay_fine - 4096 * (channel % 4), 32);
+    int64_t floor_k = FloorShift(window_sum, kFracW);
     PairFields f{};
     f.window = static_cast<int>((fire_round_ - 1 + floor_k) & 0xffff);
-    f.fraction = static_cast<int>((window_sum >> 5) & 0x1ff);
+    f.fraction = static_cast<int>(window_sum & ((1 << kFracW) - 1));
     f.before = 0;
     for (int t = 0; t < 4; ++t) {
       if (floor_k < 1 - t) f.before |= 1 << t;
@@ -845,6 +846,7 @@ struct Stats {
   double trig_square = 0.0;
   uint64_t trig_over = 0;  // pairs whose sine and cosine error passes its row
   char trig_where[80] = "";
+  double worst_window_phase = 0.0;  // window delay less the phase delay, fine units
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
   double upper_margin = 1e30;
@@ -1226,7 +1228,7 @@ class Bench {
       PairFields got{};
       got.window = static_cast<int>(GetBits(top_->pair_window, 16 * lane, 16));
       got.before = static_cast<int>(GetNarrow(top_->pair_before, lane, 4));
-      got.fraction = static_cast<int>(GetBits(top_->pair_fraction, 9 * lane, 9));
+      got.fraction = static_cast<int>(GetBits(top_->pair_fraction, kFracW * lane, kFracW));
       got.phase = static_cast<int>(GetBits(top_->pair_phase, 16 * lane, 16));
       got.range = static_cast<int>(GetBits(top_->pair_range, 21 * lane, 21));
       if (got.window != want.window || got.before != want.before ||
@@ -1285,7 +1287,7 @@ class Bench {
                       record.lag, n, b, lane, c, -late_slack);
         Fail(text);
       }
-      double k = floor_k + got.fraction / 512.0;
+      double k = floor_k + std::ldexp(got.fraction, -kFracW);
       double used = 512.0 * k + 128.0 * (c % 4) - g_demod_delay_fine;
       double first = 0;
       double second = 0;
@@ -1327,6 +1329,22 @@ class Bench {
         ++stats_.pairs_5mm;
       }
       stats_.worst_phase = std::max(stats_.worst_phase, std::fabs(phase_fine) / 128.0);
+
+      // Compare the window delay with the phase delay. Both come from the same R, F and kappa, so they differ
+      // only by the roundings of T32, T256, the window term to 1/32 unit and the phase to a whole unit.
+      if (record.array.nco_step > 0) {
+        double apart = std::fabs((used - exact) - phase_fine);
+        double allowed = 2.0 / 64.0 + 1.0 / 512.0 + 64.0 / record.array.nco_step + 1e-6;
+        stats_.worst_window_phase = std::max(stats_.worst_window_phase, apart);
+        if (apart > allowed) {
+          char text[240];
+          std::snprintf(text, sizeof(text),
+                        "window delay %.4f fine units from the phase delay at sample %d beam %d element %d "
+                        "(allowed %.4f)",
+                        apart, n, b, element, allowed);
+          Fail(text);
+        }
+      }
       if (256.0 * n >= fine_per_5mm) stats_.worst_5mm = std::max(stats_.worst_5mm, error);
       if (error > 1.0 / 16.0) {
         char text[300];
@@ -1710,6 +1728,7 @@ int main(int argc, char **argv) {
               std::sqrt(stats.window_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               stats.worst_phase);
+  std::printf("  window delay at most %.4f fine units from the phase delay\n", stats.worst_window_phase);
   std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
               "units over %llu beam samples (%.4f without kappa)\n",
               std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
