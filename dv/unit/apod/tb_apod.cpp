@@ -48,8 +48,8 @@ constexpr int kNuBits = 18;
 constexpr int64_t kNuOne = int64_t{1} << kNuBits;
 
 enum PairKind { kPairIdle = 0, kPairData = 1, kPairAbort = 2 };
-enum Window { kRect = 0, kHann = 1, kTukey = 2 };
-enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
+enum Window { kRect = 0, kHann = 1, kTukey = 2, kWindowReserved = 3 };
+enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2, kArrayReserved = 3 };
 
 struct Pair {
   int kind = kPairIdle;
@@ -342,7 +342,9 @@ class Harness {
     } else {
       cfg.array_type = kLinear;
     }
+    if (test == "random" && index % 12 == 11) cfg.array_type = kArrayReserved;
     cfg.window = index % 3;
+    if (test == "random" && index % 12 == 7) cfg.window = kWindowReserved;
     if (test == "hann") cfg.window = kHann;
     if (test == "tukey") cfg.window = kTukey;
     cfg.taper = std::uniform_int_distribution<int>(0, 255)(rng_);
@@ -694,9 +696,9 @@ class Harness {
 
   bool check_coverage() {
     std::printf("coverage: entered %ld, dead in aperture %ld, directivity cut %ld, "
-                "tapered hann %ld tukey %ld, in aperture rect %ld hann %ld tukey %ld\n",
+                "tapered hann %ld tukey %ld, in aperture rect %ld hann %ld tukey %ld reserved %ld\n",
                 entered_, dead_in_aperture_, directivity_cut_, tapered_[kHann], tapered_[kTukey],
-                in_aperture_[kRect], in_aperture_[kHann], in_aperture_[kTukey]);
+                in_aperture_[kRect], in_aperture_[kHann], in_aperture_[kTukey], in_aperture_[kWindowReserved]);
     std::printf("coverage: %ld centres moved to an edge, %ld pairs on the lateral edge, %ld one step past it, "
                 "%ld in aperture with an element fraction of -32 or 31, %ld with a centre fraction of +-32\n",
                 edges_forced_, on_edge_, past_edge_, extreme_element_, extreme_center_);
@@ -715,7 +717,8 @@ class Harness {
     if ((test == "curved" || test == "random") && directivity_cut_ == 0) {
       return fail_coverage("directivity never excluded an element");
     }
-    if (test == "random" && (in_aperture_[kRect] == 0 || tapered_[kHann] == 0 || tapered_[kTukey] == 0)) {
+    if (test == "random" && (in_aperture_[kRect] == 0 || tapered_[kHann] == 0 || tapered_[kTukey] == 0 ||
+                             in_aperture_[kWindowReserved] == 0)) {
       return fail_coverage("not every window was exercised");
     }
     if (checked_ == 0) return fail_coverage("no pair checked");
@@ -738,13 +741,13 @@ class Harness {
   long entered_ = 0;
   long dead_in_aperture_ = 0;
   long directivity_cut_ = 0;
-  long tapered_[3] = {};
+  long tapered_[4] = {};
   long on_edge_ = 0;
   long past_edge_ = 0;
   long edges_forced_ = 0;
   long extreme_element_ = 0;
   long extreme_center_ = 0;
-  long in_aperture_[3] = {};
+  long in_aperture_[4] = {};
 };
 
 }  // namespace
