@@ -317,16 +317,32 @@ BudgetResult measure_budget(const jbf::Config& config, const EchoScene& scene, c
   out.frame.assign(rows.size(), 999.0);
 
   // Worst line and beam of each row, and the whole frame
+  std::vector<std::vector<double>> per_line(rows.size());
+  std::vector<std::string> names;
   for (size_t row = 0; row < rows.size(); row++) {
     LineSnr whole;
-    for (size_t k = 0; k < results.size(); k++)
-      for (const LineSnr& beam :
-           beam_line_snr(results[k], frame.lines[k].scan.beams, results[k].mixed_i[row], results[k].mixed_q[row])) {
-        out.worst[row] = std::min(out.worst[row], beam.db());
-        whole.signal += beam.signal;
-        whole.noise += beam.noise;
+    for (size_t k = 0; k < results.size(); k++) {
+      std::vector<LineSnr> beams =
+          beam_line_snr(results[k], frame.lines[k].scan.beams, results[k].mixed_i[row], results[k].mixed_q[row]);
+      for (size_t b = 0; b < beams.size(); b++) {
+        out.worst[row] = std::min(out.worst[row], beams[b].db());
+        whole.signal += beams[b].signal;
+        whole.noise += beams[b].noise;
+        per_line[row].push_back(beams[b].db());
+        if (row == 0) names.push_back("line " + std::to_string(k) + " beam " + std::to_string(b));
       }
+    }
     out.frame[row] = whole.db();
+  }
+
+  // Every row on the line and beam that the bit-exact arithmetic before the output word leaves worst
+  size_t judged = rows.size() - 1;
+  for (size_t row = 0; row < rows.size(); row++)
+    if (rows[row].mask == (jbf::kStageAll & ~jbf::kStageOutput)) judged = row;
+  if (!per_line[judged].empty()) {
+    size_t worst = size_t(std::min_element(per_line[judged].begin(), per_line[judged].end()) - per_line[judged].begin());
+    out.line_where = names[worst];
+    for (size_t row = 0; row < rows.size(); row++) out.at_line.push_back(per_line[row][worst]);
   }
 
   // The bit-exact model, and the last row against it where that row holds every stage

@@ -72,6 +72,8 @@ struct BudgetRow {
 struct BudgetResult {
   std::vector<double> worst;  // per row, dB
   std::vector<double> frame;  // per row, every line and beam together
+  std::vector<double> at_line;  // per row, on the worst line and beam before the output word
+  std::string line_where;
   double exact_worst = 999.0;
   double exact_frame = 999.0;  // whole frame, every line and beam
   std::string exact_where;

@@ -299,10 +299,10 @@ void print_scene_budget(const std::string& name, const jbf::Config& config, cons
               name.c_str(), result.exact_worst, result.exact_where.c_str(), result.exact_frame, result.exact_peak,
               result.ideal_peak, result.saturated ? ", saturated" : "",
               result.out_of_window ? ", weighted pairs out of window" : "");
-  std::printf("%s: %-42s %12s %12s\n", name.c_str(), "Stage", "worst line", "frame");
+  std::printf("%s: %-42s %12s %12s %16s\n", name.c_str(), "Stage", "worst line", "frame", result.line_where.c_str());
   for (size_t row = 0; row < list.size(); row++)
-    std::printf("%s: %-42s %12.1f %12.1f\n", name.c_str(), list[row].stage, std::min(result.worst[row], 999.0),
-                std::min(result.frame[row], 999.0));
+    std::printf("%s: %-42s %12.1f %12.1f %16.1f\n", name.c_str(), list[row].stage, std::min(result.worst[row], 999.0),
+                std::min(result.frame[row], 999.0), row < result.at_line.size() ? std::min(result.at_line[row], 999.0) : 0.0);
   std::fflush(stdout);
 }
 
