@@ -127,10 +127,11 @@ jbf::Config random_config(Env& env, const Args& args) {
   if (wide) config.read_lag += 8;
   set_pri(config, unsigned(draw.integer(2, 8)));
 
-  std::printf("random: %s, %u elements, pitch %.3f mm%s, %.2f MHz, F %.2f, window %u, cos limit 0x%04X\n",
+  std::printf("random: %s, %u elements, pitch %.3f mm%s, %.2f MHz, F %.2f, window %u, Tukey taper %u, cos limit "
+              "0x%04X\n",
               type_names[config.array_type], elements, pitch_mm,
               config.array_type == jbf::kCurved ? (", radius " + std::to_string(radius_mm) + " mm").c_str() : "",
-              centre_mhz, config.fnumber / 16.0, config.window, config.cos_limit);
+              centre_mhz, config.fnumber / 16.0, config.window, config.tukey_taper, config.cos_limit);
   std::printf("random: DC shift %u, read lag %u, decimation %u, gain 0x%04X, aperture %u, %u dead, map %s\n",
               config.dc_shift, config.read_lag, 1u << config.decim_log2, config.out_gain, config.tx_aperture, dead,
               config.channel_map[1] == 1 ? "identity" : "shuffled");
