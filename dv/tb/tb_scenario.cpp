@@ -275,8 +275,8 @@ GainForecast forecast_gain(const jbf::Config& config, const EchoScene& scene, do
   return forecast;
 }
 
-void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, double tone) {
-  const BudgetRow rows[] = {
+std::vector<BudgetRow> scene_budget_rows() {
+  return {
       {"Demodulator arithmetic", jbf::kStageDemod},
       {"Ring sample rounding", jbf::kStageRingRound},
       {"Window position", jbf::kStagePosition},
@@ -292,7 +292,45 @@ void print_scene_budget(const std::string& name, const jbf::Config& config, cons
       {"All stages but the output rounding", jbf::kStageAll & ~jbf::kStageOutput},
       {"All stages (bit-exact model)", jbf::kStageAll},
   };
-  std::vector<BudgetRow> list(std::begin(rows), std::end(rows));
+}
+
+std::vector<unsigned> LineBudget::masks() const {
+  std::vector<unsigned> out;
+  for (const BudgetRow& row : rows_) out.push_back(row.mask);
+  return out;
+}
+
+void LineBudget::add(const std::string& where, const jbf::LineResult& result, unsigned beams, size_t count) {
+  if (result.mixed_i.size() != rows_.size()) return;
+  std::vector<Entry> line(beams);
+  for (size_t row = 0; row < rows_.size(); row++) {
+    size_t kept = std::min(count, result.mixed_i[row].size());
+    std::vector<double> i(result.mixed_i[row].begin(), result.mixed_i[row].begin() + kept);
+    std::vector<double> q(result.mixed_q[row].begin(), result.mixed_q[row].begin() + kept);
+    std::vector<LineSnr> snr = beam_line_snr(result, beams, i, q);
+    for (unsigned b = 0; b < beams; b++) line[b].db.push_back(snr[b].signal > 0.0 ? snr[b].db() : 999.0);
+  }
+  for (unsigned b = 0; b < beams; b++) {
+    line[b].where = where + " beam " + std::to_string(b);
+    entries_.push_back(line[b]);
+  }
+}
+
+void LineBudget::print(const std::string& name) const {
+  if (entries_.empty()) return;
+  size_t judged = rows_.size() - 2;
+  const Entry* worst = &entries_.front();
+  for (const Entry& entry : entries_)
+    if (entry.db[judged] < worst->db[judged]) worst = &entry;
+  std::printf("%s: stage budget of the judged lines, from the frames the block received, on %s\n", name.c_str(),
+              worst->where.c_str());
+  for (size_t row = 0; row < rows_.size(); row++)
+    std::printf("%s: %-42s %12.1f\n", name.c_str(), rows_[row].stage, std::min(worst->db[row], 999.0));
+  std::fflush(stdout);
+}
+
+void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, double tone) {
+  std::vector<BudgetRow> list = scene_budget_rows();
   BudgetResult result = measure_budget(config, scene, list, 1, tone);
   std::printf("%s: stage budget of the test frame in the model, bit-exact %.1f dB on the worst line (%s), %.1f dB "
               "over the frame, output peak %.0f (double precision %.0f)%s%s\n",

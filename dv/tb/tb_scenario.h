@@ -10,6 +10,7 @@
 #include "../../sw/jbf_regs.h"
 #include "../model/jbf_stages.h"
 #include "tb_bench.h"
+#include "tb_budget.h"
 
 namespace tb {
 
@@ -82,6 +83,28 @@ GainForecast forecast_gain(const jbf::Config& config, const EchoScene& scene, do
 
 // Stage budget of a test's own frame through the model alone, printed as worst line and whole frame per stage
 void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, double tone);
+
+// Rows of the scene budget, one stage bit-exact each, then all stages without and with the output rounding
+std::vector<BudgetRow> scene_budget_rows();
+
+// Budget rows of the lines a test judged, from the frames the block received
+class LineBudget {
+ public:
+  LineBudget() : rows_(scene_budget_rows()) {}
+  std::vector<unsigned> masks() const;
+  // Add the beams of one judged line, over the first count samples of its packet
+  void add(const std::string& where, const jbf::LineResult& result, unsigned beams, size_t count);
+  // Print every row on the worst line and beam before the output word
+  void print(const std::string& name) const;
+
+ private:
+  struct Entry {
+    std::string where;
+    std::vector<double> db;
+  };
+  std::vector<BudgetRow> rows_;
+  std::vector<Entry> entries_;
+};
 
 // One imaging frame through the top with every check of the bench
 struct Scenario {

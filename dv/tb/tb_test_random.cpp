@@ -303,6 +303,9 @@ void test_random_config(Env& env, const Args& args) {
   SceneJudge judge("random");
   jbf::ReceiveModel model(scan.bench.frames);
   model.acquired(env.afe_acquired_frame);
+  LineBudget line_budget;
+  bool budget = args.number("budget", 0) != 0;
+  if (budget) model.budget_masks = line_budget.masks();
   for (const PacketRecord& record : scan.records) {
     const jbf::Packet& packet = env.parser.packets[record.packet];
     truncated += record.truncated;
@@ -312,9 +315,11 @@ void test_random_config(Env& env, const Args& args) {
     if (record.list < 0 || record.fire_round < 0 || packet.i.empty()) continue;
     jbf::Line line = make_line(config, record.frame, record.firing);
     jbf::LineResult result = model.line(config, line, scan.bench.acquired_frame + 4 * record.fire_round);
-    judge.add("line " + std::to_string(record.frame) + "." + std::to_string(record.firing),
-              beam_errors(result, line.scan.beams, packet.i, packet.q, packet.i.size()));
+    std::string where = "line " + std::to_string(record.frame) + "." + std::to_string(record.firing);
+    judge.add(where, beam_errors(result, line.scan.beams, packet.i, packet.q, packet.i.size()));
+    if (budget) line_budget.add(where, result, line.scan.beams, packet.i.size());
   }
+  if (budget) line_budget.print("random");
   int peak = 0;
   size_t zero = 0, total = 0;
   for (const jbf::Packet& packet : env.parser.packets) {
