@@ -881,10 +881,12 @@ the following in ``make test UNIT=delay``.
    * - Figure
      - Measured
    * - Worst delay error (window position), also from range zero
-     - 0.0046 RF sample (0.59 fine unit)
+     - 0.0008 RF sample (0.10 fine unit)
    * - Mean error of the window position and of the phase, per sweep of
        100,000 pairs or more
-     - within 0.0184 fine unit
+     - within 0.0104 fine unit
+   * - Rms error of the window position, per pair
+     - 0.0095 to 0.0241 fine unit
    * - Rms error of the phase, per pair
      - 0.0060 to 0.0222 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
