@@ -167,10 +167,12 @@ Second review
      - Rounding the delay to 1/64 baseband sample costs about 4 dB against the
        70 dB requirement at 20 mm and F/2
      - serious
-     - Nine fraction bits reach the interpolator, the window position and
-       phase are rounded without bias, the rotation uses all 16 phase bits,
-       and the double-precision model keeps every delay unrounded
-     - ``unit/sum`` sum_point_snr (80.3 dB), sum_speckle_snr (78.9 dB); ``tb`` bmode_point_1beam (73.6 dB), bmode_point_4beam (71.5 dB), bmode_speckle_4beam (70.7 dB), bmode_budget (the error budget stage by stage)
+     - Fourteen fraction bits (1/32 fine unit) reach the interpolator, whose
+       coefficients are interpolated between 512 table points, the phase is
+       rounded without bias from a 1/256 fine-unit delay, the rotation uses
+       all 16 phase bits, and the double-precision model keeps every delay
+       unrounded
+     - ``unit/sum`` sum_point_snr (81.7 dB), sum_speckle_snr (81.8 dB), sum_sweep (every fraction); ``tb`` bmode_point_1beam (77.8 dB), bmode_point_4beam (77.6 dB), bmode_speckle_4beam (79.4 dB), bmode_budget (the error budget stage by stage)
 
 Findings in verification
 ------------------------

@@ -385,29 +385,29 @@ and phase and the rotation. Exact means an SNR above 200 dB.
      - 108.9 dB
      - 103.9 dB
    * - Window fraction and 16-bit phase
-     - 80.4 dB
-     - 80.1 dB
-     - 76.0 dB
+     - 103.5 dB
+     - 102.5 dB
+     - 98.3 dB
    * - Geometry, fraction and phase together
-     - 80.6 dB
-     - 80.4 dB
-     - 75.9 dB
+     - 95.1 dB
+     - 92.7 dB
+     - 91.8 dB
    * - Interpolation coefficients
-     - 102.2 dB
-     - 101.1 dB
-     - 97.1 dB
+     - 109.9 dB
+     - 108.4 dB
+     - 105.9 dB
    * - Rotation angle and sine table
      - 90.6 dB
      - 90.1 dB
      - 90.2 dB
    * - Weights and renormalization gain
-     - 88.9 dB
-     - 88.5 dB
-     - 88.0 dB
+     - 98.2 dB
+     - 98.0 dB
+     - 96.9 dB
    * - Interpolated sample width
-     - exact
-     - exact
-     - exact
+     - 166.2 dB
+     - 165.3 dB
+     - 167.2 dB
    * - Pair term and renormalization rounding
      - 107.1 dB
      - 105.4 dB
@@ -421,22 +421,22 @@ and phase and the rotation. Exact means an SNR above 200 dB.
      - 77.7 dB
      - 82.7 dB
    * - All but delay and rotation
-     - 77.0 dB
-     - 76.1 dB
-     - 79.4 dB
+     - 77.4 dB
+     - 76.3 dB
+     - 80.1 dB
    * - All stages (bit-exact model)
-     - 75.6 dB
-     - 74.6 dB
-     - 74.3 dB
+     - 77.1 dB
+     - 76.0 dB
+     - 79.3 dB
 
-The largest terms are the window fraction and 16-bit phase, the output gain
-rounding and the ring sample rounding. The demodulator arithmetic (98.7 dB or
-more) adds little, and the integer geometry, shared or per element, stays
+The largest terms are the output gain rounding and the ring sample rounding,
+both set by the 16-bit words. Every stage of the design's own arithmetic
+costs 90 dB or more, and the integer geometry, shared or per element, stays
 above 92 dB.
 
 Through ``jbf_top`` the block matches the bit-exact model sample for sample.
 The scene tests of use case 1 measure the following (``make test
-COVERAGE=1``), and each passes.
+UNIT=tb``), and each passes.
 
 .. list-table::
    :header-rows: 1
@@ -446,21 +446,21 @@ COVERAGE=1``), and each passes.
      - Worst line and beam, before the output word
      - Worst line and beam, 16-bit output
    * - ``bmode_point_1beam``
-     - 76.3 dB
-     - 78.4 dB
-     - 75.3 dB
+     - 77.8 dB
+     - 81.6 dB
+     - 77.1 dB
    * - ``bmode_point_4beam``
-     - 76.3 dB
-     - 77.4 dB
-     - 74.5 dB
-   * - ``bmode_speckle_4beam``
-     - 74.3 dB
-     - 74.2 dB
-     - 73.6 dB
-   * - ``bmode_frame_short`` (TREADY at 60%)
+     - 77.6 dB
+     - 80.0 dB
      - 75.4 dB
-     - 75.8 dB
-     - 74.2 dB
+   * - ``bmode_speckle_4beam``
+     - 79.4 dB
+     - 81.5 dB
+     - 78.9 dB
+   * - ``bmode_frame_short`` (TREADY at 60%)
+     - 78.9 dB
+     - 83.9 dB
+     - 78.0 dB
 
 The 64-line frame (``bmode_frame64``, a long run) was not repeated under this
 rule.

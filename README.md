@@ -41,17 +41,20 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
   the squared distance by conditional subtraction), resynchronized at each
   line start from a shared pipelined square-root unit, with a per-pair
   correction for the rounding of the point and of the element position
-  (programmed to 1/64 fine unit), a root fraction in 1/256 fine unit, and
-  unbiased window positions in 1/512 of a baseband sample.
+  (programmed to 1/64 fine unit), a root fraction in 1/256 fine unit, window
+  positions in 1/16,384 of a baseband sample, and beam points carried with 17
+  fraction bits from a 25-bit sine and cosine.
 - A read lag per line from upper and lower bounds on the delay excess of
   every pair that can carry weight (each beam's last sample under the
   directivity limit, the elements the F-number admits by then, array ends,
   MLA beams, transmit reach), with a sticky error, the interrupt and a trailer flag for
   a line whose spread does not fit the ring or whose lag passes 4,095 rounds.
 - Dynamic aperture from an F-number and a directivity limit, rectangular,
-  Hann and Tukey windows, renormalization around dead and out-of-window
+  Hann and Tukey windows placed from the element and aperture-centre
+  positions to 1/64 fine unit, renormalization around dead and out-of-window
   elements.
-- Four-tap fractional-delay interpolation at 1/512 of a sample, phase
+- Four-tap fractional-delay interpolation with coefficients interpolated
+  between 512 table points at 1/16,384 of a sample, phase
   rotation on all 16 phase bits, weighting and a cross-lane adder tree shared
   by up to four MLA beams.
 - Post filter with decimation by 1, 2, 4 or 8, each output centred on its own
