@@ -277,11 +277,24 @@ unit keeps
 
 where D_0 = ((O_b,x - O_x) x S(beta) + (O_b,z - O_z) x C(beta)) >> 25 is the
 projection of O_b - O on the firing direction in Q17, taken from the exact
-origins, so D is the projection of P - O on the firing direction. With W32 =
-(W + 2^11) >> 12 for each coordinate, q = min(W32_x^2 + W32_z^2, 2^52 - 1) and
-r0 = isqrt(q), the transmit distance in 1/32 fine unit is r = r0 + 1 if q -
-r0^2 > r0, and r = r0 otherwise. This is sqrt(q) rounded to the nearest
-integer, so the transmit time carries no bias from the root.
+origins, so D is the projection of P - O on the firing direction. With W256 =
+(W + 2^8) >> 9 for each coordinate, q = min(W256_x^2 + W256_z^2, 2^58 - 1) and
+rr0 = isqrt(q), the transmit distance is
+
+  rr = rr0 + 1 if q - rr0^2 > rr0, else rr = rr0 (1/256 fine unit)
+
+  r = (rr0 + 4) >> 3 (1/32 fine unit)
+
+Both are sqrt(q) rounded to the nearest step, so the transmit time carries no
+bias from the root. Note that r is taken from rr0 and not from rr, because
+rounding twice would raise r by 1/16 of its step on average.
+
+The shared multiplier takes 27-bit operands, so each coordinate is squared as
+W256^2 = 64 a^2 + 16 a d + d^2, with a = W256 >> 3 and d = W256 - 8a (0 to 7).
+The square-root unit takes q >> 6, whose root is rr0 >> 3, and three more
+root steps bring in the low six bits of q. The rounding of r needs only the
+first of them: r = (rr0 >> 3) + 1 if the remainder of q >> 6 exceeds its root,
+or equals it with (q mod 64) >= 16.
 
 The unit forms D_0 from the rounded origins and their rounding errors eps_b =
 O_b - 2^17 Oi_b and eps = O - 2^17 Oi (Q17, each coordinate in -2^16 to 2^16 -
@@ -316,13 +329,10 @@ The beam term of the window position is Cb = 32 (t0 + ``sys_offset``) + T32,
 kept as a 32-bit two's complement number in 1/32 fine unit. The phase takes
 the transmit time T256 in 1/256 fine unit and its beam term is Cp = 256 (t0 +
 ``sys_offset``) + T256 modulo 2^31. For plane firings T256 = (D + 2^8) >> 9.
-For focused and diverging firings the transmit distance is taken from the same
-q as r8 = isqrt(64 q), and rr = r8 + 1 if 64 q - r8^2 > r8, else rr = r8, which
-is 8 sqrt(q) rounded to the nearest integer. T256 is then 256F - rr if (D >>
-17) < F and 256F + rr otherwise for focused firings, and rr - 256F for
-diverging firings. On a plane firing D grows by the same amount on every
-sample of a beam whose angle is the firing angle, and the rounding of T32
-would stay the same along the whole beam.
+For focused firings T256 is 256F - rr if (D >> 17) < F and 256F + rr
+otherwise, and for diverging firings it is rr - 256F. On a plane firing D
+grows by the same amount on every sample of a beam whose angle is the firing
+angle, and the rounding of T32 would stay the same along the whole beam.
 
 Receive range
 ~~~~~~~~~~~~~
@@ -851,8 +861,8 @@ below. The requirement is 1/16 RF sample (8 fine units).
    * - Point and element rounded to whole units for the range, less the
        projection kappa (0.015 from a range of 1 mm)
      - 2.9
-   * - Transmit distance rounded to 1/32 unit, root rounded to nearest
-     - 0.04
+   * - Transmit distance from W rounded to 1/256 unit, root rounded to nearest
+     - 0.02
    * - Sine and cosine error, transmit and receive
      - 0.08
 
@@ -867,7 +877,7 @@ of F, every term has a mean of zero, so the delay carries no bias that is
 common to the channels of a beam. The element fractions resolve the programmed
 position to 1/64 fine unit, which you should round the true element positions
 to. The phase is formed from tau256, so it carries the same terms with 0.021
-for the first.
+for the first and 0.005 for the transmit distance.
 
 The unit testbench compares every pair of its sweeps with a double-precision
 model of the exact geometry, with the elements at their exact positions before
