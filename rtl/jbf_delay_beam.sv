@@ -97,7 +97,6 @@ module jbf_delay_beam
 );
 
   localparam int unsigned StepIntW = TrigW - GeomFracW;
-  localparam int unsigned SourceW = MultW;
   localparam int unsigned SquareSplit = TxOperandW / 2;
   localparam int unsigned TimeRoundW = GeomFracW - TimeFracW;
   localparam int unsigned PhaseTimeW = SlotPhaseW;
@@ -107,6 +106,13 @@ module jbf_delay_beam
   localparam int unsigned FineRootW = TxRootW + FineSteps;
   localparam int unsigned FineRemW = TxRootW + FineSteps + 2;
   localparam int unsigned FineStages = FineSteps + 2;
+  localparam int unsigned SourceW = FixIntW + PairFracW;
+  localparam int unsigned CrossW = MultW + FineSteps;
+  localparam int unsigned CorrectW = CrossW + 2 * FineSteps - 1;
+  localparam int unsigned RestW = 2 * FineSteps;
+  localparam int unsigned CorrectHighW = CorrectW - RestW;
+  localparam int unsigned LowSumW = SquareSplit + 2;
+  localparam int unsigned HighSumW = ProductW - SquareSplit + 2;
   localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned SampleTimeShift = FineFracW + 2 + PairFracW;
@@ -237,16 +243,29 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] geom_center_z_out_q;
   logic signed [CenterFracW-1:0] geom_center_frac_out_q;
 
-  // Square and sum
+  // Square and sum; each coordinate is 8a + d, a on the multiplier, 16ad + d^2 beside it
+  logic signed [MultW-1:0] source_high_x;
+  logic signed [MultW-1:0] source_high_z;
+  logic signed [CrossW-1:0] cross_x_q4;
+  logic signed [CrossW-1:0] cross_z_q4;
+  logic [RestW:0] low_square_q4;
+  logic signed [CorrectW-1:0] correct_q[NumBeams];
+  logic signed [CorrectW-1:0] correct_read;
+  logic signed [CorrectHighW-1:0] correct_high;
   logic [MultLatency:0] square_valid_q;
   logic [BeamW-1:0] square_beam_q[MultLatency+1];
   logic square_ready;
-  logic [SquareSplit:0] square_low_q;
+  logic [LowSumW-1:0] square_low_q;
   logic [ProductW-SquareSplit-1:0] square_high_x_q;
   logic [ProductW-SquareSplit-1:0] square_high_z_q;
-  logic [ProductW-SquareSplit:0] square_high_sum;
+  logic signed [CorrectHighW-SquareSplit-1:0] square_high_correct_q;
+  logic [RestW-1:0] square_rest_q;
+  logic signed [HighSumW-1:0] square_high_sum;
+  logic square_full;
+  logic [RestW-1:0] sqrt_rest_q[NumBeams];
 
   // After the square root
+  logic time_up;
   logic time_valid_q;
   logic [BeamW-1:0] time_beam_q;
   logic signed [TimeW-1:0] time_q;
@@ -263,6 +282,7 @@ module jbf_delay_beam
   logic [FineStages-1:0] fine_before_q;
   logic [FineRootW-1:0] fine_root_q[FineSteps+1];
   logic [FineRemW-1:0] fine_rem_q[FineSteps+1];
+  logic [RestW-1:0] fine_rest_q[FineSteps];
   logic fine_up_q;
   logic [FineRootW-1:0] fine_round_root_q;
   logic [PhaseTimeW-1:0] phase_offset_q;
@@ -301,6 +321,13 @@ module jbf_delay_beam
                                                              input logic [GeomFracW-1:0] fraction);
     round_phase_time = PhaseTimeW'({whole, fraction[GeomFracW-1-:PairFracW]})
         + PhaseTimeW'(fraction[PhaseRoundW-1]);
+  endfunction
+
+  // Round a point value to 1/256 unit, signed
+  function automatic logic signed [SourceW-1:0] round_source(input logic signed [FixIntW-1:0] whole,
+                                                             input logic [GeomFracW-1:0] fraction);
+    round_source = signed'({whole, fraction[GeomFracW-1-:PairFracW]})
+        + SourceW'(fraction[PhaseRoundW-1]);
   endfunction
 
   // Stage 0
@@ -429,8 +456,8 @@ module jbf_delay_beam
       first_q3 <= first_q2;
       point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[GeomFracW-1]);
       point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[GeomFracW-1]);
-      source_x_q3 <= SourceW'(round_time(source_int_x_q2, source_frac_x_q2));
-      source_z_q3 <= SourceW'(round_time(source_int_z_q2, source_frac_z_q2));
+      source_x_q3 <= round_source(source_int_x_q2, source_frac_x_q2);
+      source_z_q3 <= round_source(source_int_z_q2, source_frac_z_q2);
       plane_time_q[beam_q2] <= round_time(project_int_q2, project_frac_q2);
       plane_phase_q[beam_q2] <= round_phase_time(project_int_q2, project_frac_q2);
       point_error_x_q3 <= signed'(point_frac_x_q2[GeomFracW-1-:FixFracW]);
@@ -557,11 +584,38 @@ module jbf_delay_beam
   end
 
   // Square the distance to the virtual source
+  assign source_high_x = MultW'(source_x_q3 >>> FineSteps);
+  assign source_high_z = MultW'(source_z_q3 >>> FineSteps);
+
   assign mult_valid = valid_q3;
-  assign mult_x_a   = MultW'(source_x_q3);
-  assign mult_x_b   = MultW'(source_x_q3);
-  assign mult_z_a   = MultW'(source_z_q3);
-  assign mult_z_b   = MultW'(source_z_q3);
+  assign mult_x_a   = source_high_x;
+  assign mult_x_b   = source_high_x;
+  assign mult_z_a   = source_high_z;
+  assign mult_z_b   = source_high_z;
+
+  // Product of a and the low bits d, by shifts
+  function automatic logic signed [CrossW-1:0] times_low(input logic signed [MultW-1:0] high,
+                                                     input logic [FineSteps-1:0] low);
+    times_low = '0;
+    for (int k = 0; k < FineSteps; k++) begin
+      if (low[k]) times_low = times_low + (CrossW'(high) <<< k);
+    end
+  endfunction
+
+  // Form 16ad + d^2 for both coordinates while the multiplier runs
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      cross_x_q4 <= times_low(source_high_x, source_x_q3[FineSteps-1:0]);
+      cross_z_q4 <= times_low(source_high_z, source_z_q3[FineSteps-1:0]);
+      low_square_q4 <= (RestW + 1)'(source_x_q3[FineSteps-1:0])
+          * (RestW + 1)'(source_x_q3[FineSteps-1:0])
+          + (RestW + 1)'(source_z_q3[FineSteps-1:0]) * (RestW + 1)'(source_z_q3[FineSteps-1:0]);
+    end
+    if (square_valid_q[0]) begin
+      correct_q[square_beam_q[0]] <= ((CorrectW'(cross_x_q4) + CorrectW'(cross_z_q4)) <<< 4)
+          + CorrectW'(low_square_q4);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -583,20 +637,29 @@ module jbf_delay_beam
     end
   end
 
-  // Sum the squares in two halves and saturate to the operand width
+  // Sum q >> 6 in two halves and keep the low six bits of q for the fine root
   assign square_ready = square_valid_q[MultLatency-1] && product_valid;
+  assign correct_read = correct_q[square_beam_q[MultLatency-1]];
+  assign correct_high = CorrectHighW'(correct_read >>> RestW);
 
   always_ff @(posedge clk) begin
     if (square_ready) begin
-      square_low_q <= {1'b0, product_x[SquareSplit-1:0]} + {1'b0, product_z[SquareSplit-1:0]};
+      square_low_q <= LowSumW'(product_x[SquareSplit-1:0]) + LowSumW'(product_z[SquareSplit-1:0])
+          + LowSumW'(correct_high[SquareSplit-1:0]);
       square_high_x_q <= product_x[ProductW-1:SquareSplit];
       square_high_z_q <= product_z[ProductW-1:SquareSplit];
+      square_high_correct_q <= correct_high[CorrectHighW-1:SquareSplit];
+      square_rest_q <= correct_read[RestW-1:0];
     end
   end
 
-  assign square_high_sum = (ProductW - SquareSplit + 1)'(square_high_x_q)
-      + (ProductW - SquareSplit + 1)'(square_high_z_q)
-      + (ProductW - SquareSplit + 1)'(square_low_q[SquareSplit]);
+  assign square_high_sum = signed'(HighSumW'(square_high_x_q))
+      + signed'(HighSumW'(square_high_z_q))
+      + HighSumW'(square_high_correct_q)
+      + signed'(HighSumW'(square_low_q[LowSumW-1:SquareSplit]));
+
+  // Saturate q to 2^58 - 1, the low bits with it
+  assign square_full = square_high_sum[HighSumW-1:TxOperandW-SquareSplit] != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -609,7 +672,8 @@ module jbf_delay_beam
   always_ff @(posedge clk) begin
     if (square_valid_q[MultLatency]) begin
       sqrt_beam <= square_beam_q[MultLatency];
-      if (square_high_sum[ProductW-SquareSplit:TxOperandW-SquareSplit] != '0) begin
+      sqrt_rest_q[square_beam_q[MultLatency]] <= square_full ? '1 : square_rest_q;
+      if (square_full) begin
         sqrt_operand <= '1;
       end else begin
         sqrt_operand <= {
@@ -618,6 +682,10 @@ module jbf_delay_beam
       end
     end
   end
+
+  // Round the root of q >> 6 to give (rr0 + 4) >> 3
+  assign time_up = root_up || (root_remainder == {1'b0, root}
+      && sqrt_rest_q[root_beam][RestW-1-:2] != '0);
 
   // Form the transmit time from the root
   always_ff @(posedge clk or negedge rst_n) begin
@@ -638,12 +706,12 @@ module jbf_delay_beam
       unique case (mode)
         TxFocused: begin
           if (before_focus_q[root_beam]) begin
-            time_q <= (TimeW'(focus_fine) << TimeFracW) - TimeW'(root) - TimeW'(root_up);
+            time_q <= (TimeW'(focus_fine) << TimeFracW) - TimeW'(root) - TimeW'(time_up);
           end else begin
-            time_q <= (TimeW'(focus_fine) << TimeFracW) + TimeW'(root) + TimeW'(root_up);
+            time_q <= (TimeW'(focus_fine) << TimeFracW) + TimeW'(root) + TimeW'(time_up);
           end
         end
-        TxDiverging: time_q <= TimeW'(root) + TimeW'(root_up) - (TimeW'(focus_fine) << TimeFracW);
+        TxDiverging: time_q <= TimeW'(root) + TimeW'(time_up) - (TimeW'(focus_fine) << TimeFracW);
         default: time_q <= plane_time_q[root_beam];
       endcase
     end
@@ -685,6 +753,7 @@ module jbf_delay_beam
       fine_before_q[0] <= before_focus_q[root_beam];
       fine_root_q[0] <= FineRootW'(root);
       fine_rem_q[0] <= FineRemW'(root_remainder);
+      fine_rest_q[0] <= sqrt_rest_q[root_beam];
     end
     for (int k = 1; k < FineStages; k++) begin
       if (fine_valid_q[k-1]) begin
@@ -694,19 +763,32 @@ module jbf_delay_beam
     end
   end
 
-  // Stages 2 to 4: one more root bit each, h = E > r, E' = 4E - h (4r + 1)
+  // Stages 2 to 4: one more root bit each from the next bit pair p of q,
+  // h = 4E + p > 4r, E' = 4E + p - h (4r + 1)
   for (genvar i = 0; i < FineSteps; i++) begin : g_fine
+    logic [1:0] pair;
+    logic [FineRemW-1:0] shifted;
     logic raise;
 
-    assign raise = fine_rem_q[i] > FineRemW'(fine_root_q[i]);
+    assign pair = fine_rest_q[i][RestW-1-2*i-:2];
+    assign shifted = {fine_rem_q[i][FineRemW-3:0], pair};
+    assign raise = {fine_rem_q[i], pair} > {FineRemW'(fine_root_q[i]), 2'b00};
 
     always_ff @(posedge clk) begin
       if (fine_valid_q[i]) begin
         fine_root_q[i+1] <= {fine_root_q[i][FineRootW-2:0], raise};
         if (raise) begin
-          fine_rem_q[i+1] <= (fine_rem_q[i] << 2) + ~(FineRemW'(fine_root_q[i]) << 2);
+          fine_rem_q[i+1] <= shifted + ~(FineRemW'(fine_root_q[i]) << 2);
         end else begin
-          fine_rem_q[i+1] <= fine_rem_q[i] << 2;
+          fine_rem_q[i+1] <= shifted;
+        end
+      end
+    end
+
+    if (i < FineSteps - 1) begin : g_rest
+      always_ff @(posedge clk) begin
+        if (fine_valid_q[i]) begin
+          fine_rest_q[i+1] <= fine_rest_q[i];
         end
       end
     end
