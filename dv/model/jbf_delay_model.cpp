@@ -402,22 +402,21 @@ void LineGeometry::step(unsigned n) {
       t32 = (projection + (1 << 11)) >> 12;
       t256 = (projection + (1 << 8)) >> 9;
     } else {
-      int64_t w32x = (px - st.source_x[b] + (1 << 11)) >> 12;
-      int64_t w32z = (pz - st.source_z[b] + (1 << 11)) >> 12;
-      int64_t q = std::min(w32x * w32x + w32z * w32z, (int64_t{1} << 52) - 1);
-      int64_t r = isqrt64(uint64_t(q));
-      if (q - r * r > r) r++;
+      int64_t w256x = (px - st.source_x[b] + (1 << 8)) >> 9;
+      int64_t w256z = (pz - st.source_z[b] + (1 << 8)) >> 9;
+      int64_t q = std::min(w256x * w256x + w256z * w256z, (int64_t{1} << 58) - 1);
+      int64_t rr0 = isqrt64(uint64_t(q));
+      int64_t rr = (q - rr0 * rr0 > rr0) ? rr0 + 1 : rr0;
 
-      // Same distance to 1/256 fine unit for the phase
-      int64_t r8 = isqrt64(uint64_t(64 * q));
-      if (64 * q - r8 * r8 > r8) r8++;
+      // Round the floor root for T32, because rounding rr again would bias it upwards
+      int64_t r = (rr0 + 4) >> 3;
       bool before = (projection >> 17) < st.focus;
       if (line_.firing.mode == kFocused) {
         t32 = before ? 32 * st.focus - r : 32 * st.focus + r;
-        t256 = before ? 256 * st.focus - r8 : 256 * st.focus + r8;
+        t256 = before ? 256 * st.focus - rr : 256 * st.focus + rr;
       } else {
         t32 = r - 32 * st.focus;
-        t256 = r8 - 256 * st.focus;
+        t256 = rr - 256 * st.focus;
       }
     }
 

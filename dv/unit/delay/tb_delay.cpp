@@ -66,7 +66,7 @@ int64_t Wrap(int64_t value, int bits) {
 
 uint64_t IntegerSqrt(uint64_t value) {
   uint64_t root = 0;
-  for (int bit = 26; bit >= 0; --bit) {
+  for (int bit = 31; bit >= 0; --bit) {
     uint64_t trial = root | (uint64_t{1} << bit);
     if (trial * trial <= value) root = trial;
   }
@@ -346,19 +346,22 @@ class BitModel {
     return out;
   }
 
+  // Squared distance to the virtual source, W rounded to 1/256 fine units
+  uint64_t SourceSquare(int n, int b) const {
+    int64_t fine_x = FloorShift(source_x_[b] + n * step_x_[b] + 256, 9);
+    int64_t fine_z = FloorShift(source_z_[b] + n * step_z_[b] + 256, 9);
+    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
+    return std::min(q, (uint64_t{1} << 58) - 1);
+  }
+
   // Transmit time of the phase, 1/256 fine units
   int64_t Transmit256(int n, int b) const {
     int64_t d = project_[b] + n * gain_[b];
     if (line_.mode == kPlane) return FloorShift(d + 256, 9);
-    int64_t fine_x = FloorShift(source_x_[b] + n * step_x_[b] + 2048, 12);
-    int64_t fine_z = FloorShift(source_z_[b] + n * step_z_[b] + 2048, 12);
-    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
-    if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
-    uint64_t scaled = 64 * q;
-    int64_t root = static_cast<int64_t>(std::sqrt(static_cast<double>(scaled)));
-    while (static_cast<uint64_t>(root) * static_cast<uint64_t>(root) > scaled) --root;
-    while (static_cast<uint64_t>(root + 1) * static_cast<uint64_t>(root + 1) <= scaled) ++root;
-    if (static_cast<int64_t>(scaled - static_cast<uint64_t>(root) * static_cast<uint64_t>(root)) > root) ++root;
+    uint64_t q = SourceSquare(n, b);
+    int64_t root = static_cast<int64_t>(IntegerSqrt(q));
+    // Round the root to nearest from its remainder
+    if (static_cast<int64_t>(q - static_cast<uint64_t>(root * root)) > root) ++root;
     int64_t focus = static_cast<int64_t>(line_.focus) << 21;
     if (line_.mode == kDiverging) return root - focus;
     return (FloorShift(d, 17) < (focus >> 8)) ? focus - root : focus + root;
@@ -366,16 +369,9 @@ class BitModel {
 
   // Transmit time of beam b at sample n, 1/32 fine units
   int64_t Transmit(int n, int b) const {
-    int64_t wx = source_x_[b] + n * step_x_[b];
-    int64_t wz = source_z_[b] + n * step_z_[b];
     int64_t d = project_[b] + n * gain_[b];
-    int64_t fine_x = FloorShift(wx + 2048, 12);
-    int64_t fine_z = FloorShift(wz + 2048, 12);
-    uint64_t q = static_cast<uint64_t>(fine_x * fine_x + fine_z * fine_z);
-    if (q >= (uint64_t{1} << 52)) q = (uint64_t{1} << 52) - 1;
-    int64_t root = static_cast<int64_t>(IntegerSqrt(q));
-    // Round the root to nearest from its remainder
-    if (static_cast<int64_t>(q) - root * root > root) ++root;
+    // Nearest 1/32 step of the floor root
+    int64_t root = FloorShift(static_cast<int64_t>(IntegerSqrt(SourceSquare(n, b))) + 4, 3);
     int64_t focus = static_cast<int64_t>(line_.focus) << 18;
     switch (line_.mode) {
       case kFocused:
