@@ -41,6 +41,7 @@ package jbf_delay_pkg;
   // Transmit square roots
   localparam int unsigned TxOperandW = 52;
   localparam int unsigned TxRootW = TxOperandW / 2;
+  localparam int unsigned TxSourceW = FixIntW + PairFracW;
 
   // Pair recurrence
   localparam int unsigned ResidualW = 32;

@@ -26,6 +26,7 @@ rtl/jbf_delay_beam.sv
 rtl/jbf_delay_bound.sv
 rtl/jbf_delay_bound_beam.sv
 rtl/jbf_delay_capture.sv
+rtl/jbf_delay_distance.sv
 rtl/jbf_delay_divide.sv
 rtl/jbf_delay_lane.sv
 rtl/jbf_delay_load.sv
