@@ -67,7 +67,7 @@ module jbf_delay_distance
   localparam int unsigned HighSumW = ProductW - SquareSplit + 2;
   localparam int unsigned MultLatency = 5;
 
-  // Square and sum; each coordinate is 8a + d, a on the multiplier, 16ad + d^2 beside it
+  // Square and sum
   logic signed [MultW-1:0] source_high_x;
   logic signed [MultW-1:0] source_high_z;
   logic signed [CrossW-1:0] cross_x_q4;
@@ -89,7 +89,7 @@ module jbf_delay_distance
   logic [RestW-1:0] sqrt_rest_q[NumBeams];
   logic time_up;
 
-  // Transmit distance in 1/256 unit for the phase
+  // Fine root steps and the phase term
   logic [FineStages-1:0] fine_valid_q;
   logic [BeamW-1:0] fine_beam_q[FineStages];
   logic [FineStages-1:0] fine_before_q;
@@ -105,7 +105,8 @@ module jbf_delay_distance
   logic [PhaseTimeW-1:0] phase_term;
   logic phase_carry;
 
-  // Square the distance to the virtual source
+  // Square the distance to the virtual source. The multiplier takes 27 bits, so each coordinate
+  // 8a + d gives 64a^2 on the multiplier and 16ad + d^2 beside it.
   assign source_high_x = MultW'(source_x >>> FineSteps);
   assign source_high_z = MultW'(source_z >>> FineSteps);
 
