@@ -891,14 +891,14 @@ the following in ``make test UNIT=delay``.
    * - Figure
      - Measured
    * - Worst delay error (window position), also from range zero
-     - 0.0046 RF sample (0.59 fine unit)
+     - 0.0008 RF sample
    * - Mean error of the window position and of the phase, per sweep of
        100,000 pairs or more
-     - within 0.0184 fine unit
+     - within 0.0104 fine unit
    * - Rms error of the phase, per pair
-     - 0.0060 to 0.0222 fine unit
+     - 0.0049 to 0.0208 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
-     - 0.0035 to 0.0211 fine unit
+     - 0.0027 to 0.0196 fine unit
    * - Delay error of the sine and cosine alone, from the unrounded Q17
        point, source and D
      - at most 0.0514 fine unit, 0.0016 to 0.0181 rms
