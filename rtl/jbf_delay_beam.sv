@@ -97,17 +97,9 @@ module jbf_delay_beam
 );
 
   localparam int unsigned StepIntW = TrigW - GeomFracW;
-  localparam int unsigned SourceW = MultW;
-  localparam int unsigned SquareSplit = TxOperandW / 2;
   localparam int unsigned TimeRoundW = GeomFracW - TimeFracW;
   localparam int unsigned PhaseTimeW = SlotPhaseW;
   localparam int unsigned PhaseRoundW = GeomFracW - PairFracW;
-  localparam int unsigned PhaseScale = PairFracW - TimeFracW;
-  localparam int unsigned FineSteps = PairFracW - TimeFracW;
-  localparam int unsigned FineRootW = TxRootW + FineSteps;
-  localparam int unsigned FineRemW = TxRootW + FineSteps + 2;
-  localparam int unsigned FineStages = FineSteps + 2;
-  localparam int unsigned MultLatency = 5;
   localparam int unsigned GeomHold = 32;
   localparam int unsigned SampleTimeShift = FineFracW + 2 + PairFracW;
 
@@ -198,8 +190,8 @@ module jbf_delay_beam
   logic first_q3;
   logic signed [PointW-1:0] point_x_q3;
   logic signed [PointW-1:0] point_z_q3;
-  logic signed [SourceW-1:0] source_x_q3;
-  logic signed [SourceW-1:0] source_z_q3;
+  logic signed [TxSourceW-1:0] source_x_q3;
+  logic signed [TxSourceW-1:0] source_z_q3;
   logic signed [CoordW-1:0] aperture_low_q3;
   logic signed [CoordW-1:0] aperture_high_q3;
 
@@ -237,15 +229,6 @@ module jbf_delay_beam
   logic signed [CoordW-1:0] geom_center_z_out_q;
   logic signed [CenterFracW-1:0] geom_center_frac_out_q;
 
-  // Square and sum
-  logic [MultLatency:0] square_valid_q;
-  logic [BeamW-1:0] square_beam_q[MultLatency+1];
-  logic square_ready;
-  logic [SquareSplit:0] square_low_q;
-  logic [ProductW-SquareSplit-1:0] square_high_x_q;
-  logic [ProductW-SquareSplit-1:0] square_high_z_q;
-  logic [ProductW-SquareSplit:0] square_high_sum;
-
   // After the square root
   logic time_valid_q;
   logic [BeamW-1:0] time_beam_q;
@@ -256,21 +239,6 @@ module jbf_delay_beam
   logic phase_valid_q;
   logic [BeamW-1:0] phase_beam_q;
   logic [PhaseTimeW-1:0] phase_delay_q;
-
-  // Transmit distance in 1/256 unit for the phase
-  logic [FineStages-1:0] fine_valid_q;
-  logic [BeamW-1:0] fine_beam_q[FineStages];
-  logic [FineStages-1:0] fine_before_q;
-  logic [FineRootW-1:0] fine_root_q[FineSteps+1];
-  logic [FineRemW-1:0] fine_rem_q[FineSteps+1];
-  logic fine_up_q;
-  logic [FineRootW-1:0] fine_round_root_q;
-  logic [PhaseTimeW-1:0] phase_offset_q;
-  logic [PhaseTimeW-1:0] phase_focus_q;
-  logic [PhaseTimeW-1:0] phase_source_q;
-  logic [PhaseTimeW-1:0] phase_base;
-  logic [PhaseTimeW-1:0] phase_term;
-  logic phase_carry;
 
   // Beam values the lanes read in this round
   logic signed [DeltaW-1:0] lane_delta_x_q[NumBeams];
@@ -301,6 +269,13 @@ module jbf_delay_beam
                                                              input logic [GeomFracW-1:0] fraction);
     round_phase_time = PhaseTimeW'({whole, fraction[GeomFracW-1-:PairFracW]})
         + PhaseTimeW'(fraction[PhaseRoundW-1]);
+  endfunction
+
+  // Round a point value to 1/256 unit, signed
+  function automatic logic signed [TxSourceW-1:0] round_source(
+      input logic signed [FixIntW-1:0] whole, input logic [GeomFracW-1:0] fraction);
+    round_source = signed'({whole, fraction[GeomFracW-1-:PairFracW]})
+        + TxSourceW'(fraction[PhaseRoundW-1]);
   endfunction
 
   // Stage 0
@@ -429,8 +404,8 @@ module jbf_delay_beam
       first_q3 <= first_q2;
       point_x_q3 <= PointW'(point_int_x_q2) + PointW'(point_frac_x_q2[GeomFracW-1]);
       point_z_q3 <= PointW'(point_int_z_q2) + PointW'(point_frac_z_q2[GeomFracW-1]);
-      source_x_q3 <= SourceW'(round_time(source_int_x_q2, source_frac_x_q2));
-      source_z_q3 <= SourceW'(round_time(source_int_z_q2, source_frac_z_q2));
+      source_x_q3 <= round_source(source_int_x_q2, source_frac_x_q2);
+      source_z_q3 <= round_source(source_int_z_q2, source_frac_z_q2);
       plane_time_q[beam_q2] <= round_time(project_int_q2, project_frac_q2);
       plane_phase_q[beam_q2] <= round_phase_time(project_int_q2, project_frac_q2);
       point_error_x_q3 <= signed'(point_frac_x_q2[GeomFracW-1-:FixFracW]);
@@ -556,97 +531,56 @@ module jbf_delay_beam
     geom.center_x_frac = geom_center_frac_out_q;
   end
 
-  // Square the distance to the virtual source
-  assign mult_valid = valid_q3;
-  assign mult_x_a   = MultW'(source_x_q3);
-  assign mult_x_b   = MultW'(source_x_q3);
-  assign mult_z_a   = MultW'(source_z_q3);
-  assign mult_z_b   = MultW'(source_z_q3);
+  // Form the transmit time and the phase term from the distance to the source
+  jbf_delay_distance u_distance (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mode          (mode),
+      .focus_fine    (focus_fine),
+      .time_offset   (SlotPhaseW'(time_offset)),
+      .source_valid  (valid_q3),
+      .source_beam   (beam_q3),
+      .source_x      (source_x_q3),
+      .source_z      (source_z_q3),
+      .before_focus  (before_focus_q),
+      .plane_time    (plane_time_q),
+      .plane_phase   (plane_phase_q),
+      .mult_valid    (mult_valid),
+      .mult_x_a      (mult_x_a),
+      .mult_x_b      (mult_x_b),
+      .mult_z_a      (mult_z_a),
+      .mult_z_b      (mult_z_b),
+      .product_valid (product_valid),
+      .product_x     (product_x),
+      .product_z     (product_z),
+      .sqrt_valid    (sqrt_valid),
+      .sqrt_beam     (sqrt_beam),
+      .sqrt_operand  (sqrt_operand),
+      .root_valid    (root_valid),
+      .root_beam     (root_beam),
+      .root          (root),
+      .root_up       (root_up),
+      .root_remainder(root_remainder),
+      .time_valid    (time_valid_q),
+      .time_beam     (time_beam_q),
+      .transmit_time (time_q),
+      .phase_valid   (phase_valid_q),
+      .phase_beam    (phase_beam_q),
+      .phase_delay   (phase_delay_q)
+  );
 
+  // Add the line offset and hand the beam values to the lanes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid_q <= '0;
-    end else begin
-      square_valid_q <= {square_valid_q[MultLatency-1:0], valid_q3};
-    end
-  end
-
-  // Carry the beam index alongside the multiplier
-  always_ff @(posedge clk) begin
-    if (valid_q3) begin
-      square_beam_q[0] <= beam_q3;
-    end
-    for (int k = 1; k <= MultLatency; k++) begin
-      if (square_valid_q[k-1]) begin
-        square_beam_q[k] <= square_beam_q[k-1];
-      end
-    end
-  end
-
-  // Sum the squares in two halves and saturate to the operand width
-  assign square_ready = square_valid_q[MultLatency-1] && product_valid;
-
-  always_ff @(posedge clk) begin
-    if (square_ready) begin
-      square_low_q <= {1'b0, product_x[SquareSplit-1:0]} + {1'b0, product_z[SquareSplit-1:0]};
-      square_high_x_q <= product_x[ProductW-1:SquareSplit];
-      square_high_z_q <= product_z[ProductW-1:SquareSplit];
-    end
-  end
-
-  assign square_high_sum = (ProductW - SquareSplit + 1)'(square_high_x_q)
-      + (ProductW - SquareSplit + 1)'(square_high_z_q)
-      + (ProductW - SquareSplit + 1)'(square_low_q[SquareSplit]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sqrt_valid <= 1'b0;
-    end else begin
-      sqrt_valid <= square_valid_q[MultLatency];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (square_valid_q[MultLatency]) begin
-      sqrt_beam <= square_beam_q[MultLatency];
-      if (square_high_sum[ProductW-SquareSplit:TxOperandW-SquareSplit] != '0) begin
-        sqrt_operand <= '1;
-      end else begin
-        sqrt_operand <= {
-          square_high_sum[TxOperandW-SquareSplit-1:0], square_low_q[SquareSplit-1:0]
-        };
-      end
-    end
-  end
-
-  // Form the transmit time from the root
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_valid_q <= 1'b0;
       delay_valid_q <= 1'b0;
       lane_valid <= 1'b0;
     end else begin
-      time_valid_q <= root_valid;
       delay_valid_q <= time_valid_q;
       lane_valid <= delay_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (root_valid) begin
-      time_beam_q <= root_beam;
-      unique case (mode)
-        TxFocused: begin
-          if (before_focus_q[root_beam]) begin
-            time_q <= (TimeW'(focus_fine) << TimeFracW) - TimeW'(root) - TimeW'(root_up);
-          end else begin
-            time_q <= (TimeW'(focus_fine) << TimeFracW) + TimeW'(root) + TimeW'(root_up);
-          end
-        end
-        TxDiverging: time_q <= TimeW'(root) + TimeW'(root_up) - (TimeW'(focus_fine) << TimeFracW);
-        default: time_q <= plane_time_q[root_beam];
-      endcase
-    end
     if (time_valid_q) begin
       delay_beam_q <= time_beam_q;
       delay_q <= signed'(time_offset) + time_q;
@@ -660,104 +594,6 @@ module jbf_delay_beam
       lane_sum_z_q[delay_beam_q] <= sum_z_q[delay_beam_q];
       lane_error_x_q[delay_beam_q] <= error_x_q[delay_beam_q];
       lane_error_z_q[delay_beam_q] <= error_z_q[delay_beam_q];
-    end
-  end
-
-  // Line constants of the phase transmit time
-  always_ff @(posedge clk) begin
-    phase_offset_q <= PhaseTimeW'(time_offset) << PhaseScale;
-    phase_focus_q  <= (PhaseTimeW'(time_offset) << PhaseScale) + (PhaseTimeW'(focus_fine) << PairFracW);
-    phase_source_q <= (PhaseTimeW'(time_offset) << PhaseScale) - (PhaseTimeW'(focus_fine) << PairFracW);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fine_valid_q <= '0;
-    end else begin
-      fine_valid_q <= {fine_valid_q[FineStages-2:0], root_valid};
-    end
-  end
-
-  // Stage 1: take the root and its remainder with the beam and its branch
-  always_ff @(posedge clk) begin
-    if (root_valid) begin
-      fine_beam_q[0] <= root_beam;
-      fine_before_q[0] <= before_focus_q[root_beam];
-      fine_root_q[0] <= FineRootW'(root);
-      fine_rem_q[0] <= FineRemW'(root_remainder);
-    end
-    for (int k = 1; k < FineStages; k++) begin
-      if (fine_valid_q[k-1]) begin
-        fine_beam_q[k]   <= fine_beam_q[k-1];
-        fine_before_q[k] <= fine_before_q[k-1];
-      end
-    end
-  end
-
-  // Stages 2 to 4: one more root bit each, h = E > r, E' = 4E - h (4r + 1)
-  for (genvar i = 0; i < FineSteps; i++) begin : g_fine
-    logic raise;
-
-    assign raise = fine_rem_q[i] > FineRemW'(fine_root_q[i]);
-
-    always_ff @(posedge clk) begin
-      if (fine_valid_q[i]) begin
-        fine_root_q[i+1] <= {fine_root_q[i][FineRootW-2:0], raise};
-        if (raise) begin
-          fine_rem_q[i+1] <= (fine_rem_q[i] << 2) + ~(FineRemW'(fine_root_q[i]) << 2);
-        end else begin
-          fine_rem_q[i+1] <= fine_rem_q[i] << 2;
-        end
-      end
-    end
-  end
-
-  // Stage 5: the rounding bit of 8 sqrt(q)
-  always_ff @(posedge clk) begin
-    if (fine_valid_q[FineSteps]) begin
-      fine_up_q <= fine_rem_q[FineSteps] > FineRemW'(fine_root_q[FineSteps]);
-      fine_round_root_q <= fine_root_q[FineSteps];
-    end
-  end
-
-  // Stage 6: beam term of the phase, rr entering with its rounding bit as the carry
-  always_comb begin
-    unique case (mode)
-      TxFocused: begin
-        phase_base = phase_focus_q;
-        if (fine_before_q[FineStages-1]) begin
-          phase_term  = ~PhaseTimeW'(fine_round_root_q);
-          phase_carry = !fine_up_q;
-        end else begin
-          phase_term  = PhaseTimeW'(fine_round_root_q);
-          phase_carry = fine_up_q;
-        end
-      end
-      TxDiverging: begin
-        phase_base  = phase_source_q;
-        phase_term  = PhaseTimeW'(fine_round_root_q);
-        phase_carry = fine_up_q;
-      end
-      default: begin
-        phase_base  = phase_offset_q;
-        phase_term  = plane_phase_q[fine_beam_q[FineStages-1]];
-        phase_carry = 1'b0;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_valid_q <= 1'b0;
-    end else begin
-      phase_valid_q <= fine_valid_q[FineStages-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fine_valid_q[FineStages-1]) begin
-      phase_beam_q  <= fine_beam_q[FineStages-1];
-      phase_delay_q <= phase_base + phase_term + PhaseTimeW'(phase_carry);
     end
   end
 
