@@ -81,7 +81,7 @@ make lint       # Verilator -Wall and slang on the full, two-lane and formal bui
 make elab       # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # make test COVERAGE=1, then the coverage against 90% of lines, branches and cover points
-make mutants    # the 33 deliberate test bugs of dv/mutants/table.rst against their tests
+make mutants    # the 32 deliberate test bugs of dv/mutants/table.rst against their tests
 make formal-ci  # every proof of the sample path, and the simulation of every property
 make formal     # the same set as formal-ci
 make test-long  # long top-level runs outside CI (dv/tb/long*.txt)
@@ -134,7 +134,7 @@ doc/spec/beamform.rst, Test scenes.
 | Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` (search_timeout) |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
 | Coverage of the RTL over the whole suite | 98.6% of lines, 97.3% of branches, 56 of 56 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
-| Mutants (deliberate test bugs) | 32 caught by their unit tests, M23 proved equivalent by eqy, none waived; M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
+| Mutants (deliberate test bugs) | 31 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite; demodulator write timing proved unbounded | proof | `make formal-ci` |
