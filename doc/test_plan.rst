@@ -62,7 +62,9 @@ Test names are the directory and the name in its list, for example
        pitch of a 128-line sector; no line reported, no pair lost, every
        sample bit-exact); usecase_sector_30cm (long run, four beams at
        spacing 45); ``unit/delay`` delay_phased, delay_full_depth,
-       delay_sector_edge
+       delay_sector_edge, delay_longest (4,095-sample lines at the deepest
+       focus, with the error of the sine and cosine alone checked against
+       its bound on every pair)
    * - Use case 3: plane and diverging waves, swap in mid-scan
      - ``tb``: usecase_plane, usecase_diverging, stream_swap, stream_swap_twice,
        stream_swap_twice_gap (two requests in one frame make one swap),
