@@ -498,11 +498,14 @@ below). Each fails while its point or speckle scene is below 70 dB.
 ``budget_sector``, ``budget_curved`` and ``budget_aperture_entry`` pass, and
 ``budget_plane``, ``budget_diverging`` and ``budget_wide_mla`` fail.
 
-The window position is the largest term of most point and speckle scenes,
-and the output rounding that of every test scene but the diverging one. The
-demodulator arithmetic lies between 91.2 and 101.8 dB. The error of the
-integer geometry per element lies between 91.6 and 113.7 dB, and its shared
-part between 76.0 and 94.6 dB, lowest on the curved array.
+Every stage of the design's own arithmetic costs 84.9 dB or more on every
+scan. The lowest rows are the aperture-entry weights (84.9 to 87.2 dB, held
+by the 16-bit renormalization gain), the rotation phase of the plane and
+curved scans (85.1 and 86.5 dB) and the 16-bit rotation table (87.3 dB or
+more). The two roundings to
+16 bits, of the ring samples and of the output word, are the largest terms
+of every scan. The error of the integer geometry per element lies between
+91.3 and 114.1 dB, and its shared part between 87.1 and 95.1 dB.
 
 Phased sector, use case 2 (``budget_sector``):
 
@@ -522,25 +525,25 @@ Phased sector, use case 2 (``budget_sector``):
      - 89.9 dB
      - 87.2 dB
    * - Window position
-     - 77.0 dB
-     - 74.0 dB
-     - 79.7 dB
+     - 95.5 dB
+     - 93.9 dB
+     - 95.7 dB
    * - Interpolation coefficients and width
-     - 100.1 dB
-     - 98.3 dB
-     - 103.6 dB
+     - 107.4 dB
+     - 106.1 dB
+     - 108.7 dB
    * - Rotation phase
-     - 83.0 dB
-     - 84.0 dB
-     - 86.4 dB
+     - 98.5 dB
+     - 96.3 dB
+     - 100.6 dB
    * - Rotation table
      - 90.2 dB
      - 90.4 dB
      - 90.5 dB
    * - Weights and renormalization gain
-     - 89.9 dB
-     - 88.8 dB
-     - 93.1 dB
+     - 100.9 dB
+     - 97.6 dB
+     - 101.2 dB
    * - Pair term and renormalization rounding
      - 106.7 dB
      - 104.5 dB
@@ -554,24 +557,24 @@ Phased sector, use case 2 (``budget_sector``):
      - 81.2 dB
      - 68.9 dB
    * -   Delay error shared by the aperture
-     - 83.4 dB
-     - 84.6 dB
-     - 86.2 dB
+     - 94.2 dB
+     - 93.6 dB
+     - 95.1 dB
    * -   Delay error per element
-     - 111.1 dB
-     - 104.3 dB
-     - 113.7 dB
+     - 112.3 dB
+     - 105.6 dB
+     - 114.1 dB
    * - All stages but the output rounding
-     - 75.9 dB
-     - 73.6 dB
-     - 78.3 dB
+     - 85.9 dB
+     - 85.5 dB
+     - 85.3 dB
    * - All stages (bit-exact model)
-     - 73.1 dB
-     - 72.9 dB
-     - 68.5 dB
+     - 75.1 dB
+     - 79.8 dB
+     - 68.8 dB
 
-The window position and the output rounding are the largest terms, followed by
-the rotation phase.
+The output rounding is the largest term, followed by the ring sample
+rounding.
 
 Plane waves on the linear array, use case 3 (``budget_plane``):
 
@@ -591,25 +594,25 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - 75.1 dB
      - 78.1 dB
    * - Window position
-     - 66.6 dB
-     - 64.8 dB
-     - 69.3 dB
+     - 91.5 dB
+     - 90.5 dB
+     - 95.5 dB
    * - Interpolation coefficients and width
-     - 86.4 dB
-     - 85.1 dB
-     - 90.2 dB
+     - 96.1 dB
+     - 94.7 dB
+     - 99.7 dB
    * - Rotation phase
      - 88.0 dB
-     - 85.5 dB
-     - 90.9 dB
+     - 85.1 dB
+     - 90.5 dB
    * - Rotation table
      - 88.6 dB
      - 87.3 dB
      - 89.5 dB
    * - Weights and renormalization gain
-     - 70.5 dB
-     - 65.6 dB
-     - 75.7 dB
+     - 91.5 dB
+     - 89.1 dB
+     - 96.2 dB
    * - Pair term and renormalization rounding
      - 92.0 dB
      - 89.3 dB
@@ -623,24 +626,25 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - 79.9 dB
      - 63.9 dB
    * -   Delay error shared by the aperture
-     - 89.4 dB
-     - 88.9 dB
-     - 94.6 dB
+     - 90.3 dB
+     - 90.1 dB
+     - 93.6 dB
    * -   Delay error per element
-     - 94.0 dB
-     - 91.6 dB
-     - 97.9 dB
+     - 94.5 dB
+     - 91.3 dB
+     - 97.5 dB
    * - All stages but the output rounding
-     - 65.4 dB
-     - 62.3 dB
-     - 67.8 dB
+     - 72.4 dB
+     - 74.1 dB
+     - 77.5 dB
    * - All stages (bit-exact model)
-     - 65.1 dB
-     - 62.3 dB
-     - 62.5 dB
+     - 71.7 dB
+     - 73.4 dB
+     - 63.8 dB
 
-The window position and the weights and renormalization gain are the largest
-terms, and the output rounding sets the test scene.
+The ring sample rounding is the largest term of the point and speckle
+scenes, whose shallow echoes lie far below the front end's full scale, and
+the output rounding sets the test scene.
 
 Diverging waves on the phased array, use case 3 (``budget_diverging``):
 
@@ -660,25 +664,25 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - 76.8 dB
      - 82.2 dB
    * - Window position
-     - 68.6 dB
-     - 63.9 dB
-     - 66.3 dB
+     - 93.4 dB
+     - 90.5 dB
+     - 92.7 dB
    * - Interpolation coefficients and width
-     - 91.9 dB
-     - 86.0 dB
-     - 89.2 dB
+     - 100.7 dB
+     - 95.8 dB
+     - 98.8 dB
    * - Rotation phase
-     - 85.7 dB
-     - 85.5 dB
-     - 87.8 dB
+     - 92.9 dB
+     - 89.2 dB
+     - 91.9 dB
    * - Rotation table
      - 89.7 dB
      - 88.1 dB
      - 89.6 dB
    * - Weights and renormalization gain
-     - 88.4 dB
-     - 82.6 dB
-     - 86.1 dB
+     - 95.1 dB
+     - 91.4 dB
+     - 94.6 dB
    * - Pair term and renormalization rounding
      - 97.0 dB
      - 92.3 dB
@@ -692,25 +696,23 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - 80.5 dB
      - 68.9 dB
    * -   Delay error shared by the aperture
-     - 86.2 dB
-     - 85.1 dB
-     - 86.9 dB
+     - 93.4 dB
+     - 91.8 dB
+     - 95.3 dB
    * -   Delay error per element
-     - 98.5 dB
-     - 93.3 dB
-     - 96.0 dB
+     - 98.6 dB
+     - 93.4 dB
+     - 96.2 dB
    * - All stages but the output rounding
-     - 68.4 dB
-     - 63.5 dB
-     - 66.1 dB
+     - 80.7 dB
+     - 75.8 dB
+     - 80.2 dB
    * - All stages (bit-exact model)
-     - 68.2 dB
-     - 63.5 dB
-     - 64.3 dB
+     - 77.8 dB
+     - 74.8 dB
+     - 68.6 dB
 
-The window position is the largest term in every column, followed by the ring
-sample rounding in the speckle scene and the output rounding in the test
-scene.
+The ring sample rounding and the output rounding are the largest terms.
 
 Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
 (``budget_wide_mla``):
@@ -731,25 +733,25 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - 81.1 dB
      - 74.0 dB
    * - Window position
-     - 69.0 dB
-     - 67.2 dB
-     - 69.7 dB
+     - 91.9 dB
+     - 92.5 dB
+     - 93.0 dB
    * - Interpolation coefficients and width
-     - 92.0 dB
-     - 90.6 dB
-     - 92.0 dB
+     - 101.0 dB
+     - 100.6 dB
+     - 101.3 dB
    * - Rotation phase
-     - 81.4 dB
-     - 83.1 dB
-     - 79.8 dB
+     - 92.0 dB
+     - 91.3 dB
+     - 93.3 dB
    * - Rotation table
      - 90.2 dB
      - 89.8 dB
      - 90.1 dB
    * - Weights and renormalization gain
-     - 92.3 dB
-     - 89.8 dB
-     - 89.5 dB
+     - 99.0 dB
+     - 97.7 dB
+     - 99.0 dB
    * - Pair term and renormalization rounding
      - 100.4 dB
      - 98.9 dB
@@ -763,24 +765,24 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - 74.6 dB
      - 60.6 dB
    * -   Delay error shared by the aperture
-     - 81.9 dB
-     - 83.4 dB
-     - 81.1 dB
+     - 91.4 dB
+     - 92.5 dB
+     - 93.2 dB
    * -   Delay error per element
-     - 98.3 dB
-     - 96.8 dB
-     - 95.6 dB
+     - 99.3 dB
+     - 97.0 dB
+     - 97.7 dB
    * - All stages but the output rounding
-     - 67.0 dB
-     - 66.9 dB
-     - 68.1 dB
+     - 71.9 dB
+     - 79.8 dB
+     - 73.7 dB
    * - All stages (bit-exact model)
-     - 59.3 dB
-     - 66.2 dB
-     - 59.9 dB
+     - 59.7 dB
+     - 73.4 dB
+     - 60.4 dB
 
-The output rounding is the largest term of the point and test scenes, and
-the window position that of the speckle scene.
+The output rounding of the weak outer beams is the largest term of the point
+and test scenes, and the ring sample rounding follows.
 
 Elements entering a Hann aperture at F/1.5 with a dead element, two beams
 (``budget_aperture_entry``, the test scene with its 600 LSB tone):
@@ -801,25 +803,25 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
      - 85.7 dB
      - 81.4 dB
    * - Window position
-     - 79.5 dB
-     - 76.9 dB
-     - 79.7 dB
-   * - Interpolation coefficients and width
-     - 100.4 dB
-     - 97.8 dB
+     - 97.6 dB
+     - 96.6 dB
      - 98.9 dB
+   * - Interpolation coefficients and width
+     - 107.5 dB
+     - 106.6 dB
+     - 107.1 dB
    * - Rotation phase
-     - 83.3 dB
-     - 84.1 dB
-     - 91.7 dB
+     - 94.5 dB
+     - 93.9 dB
+     - 97.0 dB
    * - Rotation table
      - 90.2 dB
      - 90.4 dB
      - 90.4 dB
    * - Weights and renormalization gain
-     - 84.3 dB
-     - 83.2 dB
-     - 83.4 dB
+     - 87.2 dB
+     - 84.9 dB
+     - 85.0 dB
    * - Pair term and renormalization rounding
      - 105.5 dB
      - 102.0 dB
@@ -833,23 +835,24 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
      - 81.9 dB
      - 64.6 dB
    * -   Delay error shared by the aperture
-     - 83.7 dB
-     - 84.6 dB
-     - 91.2 dB
+     - 93.1 dB
+     - 92.9 dB
+     - 95.0 dB
    * -   Delay error per element
      - 113.5 dB
-     - 107.0 dB
-     - 109.1 dB
+     - 107.4 dB
+     - 109.2 dB
    * - All stages but the output rounding
-     - 75.7 dB
-     - 74.7 dB
-     - 74.9 dB
+     - 78.8 dB
+     - 79.6 dB
+     - 78.4 dB
    * - All stages (bit-exact model)
-     - 74.4 dB
-     - 74.0 dB
-     - 64.2 dB
+     - 76.2 dB
+     - 77.4 dB
+     - 64.4 dB
 
-The window position and the output rounding are the largest terms.
+The output rounding is the largest term, and the 16-bit renormalization gain
+sets the weights row.
 
 Curved array at 60 mm radius (``budget_curved``):
 
@@ -869,25 +872,25 @@ Curved array at 60 mm radius (``budget_curved``):
      - 82.2 dB
      - 72.9 dB
    * - Window position
-     - 76.9 dB
-     - 76.1 dB
-     - 79.0 dB
+     - 97.4 dB
+     - 98.0 dB
+     - 100.0 dB
    * - Interpolation coefficients and width
-     - 96.2 dB
-     - 93.8 dB
-     - 98.5 dB
+     - 105.6 dB
+     - 103.2 dB
+     - 107.5 dB
    * - Rotation phase
-     - 76.3 dB
-     - 76.2 dB
-     - 81.8 dB
+     - 87.3 dB
+     - 86.5 dB
+     - 91.3 dB
    * - Rotation table
      - 89.7 dB
      - 90.1 dB
      - 90.5 dB
    * - Weights and renormalization gain
-     - 85.5 dB
-     - 83.0 dB
-     - 87.6 dB
+     - 97.2 dB
+     - 95.8 dB
+     - 100.0 dB
    * - Pair term and renormalization rounding
      - 100.0 dB
      - 99.3 dB
@@ -901,25 +904,24 @@ Curved array at 60 mm radius (``budget_curved``):
      - 80.9 dB
      - 58.4 dB
    * -   Delay error shared by the aperture
-     - 76.5 dB
-     - 76.0 dB
-     - 81.6 dB
+     - 88.5 dB
+     - 87.1 dB
+     - 91.5 dB
    * -   Delay error per element
-     - 97.4 dB
-     - 97.0 dB
-     - 102.8 dB
+     - 103.2 dB
+     - 99.8 dB
+     - 108.3 dB
    * - All stages but the output rounding
-     - 73.7 dB
+     - 77.8 dB
+     - 80.5 dB
      - 72.6 dB
-     - 71.6 dB
    * - All stages (bit-exact model)
-     - 71.4 dB
-     - 72.2 dB
-     - 58.2 dB
+     - 73.0 dB
+     - 77.8 dB
+     - 58.3 dB
 
-The output rounding, the rotation phase and the window position are the
-largest terms of the point scene, and the window position and the rotation
-phase those of the speckle scene. The output rounding sets the test scene.
+The output rounding and the ring sample rounding are the largest terms, and
+the output rounding sets the test scene.
 
 Shared delay error
 ~~~~~~~~~~~~~~~~~~
@@ -944,14 +946,14 @@ TEST='budget_*'``.
      - Rounding without kappa, rms
      - Rounding left by kappa per pair, rms
    * - Sector (phased, +-45 degrees)
-     - -0.002
-     - 0.015
+     - +0.001
+     - 0.009
      - 0.0004
-     - 0.288
+     - 0.289
      - 0.0012
    * - Diverging (phased, +-45 degrees)
-     - -0.001
-     - 0.013
+     - 0.000
+     - 0.010
      - 0.0004
      - 0.283
      - 0.0012
@@ -962,20 +964,20 @@ TEST='budget_*'``.
      - 0.288
      - 0.0012
    * - Curved
-     - +0.006
-     - 0.023
+     - -0.002
+     - 0.011
      - 0.0006
      - 0.369
      - 0.0013
    * - Wide MLA
-     - 0.000
-     - 0.020
+     - -0.001
+     - 0.009
      - 0.0002
-     - 0.286
+     - 0.287
      - 0.0012
    * - Aperture entry
      - 0.000
-     - 0.012
+     - 0.010
      - 0.0004
      - 0.202
      - 0.0012
@@ -985,8 +987,8 @@ All figures are in fine units. A shared error of delta fine units costs
 unit rms at 5 MHz and 0.1 at 2.5 MHz, far inside the 1/16 RF sample of the
 delay requirement. Because kappa is formed per pair, it removes the rounding
 of both the point and the element from every channel, and less than 0.001
-fine unit rms of it remains in the shared error. The shared error of 0.012 to
-0.023 fine unit rms therefore comes from the other terms listed under
+fine unit rms of it remains in the shared error. The shared error of 0.009 to
+0.012 fine unit rms therefore comes from the other terms listed under
 Accuracy and limits in the Geometry section, and every scan stays below the
 0.05 fine unit that 70 dB needs at 5 MHz.
 

@@ -896,7 +896,7 @@ the following in ``make test UNIT=delay``.
        100,000 pairs or more
      - within 0.0104 fine unit
    * - Rms error of the window position, per pair
-     - 0.0095 to 0.0241 fine unit
+     - 0.0091 to 0.0227 fine unit
    * - Rms error of the phase, per pair
      - 0.0049 to 0.0208 fine unit
    * - Rms over beam samples of the phase error averaged over all channels
@@ -910,7 +910,7 @@ the depth of the line from the sine and cosine of the beam step and of the
 firing direction, and is largest on the full-depth sweeps at the edge of the
 sector. The curved scan budget of the Beamforming section (``make test-long
 UNIT=tb TEST='budget_curved'``) measures the delay error shared by the
-aperture of a beam at 0.014 fine unit rms.
+aperture of a beam at 0.011 fine unit rms.
 
 The geometry must satisfy the following.
 
