@@ -1226,8 +1226,9 @@ and ``jbf_echo`` take them, and weights each admitted pair with the exact
 window at the exact position. An element that enters the aperture therefore
 adds no decision term to the budget, and with a Hann window its weight starts
 from zero. Each of these decisions is defined as an exact comparison: the
-lateral test ``A <= 2048 n`` and the directivity test use the rounded point
-``Pi``, the centre ``center_x`` and the floor range ``R``, all integers that
+lateral test ``A <= 2^17 n`` uses the element position and the centre
+(``center_x`` with ``center_x_frac``) in 1/64 fine unit, and the directivity
+test the rounded point ``Pi`` and the floor range ``R``, all integers that
 the Geometry section defines exactly. The one decision the double-precision
 model takes from its own geometry is the tap before the fire (a tap before
 round ``fire_round`` reads zero), which it takes from the floor of the exact
