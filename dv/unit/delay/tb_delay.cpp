@@ -39,6 +39,9 @@ constexpr uint64_t kBiasPairs = 100000;
 // Sine and cosine term of the accuracy table, fine units, and what the arc origins add per unit of radius
 constexpr double kTrigBound = 0.08;
 constexpr double kTrigArcBound = 7.6e-8;
+// Transmit distance rows of the accuracy table, window and phase, fine units
+constexpr double kTransmitBound = 0.02;
+constexpr double kTransmitPhaseBound = 0.005;
 
 enum ArrayType { kLinear = 0, kCurved = 1, kPhased = 2 };
 enum TxMode { kFocused = 0, kPlane = 1, kDiverging = 2 };
@@ -365,6 +368,20 @@ class BitModel {
     int64_t focus = static_cast<int64_t>(line_.focus) << 21;
     if (line_.mode == kDiverging) return root - focus;
     return (FloorShift(d, 17) < (focus >> 8)) ? focus - root : focus + root;
+  }
+
+  // Rounded transmit distances less the exact |W|, fine units. False on plane firings and a saturated q.
+  bool TransmitRounding(int n, int b, double *error32, double *error256) const {
+    if (line_.mode == kPlane) return false;
+    uint64_t q = SourceSquare(n, b);
+    if (q == (uint64_t{1} << 58) - 1) return false;
+    int64_t root = static_cast<int64_t>(IntegerSqrt(q));
+    int64_t nearest = root + (static_cast<int64_t>(q - static_cast<uint64_t>(root * root)) > root ? 1 : 0);
+    double exact = std::hypot(static_cast<double>(source_x_[b] + n * step_x_[b]),
+                              static_cast<double>(source_z_[b] + n * step_z_[b])) / 131072.0;
+    *error32 = static_cast<double>(FloorShift(root + 4, 3)) / 32.0 - exact;
+    *error256 = static_cast<double>(nearest) / 256.0 - exact;
+    return true;
   }
 
   // Transmit time of beam b at sample n, 1/32 fine units
@@ -843,6 +860,10 @@ struct Stats {
   uint64_t trig_over = 0;  // pairs whose sine and cosine error passes its row
   char trig_where[80] = "";
   double worst_window_phase = 0.0;  // window delay less the phase delay, fine units
+  double worst_transmit = 0.0;        // rounded transmit distance less the exact one, fine units
+  double worst_transmit_phase = 0.0;
+  uint64_t transmit_samples = 0;
+  uint64_t transmit_saturated = 0;
   int late_slack = 1 << 30;
   int early_slack = 1 << 30;
   double upper_margin = 1e30;
@@ -1292,6 +1313,27 @@ class Bench {
       double error = std::fabs(used - exact) / 128.0;
       stats_.worst_all = std::max(stats_.worst_all, error);
 
+      // Rounding of the transmit distance, once per beam sample
+      if (lane == 0 && c == 0 && record.line.mode != kPlane) {
+        double error32 = 0;
+        double error256 = 0;
+        if (record.model->TransmitRounding(n, b, &error32, &error256)) {
+          ++stats_.transmit_samples;
+          stats_.worst_transmit = std::max(stats_.worst_transmit, std::fabs(error32));
+          stats_.worst_transmit_phase = std::max(stats_.worst_transmit_phase, std::fabs(error256));
+          if (std::fabs(error32) > kTransmitBound || std::fabs(error256) > kTransmitPhaseBound) {
+            char text[200];
+            std::snprintf(text, sizeof(text),
+                          "transmit distance %.5f (window) and %.5f (phase) fine units from the exact one "
+                          "at sample %d beam %d",
+                          error32, error256, n, b);
+            Fail(text);
+          }
+        } else {
+          ++stats_.transmit_saturated;
+        }
+      }
+
       // Sine and cosine error alone, on the branch nearer the exact delay at the focal plane
       double unrounded = record.model->Unrounded(n, b, element, record.model->BeforeFocus(n, b));
       double trig_error = std::fmin(std::fabs(unrounded - first), std::fabs(unrounded - second));
@@ -1725,6 +1767,11 @@ int main(int argc, char **argv) {
               std::sqrt(stats.phase_square / std::max<uint64_t>(stats.pairs_5mm, 1)),
               stats.worst_phase);
   std::printf("  window delay at most %.4f fine units from the phase delay\n", stats.worst_window_phase);
+  std::printf("  transmit distance at most %.5f (window) and %.5f (phase) fine units from the exact one over "
+              "%llu beam samples (limits %.3f and %.3f), %llu with the square saturated\n",
+              stats.worst_transmit, stats.worst_transmit_phase,
+              static_cast<unsigned long long>(stats.transmit_samples), kTransmitBound, kTransmitPhaseBound,
+              static_cast<unsigned long long>(stats.transmit_saturated));
   std::printf("  rms of the phase error averaged over the channels of a beam sample %.4f fine "
               "units over %llu beam samples (%.4f without kappa)\n",
               std::sqrt(stats.coherent_square / std::max<uint64_t>(stats.coherent_samples, 1)),
