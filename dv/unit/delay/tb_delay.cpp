@@ -387,7 +387,7 @@ class BitModel {
   // Transmit time of beam b at sample n, 1/32 fine units
   int64_t Transmit(int n, int b) const {
     int64_t d = project_[b] + n * gain_[b];
-    // Nearest 1/32 step of the floor root
+    // Take the nearest 1/32 step of the floor root
     int64_t root = FloorShift(static_cast<int64_t>(IntegerSqrt(SourceSquare(n, b))) + 4, 3);
     int64_t focus = static_cast<int64_t>(line_.focus) << 18;
     switch (line_.mode) {
@@ -1313,7 +1313,7 @@ class Bench {
       double error = std::fabs(used - exact) / 128.0;
       stats_.worst_all = std::max(stats_.worst_all, error);
 
-      // Rounding of the transmit distance, once per beam sample
+      // Check the rounding of the transmit distance once per beam sample
       if (lane == 0 && c == 0 && record.line.mode != kPlane) {
         double error32 = 0;
         double error256 = 0;
