@@ -1079,31 +1079,23 @@ each line and beam is judged on its own echo:
 Dominant terms
 ~~~~~~~~~~~~~~
 
-With the demodulator at 91 dB or better and the per-element delay at 92 dB
-or better on every scan, the largest terms are now these:
+Every stage of the design's own arithmetic costs 80 dB or more on the worst
+line of every scene budget (``make test-long UNIT=tb TEST='scene_budget_*'``,
+80.2 dB at the least, the rotation phase of ``random_seed_1``) and 84.9 dB or
+more on every scan budget. What is left is set by the two 16-bit words:
 
-* The row "Window position" on every scan (64 to 79 dB). Its error is the
-  rounding of the window position to ``fraction``, 1/512 of a baseband
-  sample, which the exact delay passes through unchanged. A model-only trial
-  with a fraction of 1/4096 sample raised this row of the plane scan by about
-  10 dB.
-  The interpolation table's own row is 85 to 86 dB on the plane scan at
-  today's resolution.
-* The weights on the plane scan (70.5 and 65.6 dB). ``jbf_apod`` measures
-  the lateral distance from the whole-unit element positions, while the
-  double-precision model uses the probe's exact positions, and the shallow
-  plane-wave apertures have few elements.
-* The rounding of the 16-bit output word on weak lines (the wide MLA point
-  scene at 60.0 dB, and the test scenes of the plane, wide MLA, curved and
-  aperture-entry scans).
-* The ring's 16-bit rounding on the plane and wide MLA point scenes (72 to
-  73 dB), whose echoes lie far below the front end's full scale.
-* On the curved array, the rotation phase and the shared delay (76 dB),
-  which the 22-bit sine and cosine set through the curve radius and focus.
+* The ring's rounding of weak echoes, 67.3 dB on the worst line of the
+  plane-wave scene and 68.8 dB on the plane firing of ``random_truncate_2``,
+  whose shallow echoes lie far below the front end's full scale. It is the
+  largest term of every scene budget.
+* The rounding of the output word on weak lines. At the output gain of the
+  test scenes a line at 1,000 LSB RMS allows 67.8 dB, so the lines of 559 to
+  1,206 LSB RMS of the sector, wide MLA and linear-ends scenes hold their
+  whole output below 70 dB although their arithmetic reaches 70.8 dB or more
+  before the word.
 
 The scene tests are measured through ``jbf_top`` by ``make test UNIT=tb
-TEST=<test>`` (here from ``make test COVERAGE=1``). The table gives the
-figures of the rule above.
+TEST=<test>``. The table gives the figures of the rule above.
 
 .. list-table::
    :header-rows: 1
@@ -1114,108 +1106,104 @@ figures of the rule above.
      - Worst line and beam, 16-bit output
      - Verdict
    * - ``usecase_sector``
-     - 69.4 dB
-     - 76.7 dB
-     - 67.9 dB
+     - 69.9 dB
+     - 83.6 dB
+     - 68.4 dB
      - Fails on the whole output only
    * - ``usecase_curved``
-     - 70.5 dB
-     - 72.6 dB
-     - 68.9 dB
+     - 71.4 dB
+     - 77.3 dB
+     - 70.0 dB
      - Passes
    * - ``usecase_plane``
-     - 67.7 dB
-     - 60.6 dB
-     - 60.0 dB
-     - Fails
-   * - ``usecase_diverging``
-     - 68.6 dB
-     - 67.5 dB
-     - 67.1 dB
-     - Fails
-   * - ``mla_sector_30cm``
-     - 66.4 dB
+     - 73.2 dB
      - 67.6 dB
-     - 63.5 dB
-     - Fails
-   * - ``lag_wide_mla``
-     - 65.5 dB
-     - 67.4 dB
-     - 62.6 dB
-     - Fails
-   * - ``lag_linear_ends``
      - 65.4 dB
-     - 67.9 dB
-     - 63.2 dB
-     - Fails
+     - Fails on five lines and beams
+   * - ``usecase_diverging``
+     - 76.0 dB
+     - 78.1 dB
+     - 74.4 dB
+     - Passes
+   * - ``mla_sector_30cm``
+     - 67.2 dB
+     - 77.9 dB
+     - 64.1 dB
+     - Fails on the whole output only
+   * - ``lag_wide_mla``
+     - 66.5 dB
+     - 70.8 dB
+     - 63.4 dB
+     - Fails on the whole output only
+   * - ``lag_linear_ends``
+     - 68.1 dB
+     - 77.3 dB
+     - 64.9 dB
+     - Fails on the whole output only
    * - ``aperture_entry``
-     - 72.6 dB
-     - 73.7 dB
-     - 71.0 dB
+     - 74.2 dB
+     - 77.9 dB
+     - 72.4 dB
      - Passes
    * - ``random_seed_1``
-     - 63.7 dB
-     - 59.7 dB
-     - 59.7 dB
-     - Fails
+     - 76.5 dB
+     - 74.5 dB
+     - 73.7 dB
+     - Passes
    * - ``random_seed_2``
-     - 71.4 dB
-     - 70.0 dB
-     - 69.7 dB
+     - 79.4 dB
+     - 79.5 dB
+     - 76.6 dB
      - Passes
    * - ``random_seed_3``
-     - 69.2 dB
-     - 62.9 dB
-     - 62.5 dB
-     - Fails
+     - 76.2 dB
+     - 79.1 dB
+     - 70.2 dB
+     - Passes
    * - ``random_seed_4``
-     - 78.4 dB
-     - 76.5 dB
-     - 70.9 dB
+     - 80.4 dB
+     - 80.6 dB
+     - 71.4 dB
      - Passes
    * - ``random_map_dead``
-     - 65.3 dB
-     - 59.0 dB
-     - 58.9 dB
-     - Fails
+     - 76.1 dB
+     - 72.3 dB
+     - 70.1 dB
+     - Passes
    * - ``random_window_rect``
-     - 71.6 dB
-     - 69.6 dB
-     - 68.9 dB
-     - Fails on one line and beam
+     - 76.2 dB
+     - 75.5 dB
+     - 72.7 dB
+     - Passes
    * - ``random_window_hann``
-     - 69.0 dB
-     - 68.9 dB
-     - 66.9 dB
-     - Fails
+     - 75.5 dB
+     - 74.6 dB
+     - 68.7 dB
+     - Passes
    * - ``random_window_tukey``
-     - 68.0 dB
-     - 64.1 dB
-     - 63.6 dB
-     - Fails
+     - 77.9 dB
+     - 74.0 dB
+     - 70.3 dB
+     - Passes
    * - ``random_directivity``
-     - 67.7 dB
-     - 66.7 dB
-     - 66.4 dB
-     - Fails
+     - 76.4 dB
+     - 78.8 dB
+     - 75.7 dB
+     - Passes
    * - ``random_truncate_1``
-     - 66.6 dB
-     - 65.7 dB
-     - 65.5 dB
-     - Fails
+     - 75.5 dB
+     - 70.8 dB
+     - 67.9 dB
+     - Passes
    * - ``random_truncate_2``
-     - 66.4 dB
-     - 62.6 dB
-     - 59.7 dB
-     - Fails
+     - 72.9 dB
+     - 67.9 dB
+     - 62.2 dB
+     - Fails on three lines and beams
 
-``usecase_sector`` reaches at least 76.7 dB on every line and beam before the
-output word, and ``mla_sector_30cm`` at least 71.1 dB on the lines that only
-the output word keeps short. Their point targets leave the lines at 560 to
-1,040 LSB RMS with the strongest output at half of full scale, so the
-rounding to 16 bits holds their whole output below 70 dB. The stage budgets
-of the scene tests' own frames (``make test-long UNIT=tb
-TEST='scene_budget_*'``) were not repeated on this arithmetic.
+``random_truncate_1`` stalls the sink for 12,000 cycles, which truncates one
+packet. The long runs of the same scenes are listed in the README with their
+figures.
 
 Aperture and window decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
