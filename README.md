@@ -250,62 +250,62 @@ Each line is one open item, with its reason. Failing tests listed here are
 also in dv/known_failures.txt, so they run in CI without failing it, and a
 listed test that crashes, times out or never starts still fails.
 
-1. Scene tests below 70 dB with every sample bit-exact (`make test UNIT=tb`),
-   whole output and worst line before the output word: `usecase_plane` 67.7
-   and 60.6 dB, `usecase_diverging` 68.6 and 67.5, `lag_wide_mla` 65.5 and
-   67.4, `lag_linear_ends` 65.4 and 67.9. The largest terms are the window
-   position, rounded to the interpolation's 1/512-sample fraction (64 to 79
-   dB on the scan budgets, with the interpolation table's own row at 85 dB
-   on the plane scan), the weights on the plane scan, which `jbf_apod`
-   forms from whole-unit element positions (65.6 dB), the ring's 16-bit
-   rounding of weak echoes and, on the curved array, the 22-bit sine and
-   cosine (76 dB). The demodulator (91 dB or better) and the per-element
-   and shared delay (91.6 and 76.0 dB or better) are no longer among them.
-2. `usecase_sector` (69.4 dB over the whole output) and `mla_sector_30cm`
-   (66.4 dB) miss 70 dB over the whole output because of the 16-bit output
-   word alone on lines at 560 to 1,040 LSB RMS, whose arithmetic reaches
-   71.1 dB or more before the word. `mla_sector_30cm` also has one line at
-   67.6 dB before the word.
-3. 9 of the 11 random-configuration tests that judge SNR miss 70 dB, with
-   59.0 to 69.6 dB on the worst line before the output word and every sample
-   bit-exact. Plane waves on a curved array (`random_seed_1`, `random_seed_3`)
-   are the lowest. `random_map_dead` loses an echo tail of at most 1.1 LSB
-   that the model's pulse puts before its element fires.
-4. The scan budgets (`make test-long UNIT=tb TEST='budget_*'`) miss 70 dB on
-   plane (65.1 and 62.3 dB, points and speckle), diverging (68.2 and 63.5)
-   and wide MLA (59.3 and 66.2) waves. Sector, curved and aperture-entry
-   budgets pass.
-5. The long use-case runs other than `bmode_frame64` miss 70 dB over the
-   whole output with every sample bit-exact: `usecase_sector_30cm` 65.5 dB,
-   `usecase_plane_16` 67.6, `usecase_diverging_16` 65.9 and
-   `lag_linear_ends_30cm` 61.8. `lag_wide_mla_deep` and the scene budgets
-   (`scene_budget_*`) were not rerun after the per-pair rounding correction.
-6. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
+1. The 16-bit ring sample rounds weak shallow echoes to 67.3 dB on the worst
+   line of the plane-wave scene and 68.8 dB on the plane firing of
+   `random_truncate_2`, so `usecase_plane` (5 lines and beams at 67.6 to
+   69.7 dB before the output word), `usecase_plane_16` (12 of 64 at 64.3 to
+   69.5 dB, long run) and `random_truncate_2` (3 at 67.9 to 69.6 dB) miss 70
+   dB on those lines, with every sample bit-exact. Every other stage of the
+   design costs 80.2 dB or more on the worst line of every scene budget
+   (`make test-long UNIT=tb TEST='scene_budget_*'`). The ring's width is
+   fixed by the requirements, and the echo levels by the test scenes.
+2. The 16-bit output word alone keeps the whole output below 70 dB where the
+   strongest output sits at half of full scale and the other lines are weak:
+   `usecase_sector` 69.9 dB, `mla_sector_30cm` 67.2, `lag_wide_mla` 66.5 and
+   `lag_linear_ends` 68.1 (`make test UNIT=tb`), and the long runs
+   `usecase_sector_30cm` 66.2, `usecase_plane_deep` 67.8,
+   `usecase_diverging_deep` 67.8 and `lag_linear_ends_30cm` (see
+   dv/known_failures.txt). Their lines reach 70.8 dB or more before the word,
+   at 435 to 1,308 LSB RMS.
+3. The wide MLA scan budget (`make test-long UNIT=tb TEST=budget_wide_mla`)
+   misses 70 dB on its point scene (59.7 dB), from the output word of the weak
+   outer beams (60.0 dB) and the ring rounding (72.2 dB). Every stage of the
+   design's own arithmetic costs 84.9 dB or more on every scan budget; the
+   aperture-entry weights (84.9 to 87.2 dB) are held by the 16-bit
+   renormalization gain of jbf_sum, and the rotation phase of the plane and
+   curved scans (85.1 and 86.5 dB) and the 16-bit rotation table (87.3 dB or
+   more) are the next lowest.
+4. The sine and cosine of jbf_sincos now take five double CORDIC steps to
+   keep 29 cycles of latency, and the apodization lanes an 18 x 20 multiply
+   and the sum lanes a 16 x 18 multiply per stage. `make synth` times them
+   before placement with ideal clocks only (see Synthesis); no layout of the
+   delay, apod or sum lanes has been run on this RTL.
+5. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
    degrees fit every focus at spacing up to 102, but at spacing 255 only a
    focus up to 42 (110 mm). `lag_wide_mla_deep` (spacing 255, 150 mm focus)
    is reported as specified.
-7. The read-lag bound still reports 219 of the 7,459 random lines that lose no
+6. The read-lag bound still reports 219 of the 7,459 random lines that lose no
    pair (2.9%, aim under 2%), 4.6% on curved arrays and 46% of the lines near
    the lag limit (`make test UNIT=lag`).
-8. `make synth` has not been run on this RTL. The synthesis figures are of the
-   previous RTL, before placement, with ideal clocks. The wider demodulator
-   adds about 34,000 flop bits (one-lane synthesis, scaled to eight lanes),
-   and the per-pair rounding correction about 12,500 (counted from the RTL).
-   No test has been run on the synthesized whole design.
-9. `make pnr` has finished jbf_seq, jbf_out, jbf_afe and the jbf_echo lane
-   only. jbf_apod, jbf_post, jbf_regs and jbf_tx have not been laid out on
-   this RTL, and the jbf_delay, jbf_sum and jbf_demod lanes (about 61,000,
-   66,000 and 92,000 cells) need to be laid out by their submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay and jbf_apod
-   (about 6,500 pins, mostly element coordinates) are pin-heavy.
-10. Storage held in flops (331 kbit on the previous RTL, more now) is far
-    above the plan's estimate of about 90 kbit, mostly the demodulator's
-    filter histories and the pair state of jbf_delay.
-11. The ring proofs carry two bits each of I and Q and follow one tracked
+7. `make synth` times the netlist before placement with ideal clocks only,
+   and no test has been run on the synthesized whole design.
+8. `make pnr` has finished jbf_seq, jbf_out, jbf_afe and the jbf_echo lane
+   only. jbf_post (99,711 instances in layout) reached global route with
+   +194.4 ps of setup slack, and detailed routing was killed for memory at
+   22.3 GB, 20% into its first pass, on its second attempt; it needs to be
+   laid out by its submodules. The jbf_apod lane, jbf_regs and jbf_tx have
+   not been laid out on this RTL, and the jbf_delay, jbf_sum and jbf_demod
+   lanes need to be laid out by their submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay and
+   jbf_apod (about 6,500 pins, mostly element coordinates) are pin-heavy.
+9. Storage held in flops (388,788 bits in `make synth`) is far above the
+   plan's estimate of about 90 kbit, mostly the demodulator's filter
+   histories and the pair state of jbf_delay.
+10. The ring proofs carry two bits each of I and Q and follow one tracked
     sample, not two, and the index is the product's 16 bits, because the
     ring needs an index wider than its depth. No formal cover reaches a read
     of a lapped index (`path_ring_wrap` does in simulation). The FIFO's
     overflow count is proved only while the core clock is at least as fast as
     the frame clock.
-12. The receive front's marking pulse is checked cycle by cycle in the afe
+11. The receive front's marking pulse is checked cycle by cycle in the afe
     unit benches and through jbf_top, but no proof or gate-level bench covers
     it.
