@@ -203,12 +203,14 @@ Assembling the top level from block abstracts is not set up.
 | jbf_afe, 1,631 pins | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
 | jbf_echo, one lane, 427 pins | finished | +603.5 ps | +14.0 ps | 7,438 um^2, 42% | 0, no unrouted net | 58 minutes |
 | jbf_sum, one lane | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
-| jbf_post | placement on an earlier run; clock tree not finished | +367.2 ps after placement | +31.3 ps | 14,568 um^2, 36% | | |
+| jbf_post, 280 pins | global route (99,711 instances); detailed routing killed for memory at 22.3 GB, 20% into the first pass, on the second attempt | +194.4 ps after global route | | 15,233 um^2, 38% | | 2 h 54 min to the kill |
 | jbf_demod, one lane | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
 | jbf_regs, jbf_tx | stopped in synthesis on an earlier run | | | | | |
 | jbf_apod, jbf_delay (one lane) | not started | | | | | |
 
-The jbf_afe and jbf_echo rows come from `make pnr-unit PNR_UNIT=afe
+The jbf_post row comes from `make pnr-unit PNR_UNIT=post PNR_CORES=3` on
+this RTL, which shared the machine with a synthesis run and tests. The
+jbf_afe and jbf_echo rows come from `make pnr-unit PNR_UNIT=afe
 PNR_CORES=3` and `make pnr-unit PNR_UNIT=echo PNR_CORES=3`, each run alone
 among the layout runs on a machine that also ran tests, read by `python3
 syn/pnr_report.py`. The jbf_afe row was timed again with the present SDC on
