@@ -113,7 +113,7 @@ doc/spec/beamform.rst, Test scenes.
 | --- | --- | --- | --- |
 | Use case 1, top level, against the double-precision model (whole output / worst line before the output word / worst line with it) | 77.8 / 81.6 / 77.1 dB (points, one beam), 77.6 / 80.0 / 75.4 dB (points, four beams), 79.4 / 81.5 / 78.9 dB (speckle, four beams), 78.9 / 83.9 / 78.0 dB (short frame, TREADY 60%) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
-| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 78.9 dB over the whole output, 82.3 dB on the worst line before the output word, 77.6 dB with it (23 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 78.9 dB over the whole output, 82.3 dB on the worst line before the output word, 77.6 dB with it (25 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
 | Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.037 fine units (0.0003 RF sample), every sample bit-exact; SNR 69.9 dB over the whole output, 83.6 dB on the worst line before the output word, 68.4 dB with it (lines at 988 to 1,043 LSB RMS) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
 | Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.053 fine units (0.0004 RF sample), every sample bit-exact; SNR 67.2 dB over the whole output, 77.9 dB on the worst line before the output word, 64.1 dB with it (lines at 559 to 970 LSB RMS) | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
 | Use case 2, three lines at 0 and +-45 degrees to 30 cm (depth 3,653) with four beams at spacing 45 and an 80 mm focus | no line reported, OOW_COUNT 0, worst delay 0.053 fine units, every sample bit-exact; SNR 66.2 dB over the whole output, 76.5 dB on the worst line before the output word, 62.2 dB with it (lines at 435 to 857 LSB RMS) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
@@ -123,7 +123,7 @@ doc/spec/beamform.rst, Test scenes.
 | Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
 | Read lag against the weighted aperture, 10,000 random legal lines, and 2,500 lines near the lag limit | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 2,760 of the 10,000 lines reported as not fitting, 2,541 of which lose pairs; 219 of the 7,459 lines that lose no pair are still reported (2.9%); all 1,174 lines whose lag is clipped at 4,095 reported | no weighted pair lost unreported; aim under 2% of the lines that lose no pair | `make test UNIT=lag` |
-| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line (measured before the per-pair rounding correction was merged) | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
+| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
 | System offset calibration at 0, +-20 and +-45 degrees, linear and phased | calibrated minus predicted -11 to +38 fine units through jbf_top, -8 to +37 in the model alone | 51.2 fine units | `make test UNIT=tb TEST='calibrate*'` |
 | Worst delay error against exact geometry, unit sweeps | 0.0008 RF sample from range zero and from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees, 30 cm and 4,095-sample lines | 1/16 RF sample | `make test UNIT=delay` |
 | Beamforming sum against its double-precision model | 81.7 dB on point targets, 81.8 dB on speckle (90.8 and 90.6 dB with every element live) | 70 dB | `make test UNIT=sum` |
