@@ -266,9 +266,9 @@ listed test that crashes, times out or never starts still fails.
    `usecase_sector` 69.9 dB, `mla_sector_30cm` 67.2, `lag_wide_mla` 66.5 and
    `lag_linear_ends` 68.1 (`make test UNIT=tb`), and the long runs
    `usecase_sector_30cm` 66.2, `usecase_plane_deep` 67.8,
-   `usecase_diverging_deep` 67.8 and `lag_linear_ends_30cm` (see
-   dv/known_failures.txt). Their lines reach 70.8 dB or more before the word,
-   at 435 to 1,308 LSB RMS.
+   `usecase_diverging_deep` 67.8 and `lag_linear_ends_30cm` 62.2
+   (`make test-long UNIT=tb`). Their lines reach 70.8 dB or more before the
+   word, and the ones the word keeps short lie at 336 to 1,308 LSB RMS.
 3. The wide MLA scan budget (`make test-long UNIT=tb TEST=budget_wide_mla`)
    misses 70 dB on its point scene (59.7 dB), from the output word of the weak
    outer beams (60.0 dB) and the ring rounding (72.2 dB). Every stage of the
