@@ -215,9 +215,10 @@ PNR_CORES=3` and `make pnr-unit PNR_UNIT=echo PNR_CORES=3`, each run alone
 among the layout runs on a machine that also ran tests, read by `python3
 syn/pnr_report.py`. The jbf_afe row was timed again with the present SDC on
 its routed database and parasitics, with the same worst slacks and no failing
-endpoint. The seq and out rows come from the previous session's runs, and the
-figures of unfinished blocks are the flow's own reports at the stage each
-reached.
+endpoint. The seq and out rows come from earlier runs of the same flow, and
+the figures of unfinished blocks are the flow's own reports at the stage each
+reached. The jbf_echo lane was laid out before the window pairs it carries
+grew by five fraction bits, and has not been laid out again.
 
 Detailed routing held 8.5 GB at its peak on jbf_afe (23,050 instances) and
 7.5 GB on the jbf_echo lane (16,768 instances and 16 macros). On jbf_afe the
