@@ -293,13 +293,14 @@ listed test that crashes, times out or never starts still fails.
 7. `make synth` times the netlist before placement with ideal clocks only,
    and no test has been run on the synthesized whole design.
 8. `make pnr` has finished jbf_seq, jbf_out, jbf_afe and the jbf_echo lane
-   only. jbf_post (99,711 instances in layout) reached global route with
-   +194.4 ps of setup slack, and detailed routing was killed for memory at
-   22.3 GB, 20% into its first pass, on its second attempt; it needs to be
-   laid out by its submodules. The jbf_apod lane, jbf_regs and jbf_tx have
-   not been laid out on this RTL, and the jbf_delay, jbf_sum and jbf_demod
-   lanes need to be laid out by their submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay and
-   jbf_apod (about 6,500 pins, mostly element coordinates) are pin-heavy.
+   only, the echo lane on the window pairs before their wider fraction.
+   jbf_post (99,711 instances in layout) reached global route with +194.4 ps
+   of setup slack, and detailed routing was killed for memory at 22.3 GB,
+   20% into its first pass, on its second attempt; it needs to be laid out by
+   its submodules. The jbf_apod lane, jbf_regs and jbf_tx have not been laid
+   out on this RTL, and the jbf_delay, jbf_sum and jbf_demod lanes need to be
+   laid out by their submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay
+   and jbf_apod (about 6,500 pins, mostly element coordinates) are pin-heavy.
 9. Storage held in flops (388,788 bits in `make synth`) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
