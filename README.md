@@ -144,48 +144,52 @@ doc/spec/beamform.rst, Test scenes.
 ## Synthesis
 
 `make synth` synthesizes each unit of the full build (8 lanes, 16 channels, 4
-beams) to its own netlist, three at a time, stitches the netlists under
+beams) to its own netlist, a few at a time, stitches the netlists under
 jbf_top, and times the whole netlist in OpenSTA with the one SDC, setup at the
 slow corner (WC) and hold at the fast corner (BC), with ideal clocks before
-placement. The run below took 55 minutes on cores shared with layout runs and
-CI. It is of the RTL before the widened demodulator, the per-pair rounding
-correction and the tightened read-lag bound, and `make synth` has not been run
-on this RTL. It also used the SDC before the reset crossings of the front-end
-FIFOs were made false paths, so the frame-clock row below still times that
-crossing. The SDC now drops only the paths from each reset to the
-asynchronous reset pins of the FIFOs' reset synchronizers in the other clock
-domain, and every other path from either reset is timed. On the routed
-jbf_afe block no path from `afe_rst_n` reaches the core clock except at those
-eight pins.
+placement. The figures below are of this RTL. A full `make synth
+SYNTH_JOBS=2` of the previous RTL took 76 minutes on cores shared with layout
+and test runs. The units that this RTL changes (jbf_delay, jbf_sum, jbf_apod,
+jbf_echo and jbf_tx) were then synthesized again into the same folders with
+the same per-unit flow command, and `make synth-stitch` stitched and timed
+the whole netlist again. The SDC drops only the paths from each reset to the
+asynchronous reset pins of the front-end FIFOs' reset synchronizers in the
+other clock domain, and every other path from either reset is timed.
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
-| Storage held in flops | 330,828 bits, no latches | reported |
-| Cells and area | 2,403,778 cells, 370,186 um^2 | reported |
-| Worst setup, clk at 600 MHz (WC) | +213.2 ps, from `apb_paddr` to the shadow pattern registers in jbf_regs | no negative slack |
-| Worst setup, frame clocks at 37.5 MHz (WC) | +1,382 ps, the reset crossing inside each front-end FIFO | no negative slack |
+| Storage held in flops | 389,093 bits, no latches | reported |
+| Cells and area | 2,853,114 cells, 430,330 um^2 | reported |
+| Worst setup, clk at 600 MHz (WC) | +243.1 ps, from `apb_paddr` to the shadow element registers in jbf_regs; +809.3 ps between flops | no negative slack |
+| Worst setup, frame clocks at 37.5 MHz (WC) | +1,382 ps, inside each front-end FIFO from its read-side reset synchronizer | no negative slack |
 | Worst hold (BC) | +20.9 ps, echo read address to the macro | no negative slack |
 | Failing endpoints | none, setup or hold | none |
-| Demodulator of this RTL, one-lane synthesis at WC | worst setup +345.5 ps (NCO phase multiplier), hold +30.8 ps; multipliers +633.4 ps (HB2, 21 x 15), +693.0 ps (HB1), +657.9 ps (gain trim, 19 x 13), +696.5 and +672.8 ps (mixer partial products), +689.7 ps (NCO 18 x 16 slope); 36-bit filter sums +843 to +1,000 ps; 91,854 cells, 15,158 um^2, 23,020 flop bits | no negative slack |
 
-| Unit | Cells | Area (um^2) | Flop bits | Macro bits |
-| --- | --- | --- | --- | --- |
-| jbf_demod | 533,580 | 90,442 | 143,094 | 0 |
-| jbf_delay | 487,261 | 62,131 | 56,961 | 0 |
-| jbf_sum | 532,021 | 59,971 | 19,607 | 0 |
-| jbf_echo | 88,258 | 55,717 | 13,073 | 1,048,576 |
-| jbf_apod | 281,961 | 34,566 | 27,174 | 0 |
-| jbf_tx | 168,882 | 19,922 | 12,452 | 0 |
-| jbf_post | 115,034 | 16,079 | 18,690 | 0 |
-| jbf_regs | 95,916 | 16,078 | 18,998 | 65,536 |
-| jbf_afe | 84,695 | 12,988 | 17,813 | 0 |
-| jbf_out | 11,861 | 1,762 | 2,475 | 0 |
-| jbf_seq | 4,300 | 528 | 487 | 0 |
+The change columns compare each unit with the synthesis of the RTL before
+the wider demodulator, the per-pair rounding correction, the finer window
+position and apodization, and the 25-bit sine and cosine.
 
-The demodulator row comes from `make synth SYNTH_UNIT=jbf_demod JBF_LANES=1`
-on this RTL. The 36-bit filter sums are wider than the 32-bit adder per stage
-of the timing budget, and the row gives their slack.
+| Unit | Cells | Area (um^2) | Flop bits | Macro bits | Cells, change | Area, change | Flop bits, change |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| jbf_demod | 645,310 | 110,434 | 177,265 | 0 | +111,730 | +19,992 | +34,171 |
+| jbf_delay | 720,738 | 90,055 | 74,452 | 0 | +233,477 | +27,924 | +17,491 |
+| jbf_sum | 582,746 | 65,706 | 20,743 | 0 | +50,725 | +5,735 | +1,136 |
+| jbf_echo | 88,367 | 55,776 | 13,273 | 1,048,576 | +109 | +59 | +200 |
+| jbf_apod | 321,794 | 39,030 | 29,112 | 0 | +39,833 | +4,464 | +1,938 |
+| jbf_tx | 168,077 | 19,837 | 12,709 | 0 | -805 | -85 | +257 |
+| jbf_regs | 110,183 | 18,132 | 22,070 | 65,536 | +14,267 | +2,054 | +3,072 |
+| jbf_post | 115,034 | 16,079 | 18,690 | 0 | 0 | 0 | 0 |
+| jbf_afe | 84,695 | 12,988 | 17,813 | 0 | 0 | 0 | 0 |
+| jbf_out | 11,861 | 1,762 | 2,475 | 0 | 0 | 0 | 0 |
+| jbf_seq | 4,300 | 528 | 487 | 0 | 0 | 0 | 0 |
+
+The demodulator grows most, from its 20-bit mixer and half-band samples and
+36-bit filter sums, and jbf_delay from the per-pair correction, the Q17
+points and the transmit distance at 1/256 fine unit. The interpolation
+tables and coefficient steps add about 50,000 cells to jbf_sum, and the
+element and centre fractions about 40,000 to jbf_apod. jbf_regs grows
+from the element position fractions it holds.
 
 ## Layout and gate level
 
@@ -301,7 +305,7 @@ listed test that crashes, times out or never starts still fails.
    out on this RTL, and the jbf_delay, jbf_sum and jbf_demod lanes need to be
    laid out by their submodules. jbf_regs (9,916 pins) and jbf_tx, jbf_delay
    and jbf_apod (about 6,500 pins, mostly element coordinates) are pin-heavy.
-9. Storage held in flops (388,788 bits in `make synth`) is far above the
+9. Storage held in flops (389,093 bits in `make synth`) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
 10. The ring proofs carry two bits each of I and Q and follow one tracked
