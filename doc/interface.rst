@@ -553,14 +553,31 @@ Header beat:
      - Samples per beam, ``depth >> decim_log2``
    * - 60:53
      - Lines dropped whole since the previous header, saturating at 255
-   * - 63:61
+   * - 61
+     - Wide: the packet's samples are in the wide format
+   * - 63:62
      - Zero
 
 Sample beats carry the complex output samples in beam-interleaved order:
-sample 0 of beams 0 to B-1, then sample 1, and so on. Each beat holds two
-samples, the earlier one in bits 31:0. A sample is I in bits 15:0 and Q in bits
-31:16 of its half, both signed. If the number of samples is odd the last beat's
-upper half is zero.
+sample 0 of beams 0 to B-1, then sample 1, and so on. The line's sample format
+is ``POST.WIDE`` as it was when the line was fired (see Post filter and gain,
+Output gain), and the header and trailer both report it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Samples per beat
+     - Layout of a beat
+   * - 16-bit (``WIDE`` = 0)
+     - 2
+     - The earlier sample in bits 31:0, the later in bits 63:32. A sample is I
+       in bits 15:0 and Q in bits 31:16 of its half, both signed. If the
+       number of samples is odd the last beat's upper half is zero.
+   * - Wide (``WIDE`` = 1)
+     - 1
+     - I in bits 31:0 and Q in bits 63:32, both signed, in units of 2^-16
+       of the 16-bit format's LSB
 
 Trailer beat:
 
@@ -589,7 +606,12 @@ Trailer beat:
    * - 22
      - Lag range: the line does not fit the echo ring (see Geometry, Read
        lag and line timing)
-   * - 31:23
+   * - 23
+     - Clipped: a stage of the demodulator clamped a value while the line was
+       open (see Demodulation, Clamps)
+   * - 24
+     - Wide: the packet's samples are in the wide format
+   * - 31:25
      - Zero
    * - 47:32
      - Frame index
@@ -601,7 +623,7 @@ Trailer beat:
 A line is open at ``jbf_out`` from its fire event until its end or abort
 marker has been processed. Flags raised while a line is open belong to that
 line. Two lines can be open at once, because a line can be fired while the
-previous one drains. A lane or acquisition event then marks both, and a
+previous one drains. A lane, acquisition or clamp event then marks both, and a
 saturation marks only the line of its sample. An out-of-window event marks
 only the line whose pair missed. While two lines are open it marks the older
 one if the younger was fired less than 512 cycles before, and the younger one
@@ -613,7 +635,7 @@ output samples (``depth >> decim_log2`` = 0) closes right after its header, so
 its packet is a header and a trailer with a count of 0. An abort marker that
 arrives with no line fired is ignored.
 
-The output FIFO holds 32 beats and always keeps one entry free for the
+The output FIFO holds 64 beats and always keeps one entry free for the
 trailer of the open packet. A header waits for two free entries until the
 line's first sample or marker arrives. If two entries are still not free at
 that point, the line is dropped whole, ``DROP_COUNT`` increments, the
@@ -626,6 +648,13 @@ the ``TRUNCATED`` sticky flag is raised. Line start and line end travel
 in-band with the samples, so a packet closes only when its own last sample or
 its abort marker arrives. If a line is aborted before its first sample, its
 packet is a header and an aborted trailer with no samples.
+
+With ``axis_tready`` held low, an open packet whose header is already queued
+can queue 62 sample beats before the first one is refused: 124 samples in the
+16-bit format and 62 in the wide format. At four beams and decimation 1 one
+sample arrives every 16 cycles, so a stall of up to about 1,980 cycles
+(3.3 us) in the 16-bit format and 990 cycles (1.65 us) in the wide format
+truncates nothing when the FIFO was empty at the fire.
 
 ``axis_tvalid`` never falls before a transfer, and ``axis_tdata``,
 ``axis_tuser`` and ``axis_tlast`` are stable while ``axis_tvalid`` is high and
@@ -682,6 +711,9 @@ Errors
    * - Output gain saturation
      - sample clipped
      - ``ERR.SATURATED``, trailer flag
+   * - Demodulator clamp (gain trim, mixer, half-band or ring word)
+     - value clamped
+     - ``ERR.CLIPPED``, trailer flag of every open line
    * - Delay spread of a line past the echo ring
      - line runs, pairs outside the ring flagged
      - ``ERR.LAG_RANGE``, trailer flag

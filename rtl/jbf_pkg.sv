@@ -67,7 +67,11 @@ package jbf_pkg;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned AxisDataW = 64;
   localparam int unsigned AxisUserW = 2;
-  localparam int unsigned OutFifoDepth = 32;
+  localparam int unsigned OutFifoDepth = 64;
+
+  // Output samples: the wide format keeps 16 fraction bits below the 16-bit LSB
+  localparam int unsigned OutWideW = 32;
+  localparam int unsigned OutWideFracW = 16;
 
   typedef enum logic [1:0] {
     ArrayLinear = 2'd0,
@@ -145,6 +149,7 @@ package jbf_pkg;
     logic [DelayW-1:0] sys_offset;
     logic [1:0] decim_log2;
     logic [15:0] out_gain;
+    logic out_wide;
     logic [CoordW-1:0] tx_aperture;
     logic [NumPatterns-1:0] pattern_valid;
     pattern_t [NumPatterns-1:0] pattern;
@@ -216,9 +221,13 @@ package jbf_pkg;
   typedef struct packed {
     logic [1:0]  decim_log2;
     logic [15:0] out_gain;
+    logic        out_wide;
   } post_cfg_t;
 
-  typedef struct packed {logic [1:0] decim_log2;} out_cfg_t;
+  typedef struct packed {
+    logic [1:0] decim_log2;
+    logic       out_wide;
+  } out_cfg_t;
 
   // Slice each view out of the whole configuration, which each reads only in part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,12 +308,14 @@ package jbf_pkg;
     post_cfg_t view;
     view.decim_log2 = cfg.decim_log2;
     view.out_gain   = cfg.out_gain;
+    view.out_wide   = cfg.out_wide;
     return view;
   endfunction
 
   function automatic out_cfg_t out_cfg(cfg_t cfg);
     out_cfg_t view;
     view.decim_log2 = cfg.decim_log2;
+    view.out_wide   = cfg.out_wide;
     return view;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -430,14 +441,16 @@ package jbf_pkg;
     OutEnd = 2'd3
   } out_kind_e;
 
-  // Output sample after post filtering and gain
+  // Output sample after post filtering and gain. In the 16-bit format i and q
+  // hold the 16-bit value sign-extended, in the wide format the wide value.
   typedef struct packed {
     out_kind_e kind;
     logic [BeamW-1:0] beam;
     logic sample_first;
     logic sample_last;
-    logic signed [IqW-1:0] i;
-    logic signed [IqW-1:0] q;
+    logic wide;
+    logic signed [OutWideW-1:0] i;
+    logic signed [OutWideW-1:0] q;
   } out_sample_t;
 
   // Square-root unit request and response
@@ -489,7 +502,8 @@ package jbf_pkg;
   localparam int unsigned ErrSaturated = 8;
   localparam int unsigned ErrLane = 9;
   localparam int unsigned ErrLagRange = 10;
-  localparam int unsigned ErrBits = 11;
+  localparam int unsigned ErrClipped = 11;
+  localparam int unsigned ErrBits = 12;
 
   // Trailer flag bits
   localparam int unsigned TrailerTruncated = 16;
@@ -498,6 +512,12 @@ package jbf_pkg;
   localparam int unsigned TrailerOutOfWindow = 19;
   localparam int unsigned TrailerSaturated = 20;
   localparam int unsigned TrailerAcquired = 21;
+  localparam int unsigned TrailerLagRange = 22;
+  localparam int unsigned TrailerClipped = 23;
+  localparam int unsigned TrailerWide = 24;
+
+  // Header flag bits
+  localparam int unsigned HeaderWide = 61;
 
   // TUSER encoding
   localparam logic [AxisUserW-1:0] UserSample = 2'b00;

@@ -107,6 +107,7 @@ module jbf_top
   beam_sample_t sum_post_sample_q;
   out_sample_t post_out_sample_q;
   logic post_all_saturated_q;
+  logic demod_all_clipped_q;
   out_event_t out_regs_event_q;
 
   // Slice the configuration for each unit
@@ -165,6 +166,7 @@ module jbf_top
       .afe_regs_sched_q       (afe_all_sched_q),
       .echo_regs_oow_q        (echo_all_oow_q),
       .post_regs_saturated_q  (post_all_saturated_q),
+      .demod_regs_clipped_q   (demod_all_clipped_q),
       .out_regs_event_q       (out_regs_event_q),
       .irq                    (irq)
   );
@@ -245,7 +247,8 @@ module jbf_top
       .afe_demod_sample_q     (afe_demod_sample_q),
       .seq_all_fire_q         (seq_all_fire_q),
       .demod_echo_write_q     (demod_echo_write_q),
-      .demod_delay_nco_phase_q(demod_delay_nco_phase_q)
+      .demod_delay_nco_phase_q(demod_delay_nco_phase_q),
+      .demod_all_clipped_q    (demod_all_clipped_q)
   );
 
   jbf_delay #(
@@ -330,6 +333,7 @@ module jbf_top
       .echo_out_oow_q       (echo_all_oow_q),
       .delay_out_lag_error_q(delay_all_lag_error_q),
       .post_out_saturated_q (post_all_saturated_q),
+      .demod_out_clipped_q  (demod_all_clipped_q),
       .out_seq_line_done_q  (out_seq_line_done_q),
       .out_regs_event_q     (out_regs_event_q),
       .axis_tdata           (axis_tdata),

@@ -2,16 +2,17 @@ Post filter and gain
 --------------------
 
 ``jbf_post`` takes the beamformed samples of every beam, decimates them to the
-programmed output rate, applies the output gain and hands 16-bit complex
-samples to ``jbf_out``. One datapath is shared by the four beams. Each beam has
+programmed output rate, applies the output gain and hands complex samples in
+the line's format to ``jbf_out``. One datapath is shared by the four beams. Each beam has
 its own filter state, which is cleared at the start of every line, so that a
 line never depends on the line before it.
 
 The decimation ``D`` is 2 to the power ``POST.decim_log2`` (1, 2, 4 or 8). It is
 built from up to three half-band decimate-by-2 stages that use the HB2
 coefficients of the demodulator (see Demodulation). ``POST.decim_log2``,
-``POST.out_gain`` and the depth and beam count of the line are taken when the
-line is fired, so that each line is filtered with its own settings.
+``POST.out_gain``, ``POST.WIDE`` and the depth and beam count of the line are
+taken when the line is fired, so that each line is filtered and formatted with
+its own settings. ``jbf_out`` takes ``POST.WIDE`` at the same fire event.
 
 The unit is split into the submodules below for layout. Each submodule drives
 its outputs from registers. The four beam instances are the same module with
@@ -68,9 +69,13 @@ significant bit of the 16-bit output.
      - 16
      - 8
      - 
-   * - Output I and Q
+   * - Output I and Q, 16-bit format
      - 16
      - 0
+     - output LSB
+   * - Output I and Q, wide format
+     - 32
+     - 16
      - output LSB
 
 Filter
@@ -114,14 +119,23 @@ Output gain
 ~~~~~~~~~~~
 
 Each component of ``y[m]`` is multiplied by the gain ``g`` (``POST.out_gain``),
-rounded half away from zero and saturated to 16 bits::
+rounded half away from zero and saturated. The 16-bit format rounds to the
+output LSB::
 
   p = y[m] * g
   r = sign(p) * floor((|p| + 2^19) / 2^20)
   out = clamp(r, -32768, 32767)
 
+The wide format keeps 16 fraction bits below the output LSB and saturates at
+the same two values, -32,768 and 32,767 output LSB::
+
+  r_wide = sign(p) * floor((|p| + 2^3) / 2^4)
+  out_wide = clamp(r_wide, -32768 * 2^16, 32767 * 2^16)
+
 The product ``p`` is exact, with 20 fraction bits, so the result depends only on
-the rounding and the clamp.
+the rounding and the clamp. Both formats use the same gain, so software can
+change the format without changing the gain. A sample is saturated when the
+clamp of its own format changes it.
 
 .. list-table::
    :header-rows: 1
@@ -142,7 +156,9 @@ until the strongest echo of interest comes close to full scale. Note that a
 gain of 0 gives zero output.
 
 ``post_all_saturated_q`` is high with an output sample whose I or Q was
-clamped. It raises ``ERR.SATURATED`` and the trailer flag of the line.
+clamped in the line's format. ``post_out_sample_q.wide`` carries the line's
+format with every token, and ``.i`` and ``.q`` hold the 16-bit value
+sign-extended in the 16-bit format. It raises ``ERR.SATURATED`` and the trailer flag of the line.
 
 Accuracy
 ~~~~~~~~

@@ -69,12 +69,13 @@ These registers act directly and are not shadowed.
        ``SATURATED``, [9] ``LANE``: set by every event that sets a
        ``LANE_ERR`` bit (it is its own sticky bit), [10] ``LAG_RANGE``: a
        line does not fit the echo ring (see Geometry, Read lag and line
-       timing)
+       timing), [11] ``CLIPPED``: a stage of the demodulator clamped a value
+       (see Demodulation, Clamps)
    * - 0x0014
      - ``IRQ_EN``
      - RW
      - 0
-     - [10:0] interrupt enable per ``ERR`` bit
+     - [11:0] interrupt enable per ``ERR`` bit
    * - 0x0018
      - ``LANE_ERR``
      - W1C
@@ -183,7 +184,8 @@ otherwise.
    * - 0x0124
      - ``POST``
      - 0x01000000
-     - [1:0] output decimation, log2 (1, 2, 4 or 8). [31:16] output gain,
+     - [1:0] output decimation, log2 (1, 2, 4 or 8). [8] ``WIDE``: output
+       samples in the wide format (see Output stream). [31:16] output gain,
        unsigned, 8 fraction bits (1/256 to 255.996)
    * - 0x0128
      - ``TX_APERTURE``
