@@ -20,7 +20,8 @@ module jbf_demod
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     seq_all_fire_q,
     output echo_write_t [ Lanes-1:0] demod_echo_write_q,
-    output logic        [PhaseW-1:0] demod_delay_nco_phase_q
+    output logic        [PhaseW-1:0] demod_delay_nco_phase_q,
+    output logic                     demod_all_clipped_q
 );
 
   localparam int unsigned ChannelIdxW = $clog2(Channels);
@@ -40,6 +41,10 @@ module jbf_demod
   localparam int unsigned AgeLimit = 16;
   localparam int unsigned AgeW = $clog2(AgeLimit) + 1;
   localparam int unsigned EarlyW = AgeW + SlotW;
+  localparam int unsigned Components = 2;
+  // Lane stages whose clamps are collected
+  localparam int unsigned TrimStage = 5;
+  localparam int unsigned MixStage = 9;
 
   typedef struct packed {
     logic valid;
@@ -105,6 +110,12 @@ module jbf_demod
   logic signed [NcoW-1:0] nco_lane_nsin_q6;
   logic signed [IqW-1:0] lane_echo_i_q[Lanes];
   logic signed [IqW-1:0] lane_echo_q_q[Lanes];
+  logic lane_demod_trim_clip_q5[Lanes];
+  logic [Components-1:0] lane_demod_mix_clip_q9[Lanes];
+  logic [Components-1:0] lane_demod_hb1_clip_q14[Lanes];
+  logic [Components-1:0] lane_demod_hb2_clip_q[Lanes];
+  logic hb1_read_q14;
+  logic [Lanes-1:0] clipped_lane_q;
 
   // Carry the schedule along the lane pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,17 +198,20 @@ module jbf_demod
     b_entry_d13 = sched_q[EntryStage].run && slot_d13 == phase_d13 + SlotW'(2);
   end
 
-  // Hold even-phase entries until their push slot
+  // Hold even-phase entries until their push slot. Mark the HB1 outputs
+  // that either HB2 line takes, the only ones whose clamps count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= '{default: '0};
       b_push_q14 <= 1'b0;
+      hb1_read_q14 <= 1'b0;
     end else begin
       pend_q[0] <= entry_d13;
       for (int k = 1; k < RetimeDepth; k++) begin
         pend_q[k] <= pend_q[k-1];
       end
-      b_push_q14 <= b_entry_d13;
+      b_push_q14   <= b_entry_d13;
+      hb1_read_q14 <= entry_d13.valid || b_entry_d13;
     end
   end
 
@@ -358,7 +372,11 @@ module jbf_demod
         .ctrl_lane_acc_first_h4      (acc_first_h4),
         .ctrl_lane_last_h5           (last_h5_q),
         .lane_echo_i_q               (lane_echo_i_q[lane]),
-        .lane_echo_q_q               (lane_echo_q_q[lane])
+        .lane_echo_q_q               (lane_echo_q_q[lane]),
+        .lane_demod_trim_clip_q5     (lane_demod_trim_clip_q5[lane]),
+        .lane_demod_mix_clip_q9      (lane_demod_mix_clip_q9[lane]),
+        .lane_demod_hb1_clip_q14     (lane_demod_hb1_clip_q14[lane]),
+        .lane_demod_hb2_clip_q       (lane_demod_hb2_clip_q[lane])
     );
 
     assign demod_echo_write_q[lane] = '{
@@ -368,6 +386,31 @@ module jbf_demod
             i: lane_echo_i_q[lane],
             q: lane_echo_q_q[lane]
         };
+  end
+
+  // Collect the clamps of each lane. A stage's flag counts only for a sample
+  // presented while run was high, which also masks the unreset lane flags
+  // after a reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clipped_lane_q <= '0;
+    end else begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        clipped_lane_q[lane] <= (sched_q[TrimStage].run && lane_demod_trim_clip_q5[lane]) ||
+            (sched_q[MixStage].run && |lane_demod_mix_clip_q9[lane]) ||
+            (hb1_read_q14 && |lane_demod_hb1_clip_q14[lane]) ||
+            (meta_q[MacStages].valid && |lane_demod_hb2_clip_q[lane]);
+      end
+    end
+  end
+
+  // Merge the lanes into one pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demod_all_clipped_q <= 1'b0;
+    end else begin
+      demod_all_clipped_q <= |clipped_lane_q;
+    end
   end
 
   // Capture the phase of the line's first frame

@@ -14,7 +14,8 @@ module jbf_demod_hb1
     input  logic                       ctrl_lane_other_q9,
     input  logic        [SameTaps-1:0] ctrl_lane_same_valid_q9,
     input  logic                       ctrl_lane_centre_valid_q9,
-    output logic signed [     HbW-1:0] hb1_hb2_sample_q14
+    output logic signed [     HbW-1:0] hb1_hb2_sample_q14,
+    output logic                       hb1_lane_clip_q14
 );
 
   // Filter geometry
@@ -35,6 +36,7 @@ module jbf_demod_hb1
   logic signed [AccW-1:0] hb1_sum_a_q12;
   logic signed [AccW-1:0] hb1_sum_b_q12;
   logic signed [AccW-1:0] hb1_acc_q13;
+  logic signed [AccW-1:0] hb1_value_d13;
 
   // Rotate the HB1 history, one entry per channel in each register, so that
   // a channel's entries are at the last position whenever its sample is in
@@ -100,11 +102,18 @@ module jbf_demod_hb1
   end
 
   // HB1 sum
+  assign hb1_value_d13 = hb1_acc_q13 >>> HbFracW;
+
   always_ff @(posedge clk) begin
     hb1_sum_a_q12 <= AccW'(hb1_prod_q11[0]) + AccW'(hb1_prod_q11[1]);
     hb1_sum_b_q12 <= AccW'(hb1_prod_q11[2]) + AccW'(signed'({hb1_centre_q11, (HbFracW - 1)'(0)}));
     hb1_acc_q13 <= hb1_sum_a_q12 + hb1_sum_b_q12;
-    hb1_hb2_sample_q14 <= clip_hb(hb1_acc_q13 >>> HbFracW);
+    hb1_hb2_sample_q14 <= clip_hb(hb1_value_d13);
+  end
+
+  // Flag an HB1 output that the clip changes
+  always_ff @(posedge clk) begin
+    hb1_lane_clip_q14 <= hb1_value_d13 > AccW'(HbMax) || hb1_value_d13 < AccW'(HbMin);
   end
 
 endmodule

@@ -14,13 +14,15 @@ module jbf_demod_hb2_mac
     input  logic                                         ctrl_lane_acc_valid_h4,
     input  logic                                         ctrl_lane_acc_first_h4,
     input  logic                                         ctrl_lane_last_h5,
-    output logic signed [         IqW-1:0]               mac_lane_sample_q
+    output logic signed [         IqW-1:0]               mac_lane_sample_q,
+    output logic                                         mac_lane_clip_q
 );
 
   logic signed [HbProdW-1:0] hb2_prod_h3[PairsPerStep];
   logic signed [AccW-1:0] hb2_sum_h4;
   logic signed [AccW-1:0] hb2_acc_q;
   logic signed [AccW-1:0] hb2_centre_term_d;
+  logic signed [AccW-1:0] hb2_value_d;
 
   // HB2 products and pair sum
   always_ff @(posedge clk) begin
@@ -39,10 +41,13 @@ module jbf_demod_hb2_mac
     end
   end
 
-  // Round and clip the baseband sample
+  // Round and clip the baseband sample, and flag it if the clip changes it
+  assign hb2_value_d = hb2_acc_q >>> OutShift;
+
   always_ff @(posedge clk) begin
     if (ctrl_lane_last_h5) begin
-      mac_lane_sample_q <= clip_iq(hb2_acc_q >>> OutShift);
+      mac_lane_sample_q <= clip_iq(hb2_value_d);
+      mac_lane_clip_q   <= hb2_value_d > AccW'(IqMax) || hb2_value_d < AccW'(IqMin);
     end
   end
 

@@ -10,7 +10,8 @@ module jbf_demod_lane
     localparam int unsigned RetimeSelW = 2,
     localparam int unsigned StepW = 2,
     localparam int unsigned SameTaps = (Hb1Taps - 1) / 2,
-    localparam int unsigned PairsPerStep = 2
+    localparam int unsigned PairsPerStep = 2,
+    localparam int unsigned Components = 2
 ) (
     input  logic                                         clk,
     input  logic                                         afe_lane_valid,
@@ -37,10 +38,12 @@ module jbf_demod_lane
     input  logic        [PairsPerStep-1:0]               ctrl_lane_hb2_b_valid_q,
     input  logic                                         ctrl_lane_hb2_centre_valid_q,
     output logic signed [         IqW-1:0]               lane_echo_i_q,
-    output logic signed [         IqW-1:0]               lane_echo_q_q
+    output logic signed [         IqW-1:0]               lane_echo_q_q,
+    output logic                                         lane_demod_trim_clip_q5,
+    output logic        [  Components-1:0]               lane_demod_mix_clip_q9,
+    output logic        [  Components-1:0]               lane_demod_hb1_clip_q14,
+    output logic        [  Components-1:0]               lane_demod_hb2_clip_q
 );
-
-  localparam int unsigned Components = 2;
 
   if (!tap_coeffs_fit()) begin : g_coeff_check
     $error("A half-band tap coefficient does not fit %0d bits", TapCoeffW);
@@ -59,7 +62,8 @@ module jbf_demod_lane
       .regs_lane_dc_shift  (regs_lane_dc_shift),
       .ctrl_lane_channel_q2(ctrl_lane_channel_q2),
       .ctrl_lane_first_q1  (ctrl_lane_first_q1),
-      .trim_mix_sample_q7  (trim_mix_sample_q7)
+      .trim_mix_sample_q7  (trim_mix_sample_q7),
+      .trim_lane_clip_q5   (lane_demod_trim_clip_q5)
   );
 
   // Filter I on the cosine and Q on the negative sine
@@ -76,7 +80,8 @@ module jbf_demod_lane
         .clk               (clk),
         .trim_mix_sample_q7(trim_mix_sample_q7),
         .nco_mix_lo_q6     (nco_mix_lo_q6),
-        .mix_hb1_sample_q9 (mix_hb1_sample_q9)
+        .mix_hb1_sample_q9 (mix_hb1_sample_q9),
+        .mix_lane_clip_q9  (lane_demod_mix_clip_q9[comp])
     );
 
     jbf_demod_hb1 #(
@@ -88,7 +93,8 @@ module jbf_demod_lane
         .ctrl_lane_other_q9       (ctrl_lane_other_q9),
         .ctrl_lane_same_valid_q9  (ctrl_lane_same_valid_q9),
         .ctrl_lane_centre_valid_q9(ctrl_lane_centre_valid_q9),
-        .hb1_hb2_sample_q14       (hb1_hb2_sample_q14)
+        .hb1_hb2_sample_q14       (hb1_hb2_sample_q14),
+        .hb1_lane_clip_q14        (lane_demod_hb1_clip_q14[comp])
     );
 
     jbf_demod_hb2_line #(
@@ -115,7 +121,8 @@ module jbf_demod_lane
         .ctrl_lane_acc_valid_h4(ctrl_lane_acc_valid_h4),
         .ctrl_lane_acc_first_h4(ctrl_lane_acc_first_h4),
         .ctrl_lane_last_h5     (ctrl_lane_last_h5),
-        .mac_lane_sample_q     (mac_lane_sample_q[comp])
+        .mac_lane_sample_q     (mac_lane_sample_q[comp]),
+        .mac_lane_clip_q       (lane_demod_hb2_clip_q[comp])
     );
   end
 

@@ -14,7 +14,8 @@ module jbf_demod_trim
     input  logic        [             3:0]            regs_lane_dc_shift,
     input  logic        [ ChannelIdxW-1:0]            ctrl_lane_channel_q2,
     input  logic                                      ctrl_lane_first_q1,
-    output logic signed [       TrimW-1:0]            trim_mix_sample_q7
+    output logic signed [       TrimW-1:0]            trim_mix_sample_q7,
+    output logic                                      trim_lane_clip_q5
 );
 
   // Widths
@@ -103,6 +104,11 @@ module jbf_demod_trim
     trim_q5 <= clip_trim(trim_round_d4);
     trim_q6 <= trim_q5;
     trim_mix_sample_q7 <= trim_q6;
+  end
+
+  // Flag a trimmed value that the clip changes
+  always_ff @(posedge clk) begin
+    trim_lane_clip_q5 <= trim_round_d4 > AccW'(TrimMax) || trim_round_d4 < AccW'(TrimMin);
   end
 
 endmodule

@@ -13,7 +13,8 @@ module jbf_demod_lane
     localparam int unsigned SameTaps     = (jbf_filter_pkg::Hb1Taps - 1) / 2,
     localparam int unsigned PairsPerStep = 2,
     localparam int unsigned HbCoeffW     = jbf_filter_pkg::HbCoeffW,
-    localparam int unsigned NcoW         = jbf_filter_pkg::NcoW
+    localparam int unsigned NcoW         = jbf_filter_pkg::NcoW,
+    localparam int unsigned Components   = 2
 ) (
     input  logic                                         clk,
     input  logic                                         afe_lane_valid,
@@ -40,7 +41,11 @@ module jbf_demod_lane
     input  logic                                         ctrl_lane_acc_first_h4,
     input  logic                                         ctrl_lane_last_h5,
     output logic signed [         IqW-1:0]               lane_echo_i_q,
-    output logic signed [         IqW-1:0]               lane_echo_q_q
+    output logic signed [         IqW-1:0]               lane_echo_q_q,
+    output logic                                         lane_demod_trim_clip_q5,
+    output logic        [  Components-1:0]               lane_demod_mix_clip_q9,
+    output logic        [  Components-1:0]               lane_demod_hb1_clip_q14,
+    output logic        [  Components-1:0]               lane_demod_hb2_clip_q
 );
 
   (* anyseq *)logic signed [IqW-1:0] free_i;
@@ -51,5 +56,11 @@ module jbf_demod_lane
     lane_echo_i_q <= free_i;
     lane_echo_q_q <= free_q;
   end
+
+  // Leave out the clamps, which the proofs do not read
+  assign lane_demod_trim_clip_q5 = 1'b0;
+  assign lane_demod_mix_clip_q9  = '0;
+  assign lane_demod_hb1_clip_q14 = '0;
+  assign lane_demod_hb2_clip_q   = '0;
 
 endmodule

@@ -62,7 +62,8 @@ module jbf_formal_write
       .afe_demod_sample_q     (afe_demod_sample_q),
       .seq_all_fire_q         (1'b0),
       .demod_echo_write_q     (demod_echo_write_q),
-      .demod_delay_nco_phase_q(demod_delay_nco_phase_q)
+      .demod_delay_nco_phase_q(demod_delay_nco_phase_q),
+      .demod_all_clipped_q    ()
   );
 
   // Pick the tracked lane once

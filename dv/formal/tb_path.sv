@@ -113,7 +113,8 @@ module tb_path
       .afe_demod_sample_q     (afe_demod_sample_q),
       .seq_all_fire_q         (1'b0),
       .demod_echo_write_q     (demod_echo_write_q),
-      .demod_delay_nco_phase_q(demod_delay_nco_phase_q)
+      .demod_delay_nco_phase_q(demod_delay_nco_phase_q),
+      .demod_all_clipped_q    ()
   );
 
   jbf_echo #(
