@@ -41,6 +41,7 @@ module jbf_regs
     input sched_t                    afe_regs_sched_q,
     input logic       [NumLanes-1:0] echo_regs_oow_q,
     input logic                      post_regs_saturated_q,
+    input logic                      demod_regs_clipped_q,
     input out_event_t                out_regs_event_q,
 
     output logic irq
@@ -338,6 +339,7 @@ module jbf_regs
     err_set[ErrSaturated] = post_regs_saturated_q;
     err_set[ErrLane] = |lane_err_set;
     err_set[ErrLagRange] = out_regs_event_q.lag_range;
+    err_set[ErrClipped] = demod_regs_clipped_q;
   end
 
   // A flag raised in the cycle of its clear stays set

@@ -70,6 +70,7 @@ module jbf_regs_scan
       .active_sys_offset_q   (regs_all_cfg_q.sys_offset),
       .active_decim_log2_q   (regs_all_cfg_q.decim_log2),
       .active_out_gain_q     (regs_all_cfg_q.out_gain),
+      .active_out_wide_q     (regs_all_cfg_q.out_wide),
       .active_tx_aperture_q  (regs_all_cfg_q.tx_aperture),
       .active_pattern_q      (regs_all_cfg_q.pattern),
       .active_pattern_valid_q(regs_all_cfg_q.pattern_valid)

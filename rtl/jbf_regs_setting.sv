@@ -31,6 +31,7 @@ module jbf_regs_setting
     output logic        [     DelayW-1:0] active_sys_offset_q,
     output logic        [            1:0] active_decim_log2_q,
     output logic        [           15:0] active_out_gain_q,
+    output logic                          active_out_wide_q,
     output logic        [     CoordW-1:0] active_tx_aperture_q,
     output pattern_t    [NumPatterns-1:0] active_pattern_q,
     output logic        [NumPatterns-1:0] active_pattern_valid_q
@@ -65,6 +66,7 @@ module jbf_regs_setting
     logic [DelayW-1:0] sys_offset;
     logic [1:0] decim_log2;
     logic [15:0] out_gain;
+    logic out_wide;
     logic [CoordW-1:0] tx_aperture;
   } scan_scalar_t;
 
@@ -83,6 +85,7 @@ module jbf_regs_setting
       sys_offset: '0,
       decim_log2: '0,
       out_gain: 16'h0100,
+      out_wide: 1'b0,
       tx_aperture: '0
   };
 
@@ -116,7 +119,8 @@ module jbf_regs_setting
         IdxReadLag: scan_read_word[LagW-1:0] = shadow_scalar_q.read_lag;
         IdxSysOffset: scan_read_word[DelayW-1:0] = shadow_scalar_q.sys_offset;
         IdxPost: begin
-          scan_read_word[1:0]   = shadow_scalar_q.decim_log2;
+          scan_read_word[1:0] = shadow_scalar_q.decim_log2;
+          scan_read_word[8] = shadow_scalar_q.out_wide;
           scan_read_word[31:16] = shadow_scalar_q.out_gain;
         end
         IdxTxAperture: scan_read_word[CoordW-1:0] = shadow_scalar_q.tx_aperture;
@@ -162,6 +166,7 @@ module jbf_regs_setting
         IdxSysOffset: shadow_scalar_q.sys_offset <= write_word[DelayW-1:0];
         IdxPost: begin
           shadow_scalar_q.decim_log2 <= write_word[1:0];
+          shadow_scalar_q.out_wide   <= write_word[8];
           shadow_scalar_q.out_gain   <= write_word[31:16];
         end
         IdxTxAperture: shadow_scalar_q.tx_aperture <= write_word[CoordW-1:0];
@@ -222,6 +227,7 @@ module jbf_regs_setting
   assign active_sys_offset_q = active_scalar_q.sys_offset;
   assign active_decim_log2_q = active_scalar_q.decim_log2;
   assign active_out_gain_q = active_scalar_q.out_gain;
+  assign active_out_wide_q = active_scalar_q.out_wide;
   assign active_tx_aperture_q = active_scalar_q.tx_aperture;
 
 endmodule

@@ -130,10 +130,12 @@
 #define JBF_ERR_LANE_MASK              0x00000200u
 #define JBF_ERR_LAG_RANGE_SHIFT        10
 #define JBF_ERR_LAG_RANGE_MASK         0x00000400u
-#define JBF_ERR_ALL_MASK               0x000007FFu
+#define JBF_ERR_CLIPPED_SHIFT          11
+#define JBF_ERR_CLIPPED_MASK           0x00000800u
+#define JBF_ERR_ALL_MASK               0x00000FFFu
 
 #define JBF_IRQ_EN_SHIFT               0
-#define JBF_IRQ_EN_MASK                0x000007FFu
+#define JBF_IRQ_EN_MASK                0x00000FFFu
 
 /* LANE_ERR */
 #define JBF_LANE_ERR_SLIP_SHIFT        0
@@ -211,6 +213,8 @@
 /* POST */
 #define JBF_POST_DECIM_SHIFT           0
 #define JBF_POST_DECIM_MASK            0x00000003u
+#define JBF_POST_WIDE_SHIFT            8
+#define JBF_POST_WIDE_MASK             0x00000100u
 /* Output gain, unsigned 8.8 (0x0100 is 1.0) */
 #define JBF_POST_GAIN_SHIFT            16
 #define JBF_POST_GAIN_MASK             0xFFFF0000u

@@ -102,6 +102,7 @@ module tb_gate_regs_seq;
       .afe_regs_sched_q       (sched),
       .echo_regs_oow_q        ('0),
       .post_regs_saturated_q  (1'b0),
+      .demod_regs_clipped_q   (1'b0),
       .out_regs_event_q       ('0),
       .irq                    (irq)
   );

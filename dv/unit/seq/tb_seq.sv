@@ -82,6 +82,7 @@ module tb_seq
       .afe_regs_sched_q       (afe_all_sched_q),
       .echo_regs_oow_q        ('0),
       .post_regs_saturated_q  (1'b0),
+      .demod_regs_clipped_q   (1'b0),
       .out_regs_event_q       ('0),
       .irq                    (irq)
   );

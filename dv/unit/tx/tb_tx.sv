@@ -71,6 +71,7 @@ module tb_tx
       .afe_regs_sched_q       ('0),
       .echo_regs_oow_q        ('0),
       .post_regs_saturated_q  (1'b0),
+      .demod_regs_clipped_q   (1'b0),
       .out_regs_event_q       ('0),
       .irq                    (irq)
   );
