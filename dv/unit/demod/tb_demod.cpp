@@ -1,11 +1,13 @@
 // Demodulator unit test
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -13,6 +15,7 @@
 #include <vector>
 
 #include "Vtb_demod.h"
+#include "../../model/jbf_trim.h"
 #include "verilated.h"
 
 namespace {
@@ -89,13 +92,25 @@ struct Nco {
 
 const Nco g_nco;
 
+// Stages that saturate, in the order of the datapath
+enum ClampStage { kClampTrim = 0, kClampMix = 1, kClampHb1 = 2, kClampRing = 3, kClampStages = 4 };
+const char* const kClampNames[kClampStages] = {"gain trim", "mixer", "HB1", "ring word"};
+
+struct Clamps {
+  bool stage[kClampStages] = {false, false, false, false};
+};
+
 // One channel of the demodulator
 struct ChannelModel {
   int64_t mean = 0;
+  int64_t peak_ring = 0;  // largest |w| before its clamp
+  int64_t peak_half = 0;  // largest |u| before its clamp
   std::vector<int64_t> base[2];
   std::vector<int64_t> half[2];
   void clear() {
     mean = 0;
+    peak_ring = 0;
+    peak_half = 0;
     for (int comp = 0; comp < 2; ++comp) {
       base[comp].clear();
       half[comp].clear();
@@ -106,20 +121,25 @@ struct ChannelModel {
   }
   // Returns true with the baseband sample when the frame completes one
   bool step(int sample, int gain, int dc_shift, uint32_t step_value, uint32_t frame,
-            int slot, int channel, int64_t& out_i, int64_t& out_q) {
+            int slot, int channel, int64_t& out_i, int64_t& out_q, Clamps& clamps) {
+    clamps = Clamps();
     int64_t y = int64_t(sample) * 16 - round_shift(mean, 12);
     if (dc_shift == 0) {
       mean = 0;
     } else {
       mean = mean + ((int64_t(sample) * 65536 - mean) >> dc_shift);
     }
-    int64_t z = clip_bits(round_shift(y * gain, 10), 19);
+    int64_t trimmed = round_shift(y * gain, 10);
+    int64_t z = clip_bits(trimmed, 19);
+    clamps.stage[kClampTrim] = z != trimmed;
     int cosine, nsine;
     g_nco.lookup(step_value, frame, cosine, nsine);
     int64_t lo[2] = {cosine, nsine};
     int64_t k = int64_t(base[0].size());
     for (int comp = 0; comp < 2; ++comp) {
-      base[comp].push_back(clip_bits(round_shift(z * lo[comp], 16), 20));
+      int64_t mixed = round_shift(z * lo[comp], 16);
+      base[comp].push_back(clip_bits(mixed, 20));
+      if (base[comp].back() != mixed) clamps.stage[kClampMix] = true;
       half[comp].push_back(0);
     }
     if ((slot & 1) != (channel & 1)) return false;
@@ -127,7 +147,10 @@ struct ChannelModel {
       const auto& v = base[comp];
       int64_t acc = at(v, k - 5) * 16384 + 16384;
       for (int p = 0; p < 3; ++p) acc += kHb1[2 * p] * (at(v, k - 2 * p) + at(v, k - 10 + 2 * p));
-      half[comp][size_t(k)] = clip_bits(acc >> 15, 20);
+      int64_t raw = acc >> 15;
+      half[comp][size_t(k)] = clip_bits(raw, 20);
+      peak_half = std::max(peak_half, std::abs(raw));
+      if (half[comp][size_t(k)] != raw) clamps.stage[kClampHb1] = true;
     }
     if (slot != (channel & 3)) return false;
     int64_t out[2];
@@ -135,7 +158,10 @@ struct ChannelModel {
       const auto& u = half[comp];
       int64_t acc = at(u, k - 30) * 16384 + 131072;
       for (int p = 0; p < 8; ++p) acc += kHb2[2 * p] * (at(u, k - 4 * p) + at(u, k - 60 + 4 * p));
-      out[comp] = clip_bits(acc >> 18, 16);
+      int64_t raw = acc >> 18;
+      out[comp] = clip_bits(raw, 16);
+      peak_ring = std::max(peak_ring, std::abs(raw));
+      if (out[comp] != raw) clamps.stage[kClampRing] = true;
     }
     out_i = out[0];
     out_q = out[1];
@@ -151,20 +177,148 @@ struct Write {
   int q;
 };
 
+// Clamp events of the reference against the pulses of one instance. Each event
+// has a window from the cycle after its input sample to 48 cycles after the
+// write of the first baseband sample that depends on the clamped value.
+constexpr uint64_t kClipLatency = 48;
+
+struct ClipMonitor {
+  struct Event {
+    uint64_t low;
+    uint64_t high;
+    uint64_t reference;  // input cycle, or the write cycle for the ring word
+    int stage;
+    int lane;
+    int channel;
+  };
+  std::vector<Event> events;
+  std::map<int, std::vector<size_t>> open;  // events waiting for their channel's next write
+  std::vector<uint64_t> pulses;
+  uint64_t counts[kClampStages] = {0, 0, 0, 0};
+  uint64_t matched = 0;
+  uint64_t dropped = 0;
+  uint64_t checked_pulses = 0;
+  uint64_t worst_delay[kClampStages] = {0, 0, 0, 0};
+
+  void add(int stage, int lane, int channel, int key, uint64_t input_cycle, int64_t write_cycle) {
+    counts[stage]++;
+    Event event{input_cycle + 1, 0, input_cycle, stage, lane, channel};
+    if (write_cycle >= 0) {
+      event.high = uint64_t(write_cycle) + kClipLatency;
+      event.reference = uint64_t(write_cycle);
+      events.push_back(event);
+    } else {
+      events.push_back(event);
+      open[key].push_back(events.size() - 1);
+    }
+  }
+
+  // A write of the channel ends the windows of its earlier clamps
+  void close(int key, uint64_t write_cycle) {
+    auto found = open.find(key);
+    if (found == open.end()) return;
+    for (size_t index : found->second) events[index].high = write_cycle + kClipLatency;
+    open.erase(found);
+  }
+
+  // A frame whose write never comes, because run fell, keeps the longest window a write could have
+  void close_all(int channels) {
+    for (auto& entry : open) {
+      for (size_t index : entry.second) {
+        events[index].high = events[index].low + uint64_t(3 * channels + 28) + kClipLatency;
+      }
+    }
+    open.clear();
+  }
+
+  // Check every event and pulse up to now; with cut, events still in flight at now are lost
+  void evaluate(const char* label, uint64_t now, bool cut, int channels) {
+    if (cut) {
+      for (auto& entry : open)
+        for (size_t index : entry.second) events[index].high = UINT64_MAX;
+      open.clear();
+    } else {
+      close_all(channels);
+    }
+    for (const Event& event : events) {
+      auto first = std::lower_bound(pulses.begin(), pulses.end(), event.low);
+      if (first != pulses.end() && *first <= event.high) {
+        matched++;
+        uint64_t delay = *first > event.reference ? *first - event.reference : 0;
+        worst_delay[event.stage] = std::max(worst_delay[event.stage], delay);
+        continue;
+      }
+      if (cut && event.high >= now) {
+        dropped++;
+        continue;
+      }
+      char text[256];
+      std::snprintf(text, sizeof text,
+                    "%s: %s clamp of lane %d channel %d (%s at cycle %llu) raised no pulse from "
+                    "cycle %llu to %llu",
+                    label, kClampNames[event.stage], event.lane, event.channel,
+                    event.stage == kClampRing ? "write" : "input",
+                    (unsigned long long)event.reference, (unsigned long long)event.low,
+                    (unsigned long long)event.high);
+      fail(text);
+    }
+
+    // Every pulse lies in the window of some clamp
+    size_t next = 0;
+    uint64_t reach = 0;
+    for (uint64_t pulse : pulses) {
+      while (next < events.size() && events[next].low <= pulse) {
+        reach = std::max(reach, events[next].high);
+        next++;
+      }
+      if (next == 0 || reach < pulse) {
+        char text[160];
+        std::snprintf(text, sizeof text, "%s: clamp pulse at cycle %llu with no clamp before it",
+                      label, (unsigned long long)pulse);
+        fail(text);
+      }
+      checked_pulses++;
+    }
+    events.clear();
+    pulses.clear();
+  }
+
+  uint64_t total() const { return counts[0] + counts[1] + counts[2] + counts[3]; }
+
+  void report(const char* label) const {
+    std::printf("%s clamps: %llu gain trim, %llu mixer, %llu HB1, %llu ring word; %llu matched, "
+                "%llu lost to a reset, %llu pulse cycles\n",
+                label, (unsigned long long)counts[0], (unsigned long long)counts[1],
+                (unsigned long long)counts[2], (unsigned long long)counts[3],
+                (unsigned long long)matched, (unsigned long long)dropped,
+                (unsigned long long)checked_pulses);
+    for (int stage = 0; stage < kClampStages; stage++) {
+      if (counts[stage]) {
+        std::printf("%s: longest delay of a %s pulse %llu cycles after its %s\n", label,
+                    kClampNames[stage], (unsigned long long)worst_delay[stage],
+                    stage == kClampRing ? "write" : "input sample");
+      }
+    }
+  }
+};
+
 // Schedule, stimulus and reference for one demodulator instance
 struct Bench {
   int lanes;
   int channels;
   std::vector<ChannelModel> model;
   std::vector<std::deque<Write>> expected;
+  ClipMonitor clips;
   bool run = false;
   int cycle = 0;
   int round = 0;
+  int64_t rounds_run = 0;
   uint64_t checked = 0;
   Bench(int lanes_, int channels_)
       : lanes(lanes_), channels(channels_), model(lanes_ * channels_), expected(lanes_) {}
   int slot() const { return cycle / channels; }
   int channel() const { return cycle % channels; }
+  int64_t run_frame() const { return 4 * rounds_run + slot(); }
   int retime(int slot_value) const { return channels == 2 ? 2 + slot_value : 3 - slot_value; }
 };
 
@@ -172,6 +326,7 @@ struct Tone {
   double freq;
   double amplitude;
   double phase;
+  int64_t start = 0;  // first frame of the cadence that carries the tone
 };
 
 class Harness {
@@ -197,6 +352,8 @@ class Harness {
   std::map<int, std::vector<std::complex<double>>> captured_;
   bool capture_ = false;
   int capture_from_round_ = 0;
+  // Samples of the full instance by lane, channel and frame of the cadence, in place of the tones
+  std::function<int(int, int, int64_t)> source_;
 
   void reset() {
     dut_->rst_n = 0;
@@ -226,16 +383,17 @@ class Harness {
     }
   }
 
-  int tone_sample(const Tone& tone, uint32_t frame) {
+  int tone_sample(const Tone& tone, uint32_t frame, int64_t run_frame) {
+    if (run_frame < tone.start) return 0;
     double value = tone.amplitude * std::cos(2 * M_PI * tone.freq * frame / kRfRate + tone.phase);
     return int(clip(std::lround(value), -(1 << (kSampleW - 1)), (1 << (kSampleW - 1)) - 1));
   }
 
-  int make_sample(const Tone& tone, uint32_t frame) {
+  int make_sample(const Tone& tone, uint32_t frame, int64_t run_frame) {
     if (random_samples_) {
       return int(int64_t(rng_() % (1 << kSampleW)) - (1 << (kSampleW - 1)));
     }
-    return tone_sample(tone, frame);
+    return tone_sample(tone, frame, run_frame);
   }
 
   // Feed one bench's current schedule position into its model
@@ -248,20 +406,27 @@ class Harness {
     uint32_t frame = uint32_t(4 * bench.round + slot) & 0xffff;
     for (int lane = 0; lane < bench.lanes; ++lane) {
       const Tone& tone = small ? small_tones_[channel] : tones_[lane * kChannels + channel];
-      int value = make_sample(tone, frame);
+      int value = (!small && source_) ? source_(lane, channel, bench.run_frame())
+                                      : make_sample(tone, frame, bench.run_frame());
       bool valid = std::uniform_real_distribution<double>(0, 1)(rng_) < valid_rate_;
       samples[lane] = value;
       valids[lane] = valid;
       int64_t out_i, out_q;
       int gain = gains_[lane * kChannels + channel];
-      if (bench.model[lane * bench.channels + channel].step(valid ? value : 0, gain, dc_shift_,
-                                                            step_, frame, slot, channel, out_i,
-                                                            out_q)) {
-        int input_cycle = bench.cycle;
-        uint64_t due = now_ + 23 + bench.retime(slot);
-        (void)input_cycle;
+      int key = lane * bench.channels + channel;
+      Clamps clamps;
+      bool wrote = bench.model[key].step(valid ? value : 0, gain, dc_shift_, step_, frame, slot,
+                                         channel, out_i, out_q, clamps);
+      int64_t due = wrote ? int64_t(now_ + 23 + bench.retime(slot)) : -1;
+      for (int stage = 0; stage < kClampStages; ++stage) {
+        if (clamps.stage[stage]) {
+          bench.clips.add(stage, lane, channel, key, now_, stage == kClampRing ? due : -1);
+        }
+      }
+      if (wrote) {
+        bench.clips.close(key, uint64_t(due));
         bench.expected[lane].push_back(
-            Write{due, channel, bench.round & 0xffff, int(out_i), int(out_q)});
+            Write{uint64_t(due), channel, bench.round & 0xffff, int(out_i), int(out_q)});
       }
     }
   }
@@ -295,6 +460,7 @@ class Harness {
     if (++bench.cycle == 4 * bench.channels) {
       bench.cycle = 0;
       bench.round = (bench.round + 1) & 0xffff;
+      bench.rounds_run++;
     }
   }
 
@@ -349,6 +515,8 @@ class Harness {
       check_write(small_, 0, dut_->small_write_channel, dut_->small_write_index,
                   sign16(dut_->small_write_i), sign16(dut_->small_write_q));
     }
+    if (dut_->clipped) full_.clips.pulses.push_back(now_);
+    if (dut_->small_clipped) small_.clips.pulses.push_back(now_);
     for (Bench* bench : {&full_, &small_}) {
       for (auto& queue : bench->expected) {
         if (!queue.empty() && queue.front().cycle < now_) {
@@ -386,6 +554,7 @@ class Harness {
       bench->run = true;
       bench->cycle = 0;
       bench->round = round;
+      bench->rounds_run = 0;
       for (auto& channel : bench->model) channel.clear();
     }
   }
@@ -407,6 +576,21 @@ class Harness {
         if (!queue.empty()) fail("writes still expected after drain");
       }
     }
+    check_clips(false);
+  }
+
+  void check_clips(bool cut) {
+    full_.clips.evaluate("full", now_, cut, full_.channels);
+    small_.clips.evaluate("small", now_, cut, small_.channels);
+  }
+
+  // Largest |w| before its clamp over the given lanes of the full instance
+  int64_t peak_ring(int first_lane, int lanes) const {
+    int64_t peak = 0;
+    for (int lane = first_lane; lane < first_lane + lanes; ++lane)
+      for (int channel = 0; channel < kChannels; ++channel)
+        peak = std::max(peak, full_.model[lane * kChannels + channel].peak_ring);
+    return peak;
   }
 
   void randomize_config(bool allow_dc) {
@@ -507,6 +691,7 @@ void test_reset(Harness& h) {
       while (!queue.empty() && queue.back().cycle > h.now_) queue.pop_back();
     }
   }
+  h.check_clips(true);
   h.dut_->rst_n = 0;
   h.stop(6);
   h.dut_->rst_n = 1;
@@ -625,6 +810,241 @@ void test_response(Harness& h) {
   if (worst_rejection < kRejectionLimitDb) fail("stopband rejection below 70 dB");
 }
 
+
+// Programmed carrier of an NCO step, MHz
+double carrier_mhz(uint32_t step) { return step * kRfRate / 65536.0; }
+
+uint32_t step_for(double mhz) { return uint32_t(std::lround(mhz / kRfRate * 65536.0)) & 0xffff; }
+
+// Clamp counts since a snapshot
+struct ClampCount {
+  uint64_t stage[kClampStages];
+};
+
+ClampCount clamp_count(const Harness& h) {
+  ClampCount count;
+  for (int stage = 0; stage < kClampStages; ++stage) count.stage[stage] = h.full_.clips.counts[stage];
+  return count;
+}
+
+ClampCount clamps_since(const Harness& h, const ClampCount& before) {
+  ClampCount now = clamp_count(h);
+  for (int stage = 0; stage < kClampStages; ++stage) now.stage[stage] -= before.stage[stage];
+  return now;
+}
+
+void print_clamps(const char* what, const ClampCount& count) {
+  std::printf("%s: reference clamps %llu gain trim, %llu mixer, %llu HB1, %llu ring word\n", what,
+              (unsigned long long)count.stage[kClampTrim], (unsigned long long)count.stage[kClampMix],
+              (unsigned long long)count.stage[kClampHb1], (unsigned long long)count.stage[kClampRing]);
+}
+
+// Stage mix a scenario must produce, so that only the stage under test can explain a pulse
+void expect_only(const char* what, const ClampCount& count, int stage, uint64_t at_least) {
+  print_clamps(what, count);
+  for (int other = 0; other < kClampStages; ++other) {
+    if (other == stage) {
+      if (count.stage[other] < at_least) fail(std::string(what) + ": too few " + kClampNames[stage] + " clamps");
+    } else if (count.stage[other] != 0) {
+      fail(std::string(what) + ": the stimulus also clamps the " + kClampNames[other]);
+    }
+  }
+}
+
+// Single samples in a quiet cadence, one lane and channel each
+struct Burst {
+  int lane;
+  int channel;
+  int64_t frame;
+  int value;
+  int length;
+};
+
+void quiet_with_bursts(Harness& h, const std::vector<Burst>& bursts) {
+  h.random_samples_ = false;
+  h.valid_rate_ = 1.0;
+  h.source_ = [bursts](int lane, int channel, int64_t frame) {
+    for (const Burst& burst : bursts) {
+      if (burst.lane == lane && burst.channel == channel && frame >= burst.frame &&
+          frame < burst.frame + burst.length)
+        return burst.value;
+    }
+    return 0;
+  };
+}
+
+// Gain trim above 2 with full-scale samples, and exactly 2 with the extreme codes
+void test_clip_trim(Harness& h) {
+  h.step_ = step_for(5.0);
+  h.dc_shift_ = 0;
+  for (auto& gain : h.gains_) gain = 1024;
+  h.gains_[2 * kChannels + 5] = 3000;
+  h.gains_[6 * kChannels + 14] = 2100;
+  h.gains_[0 * kChannels + 0] = 4095;
+  h.gains_[4 * kChannels + 7] = 2048;
+  quiet_with_bursts(h, {{2, 5, 81, 8191, 1},
+                        {6, 14, 162, -8192, 1},
+                        {0, 0, 243, 8191, 1},
+                        {4, 7, 320, -8192, 1},
+                        {4, 7, 400, 8191, 1}});
+  ClampCount before = clamp_count(h);
+  std::printf("clip_trim: gains 3000, 2100 and 4095 on full-scale samples, 2048 on -8192 and 8191\n");
+  h.start(100);
+  h.run_rounds(120);
+  h.drain();
+  expect_only("clip_trim", clamps_since(h, before), kClampTrim, 3);
+  if (clamps_since(h, before).stage[kClampTrim] != 3) fail("clip_trim: expected one clamp per sample above a trim of 2");
+
+  // Trim just under 2 where the mean of a full-scale DC level is removed from a sample of the other sign
+  h.dc_shift_ = 2;
+  for (auto& gain : h.gains_) gain = 1024;
+  h.gains_[3 * kChannels + 9] = 2000;
+  h.step_ = step_for(9.0);
+  quiet_with_bursts(h, {{3, 9, 0, 8191, 200}, {3, 9, 200, -8192, 1}, {3, 9, 201, 8191, 80}});
+  before = clamp_count(h);
+  std::printf("clip_trim: trim 2000 with DC removal shift 2, a -8192 sample after 200 frames of 8191\n");
+  h.start(7);
+  h.run_rounds(90);
+  h.drain();
+  expect_only("clip_trim dc", clamps_since(h, before), kClampTrim, 1);
+  std::printf("clip_trim: largest |w| %lld\n", (long long)h.peak_ring(0, kLanes));
+}
+
+// Three full-scale frames on the large HB1 taps, placed so that the clamped u never meets the
+// HB2 centre tap, which keeps the ring word in range
+void test_clip_hb1(Harness& h) {
+  h.step_ = 0;
+  h.dc_shift_ = 0;
+  for (auto& gain : h.gains_) gain = 1024;
+  h.gains_[5 * kChannels + 6] = 2048;
+  h.gains_[1 * kChannels + 13] = 2048;
+  // The clamped u falls on an output frame of its channel, 4r + 2 for channel 6 and 4r + 1 for 13
+  quiet_with_bursts(h, {{5, 6, 4 * 29 + 0, 8191, 3}, {1, 13, 4 * 59 + 3, -8192, 3}});
+  ClampCount before = clamp_count(h);
+  std::printf("clip_hb1: NCO step 0, trim 2048, three frames of 8191 and of -8192\n");
+  h.start(200);
+  h.run_rounds(100);
+  h.drain();
+  expect_only("clip_hb1", clamps_since(h, before), kClampHb1, 2);
+  int64_t half = std::max(h.full_.model[5 * kChannels + 6].peak_half, h.full_.model[1 * kChannels + 13].peak_half);
+  std::printf("clip_hb1: largest u %lld against 524287, largest |w| %lld\n", (long long)half,
+              (long long)h.peak_ring(0, kLanes));
+}
+
+// Full-scale tones with one image in the passband clamp the ring word on the overshoot of their
+// abrupt start, at a trim of 2 and at 1978. The tone at the carrier has phase 0, so its whole
+// image lands in I, and starts two frames before an output frame of the channel, where the step
+// response of the cascade peaks.
+void test_clip_ring(Harness& h) {
+  h.random_samples_ = false;
+  h.source_ = nullptr;
+  h.valid_rate_ = 1.0;
+  h.step_ = step_for(5.0);
+  h.dc_shift_ = 0;
+  for (auto& gain : h.gains_) gain = 1024;
+  for (auto& tone : h.tones_) tone = Tone{0, 0, 0};
+  double fc = carrier_mhz(h.step_);
+  h.gains_[2 * kChannels + 3] = 2048;
+  h.tones_[2 * kChannels + 3] = Tone{fc + 1.0, 8191, 0.4, 4 * 30 + 1};
+  h.gains_[6 * kChannels + 10] = 1978;
+  h.tones_[6 * kChannels + 10] = Tone{fc, 8191, 0.0, 4 * 70};
+  ClampCount before = clamp_count(h);
+  std::printf("clip_ring: tones 8191 at %.3f MHz, carrier %.3f MHz, trims 2048 and 1978\n", fc + 1.0, fc);
+  h.start(1000);
+  h.run_rounds(110);
+  h.drain();
+  ClampCount count = clamps_since(h, before);
+  print_clamps("clip_ring", count);
+  std::printf("clip_ring: largest |w| %lld at trim 2048, %lld at trim 1978\n",
+              (long long)h.full_.model[2 * kChannels + 3].peak_ring,
+              (long long)h.full_.model[6 * kChannels + 10].peak_ring);
+  if (count.stage[kClampRing] == 0) fail("clip_ring: the ring word never clamps");
+  if (count.stage[kClampTrim] || count.stage[kClampMix]) fail("clip_ring: a stage before HB1 clamps");
+  if (h.full_.model[6 * kChannels + 10].peak_ring <= 32767) fail("clip_ring: the overshoot at 1978 stays in range");
+}
+
+// Probe bands and carriers, MHz
+struct Probe {
+  double low;
+  double high;
+  double carrier;
+};
+
+const Probe kProbes[kLanes] = {{1.75, 3.25, 2.5}, {2.0, 3.0, 2.5}, {2.6, 4.4, 3.5}, {1.0, 6.0, 3.5},
+                               {3.5, 6.5, 5.0},   {1.0, 2.0, 1.5}, {5.0, 10.0, 7.5}, {0.5, 1.5, 1.0}};
+
+// Full-scale tones across each probe's band, starting abruptly, at the rule's trim: nothing clamps.
+// The NCO is shared, so each pass puts one probe on every lane.
+void test_clip_rule(Harness& h) {
+  h.random_samples_ = false;
+  h.source_ = nullptr;
+  h.valid_rate_ = 1.0;
+  h.dc_shift_ = 0;
+  for (auto& gain : h.gains_) gain = 1024;
+  for (auto& tone : h.small_tones_) tone = Tone{0, 0, 0};
+  int64_t worst = 0;
+  for (int pass = 0; pass < kLanes; ++pass) {
+    const Probe& probe = kProbes[pass];
+    h.step_ = step_for(probe.carrier);
+    double fc = carrier_mhz(h.step_);
+    unsigned trim = jbf::gain_trim_for_band(probe.low, probe.high, fc);
+    for (int slot = 0; slot < kLanes * kChannels; ++slot) {
+      int channel = slot % kChannels;
+      double freq = probe.low + (probe.high - probe.low) * channel / (kChannels - 1);
+      h.gains_[slot] = int(trim);
+      h.tones_[slot] = Tone{freq, 8191, std::uniform_real_distribution<double>(0, 2 * M_PI)(h.rng_),
+                            int64_t(h.rng_() % 48)};
+    }
+    ClampCount before = clamp_count(h);
+    h.start(int(h.rng_() % 65536));
+    h.run_rounds(70);
+    h.drain();
+    ClampCount count = clamps_since(h, before);
+    int64_t peak = h.peak_ring(0, kLanes);
+    worst = std::max(worst, peak);
+    int loudest = 0;
+    for (int slot = 0; slot < kLanes * kChannels; ++slot)
+      if (h.full_.model[slot].peak_ring == peak) loudest = slot;
+    std::printf("clip_rule: largest |w| from the tone at %.3f MHz\n", h.tones_[loudest].freq);
+    std::printf("clip_rule: band %.2f to %.2f MHz at %.3f MHz, trim %u (%.3f), largest |w| %lld (%.2f dB "
+                "below 32767), %llu clamps\n",
+                probe.low, probe.high, fc, trim, trim / 1024.0, (long long)peak,
+                20 * std::log10(32767.0 / double(std::max<int64_t>(peak, 1))),
+                (unsigned long long)(count.stage[0] + count.stage[1] + count.stage[2] + count.stage[3]));
+    if (count.stage[0] + count.stage[1] + count.stage[2] + count.stage[3] != 0) {
+      print_clamps("clip_rule", count);
+      fail("a full-scale tone in the band clamps at the rule's trim");
+    }
+  }
+  std::printf("clip_rule: largest |w| over every band %lld, no clamp and no pulse\n", (long long)worst);
+
+  // The lowest frequency of the lower band at the higher band's trim clamps the ring word
+  const Probe& lower = kProbes[1];
+  const Probe& higher = kProbes[2];
+  h.step_ = step_for(lower.carrier);
+  unsigned high_trim = jbf::gain_trim_for_band(higher.low, higher.high, carrier_mhz(step_for(higher.carrier)));
+  unsigned low_trim = jbf::gain_trim_for_band(lower.low, lower.high, carrier_mhz(h.step_));
+  for (int slot = 0; slot < kLanes * kChannels; ++slot) {
+    h.gains_[slot] = int(slot % 2 ? high_trim : low_trim);
+    h.tones_[slot] = Tone{lower.low, 8191, 0.3 * slot, int64_t(h.rng_() % 48)};
+  }
+  ClampCount before = clamp_count(h);
+  h.start(500);
+  h.run_rounds(70);
+  h.drain();
+  ClampCount count = clamps_since(h, before);
+  int64_t low_peak = 0, high_peak = 0;
+  for (int slot = 0; slot < kLanes * kChannels; ++slot) {
+    int64_t& peak = slot % 2 ? high_peak : low_peak;
+    peak = std::max(peak, h.full_.model[slot].peak_ring);
+  }
+  std::printf("clip_rule: tone at %.2f MHz, carrier %.3f MHz: largest |w| %lld at trim %u, %lld at trim %u\n",
+              lower.low, carrier_mhz(h.step_), (long long)low_peak, low_trim, (long long)high_peak, high_trim);
+  print_clamps("clip_rule crossed", count);
+  if (low_peak > 32767) fail("the lower band's own trim clamps");
+  if (count.stage[kClampRing] == 0) fail("the higher band's trim does not clamp the lower band's tone");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -650,9 +1070,19 @@ int main(int argc, char** argv) {
     test_phase(h);
   } else if (g_test == "response") {
     test_response(h);
+  } else if (g_test == "clip_trim") {
+    test_clip_trim(h);
+  } else if (g_test == "clip_hb1") {
+    test_clip_hb1(h);
+  } else if (g_test == "clip_ring") {
+    test_clip_ring(h);
+  } else if (g_test == "clip_rule") {
+    test_clip_rule(h);
   } else {
     fail("unknown test " + g_test);
   }
+  h.full_.clips.report("full");
+  h.small_.clips.report("small");
   h.dut_->final();
   std::printf("PASS %s\n", g_name.c_str());
   return 0;

@@ -28,11 +28,13 @@ module tb_demod
     output logic [        Lanes*IqW-1:0] write_i,
     output logic [        Lanes*IqW-1:0] write_q,
     output logic [           PhaseW-1:0] nco_phase,
+    output logic                         clipped,
     output logic                         small_write_valid,
     output logic [         ChannelW-1:0] small_write_channel,
     output logic [       RingIndexW-1:0] small_write_index,
     output logic [              IqW-1:0] small_write_i,
-    output logic [              IqW-1:0] small_write_q
+    output logic [              IqW-1:0] small_write_q,
+    output logic                         small_clipped
 );
 
   cfg_t cfg;
@@ -81,7 +83,8 @@ module tb_demod
       .afe_demod_sample_q     (samples),
       .seq_all_fire_q         (fire),
       .demod_echo_write_q     (writes),
-      .demod_delay_nco_phase_q(nco_phase)
+      .demod_delay_nco_phase_q(nco_phase),
+      .demod_all_clipped_q    (clipped)
   );
 
   jbf_demod #(
@@ -95,7 +98,8 @@ module tb_demod
       .afe_demod_sample_q     (small_samples),
       .seq_all_fire_q         (1'b0),
       .demod_echo_write_q     (small_writes),
-      .demod_delay_nco_phase_q(small_phase)
+      .demod_delay_nco_phase_q(small_phase),
+      .demod_all_clipped_q    (small_clipped)
   );
 
   // Flatten the writes for the harness

@@ -19,6 +19,11 @@
 
 namespace {
 
+// Bits that Registers gives for the clamp flag and the wide format
+static_assert(JBF_ERR_CLIPPED_MASK == 1u << 11, "ERR.CLIPPED is bit 11");
+static_assert(JBF_ERR_ALL_MASK == 0xFFFu && JBF_IRQ_EN_MASK == 0xFFFu, "ERR and IRQ_EN hold bits 11:0");
+static_assert(JBF_POST_WIDE_MASK == 1u << 8, "POST.WIDE is bit 8");
+
 constexpr uint64_t kWatchdogCycles = 2000000;
 // Copy-back of the firing table: 256 steps, two cycles to the last write, and
 // at most 264 cycles at the sequencer's highest read rate
@@ -89,7 +94,8 @@ struct CfgLayout {
         {"channel_map", 896}, {"dead_mask", 128},
         {"nco_step", 16},     {"dc_shift", 4},     {"gain_trim", 1536},  {"fnumber", 8},
         {"window", 2},        {"tukey_taper", 8},  {"cos_limit", 16},    {"read_lag", 12},
-        {"sys_offset", 24},   {"decim_log2", 2},   {"out_gain", 16},     {"tx_aperture", 21},
+        {"sys_offset", 24},   {"decim_log2", 2},   {"out_gain", 16},     {"out_wide", 1},
+        {"tx_aperture", 21},
         {"pattern_valid", 4}, {"pattern", 384},    {"scan", 1024}};
     for (const auto& field : fields) {
       total += field.second;
@@ -186,6 +192,7 @@ void reset() {
   dut->afe_regs_sched_q = 0;
   dut->echo_regs_oow_q = 0;
   dut->post_regs_saturated_q = 0;
+  dut->demod_regs_clipped_q = 0;
   dut->out_regs_event_q = 0;
   for (int i = 0; i < 4; i++) {
     tick();
@@ -234,7 +241,8 @@ std::vector<RegModel> build_map() {
       {JBF_APOD_COS, Access::kRw, 0, JBF_APOD_COS_MASK, "APOD_COS"},
       {JBF_READ_LAG, Access::kRw, 0, JBF_READ_LAG_MASK, "READ_LAG"},
       {JBF_SYS_OFFSET, Access::kRw, 0, JBF_SYS_OFFSET_MASK, "SYS_OFFSET"},
-      {JBF_POST, Access::kRw, JBF_POST_RESET, JBF_POST_DECIM_MASK | JBF_POST_GAIN_MASK, "POST"},
+      {JBF_POST, Access::kRw, JBF_POST_RESET,
+       JBF_POST_DECIM_MASK | JBF_POST_WIDE_MASK | JBF_POST_GAIN_MASK, "POST"},
       {JBF_TX_APERTURE, Access::kRw, 0, JBF_TX_APERTURE_MASK, "TX_APERTURE"},
   };
   for (uint32_t p = 0; p < JBF_PATTERN_COUNT; p++) {
@@ -325,6 +333,8 @@ void test_reset() {
   check(cfg_field("element_last") == 127, "active element_last reset");
   check(cfg_field("fnumber") == 0x20, "active F-number reset");
   check(cfg_field("out_gain") == 0x0100, "active output gain reset");
+  check(cfg_field("out_wide") == 0, "active POST.WIDE reset");
+  check(cfg_field("decim_log2") == 0, "active output decimation reset");
   for (int s = 0; s < 128; s++) {
     check(cfg_field("channel_map", s, 7) == static_cast<uint64_t>(s), "active channel map reset");
     check(cfg_field("gain_trim", s, 12) == 0x400, "active gain trim reset");
@@ -419,6 +429,9 @@ void test_access() {
   check(cfg_field("sys_offset") == expect[JBF_SYS_OFFSET], "SYS_OFFSET not copied");
   check(cfg_field("tx_aperture") == expect[JBF_TX_APERTURE], "TX_APERTURE not copied");
   check(cfg_field("out_gain") == (expect[JBF_POST] >> 16), "output gain not copied");
+  check(cfg_field("out_wide") == JBF_FIELD_GET(JBF_POST_WIDE, expect[JBF_POST]), "POST.WIDE not copied");
+  check(cfg_field("decim_log2") == JBF_FIELD_GET(JBF_POST_DECIM, expect[JBF_POST]),
+        "output decimation not copied");
   check(cfg_field("read_lag") == expect[JBF_READ_LAG], "READ_LAG not copied");
 
   // Control registers drive the control outputs directly
@@ -504,6 +517,7 @@ void test_sticky() {
       uint32_t acquired = rng() % 8 == 0;
       uint32_t oow = (rng() % 4 == 0) ? (rng() & 0xFF) : 0;
       uint32_t saturated = rng() % 8 == 0;
+      uint32_t clipped = rng() % 8 == 0;
       uint32_t truncated = rng() % 8 == 0;
       uint32_t dropped = rng() % 8 == 0;
       uint32_t seq_events = (rng() % 4 == 0) ? (rng() & 7) : 0;
@@ -513,6 +527,7 @@ void test_sticky() {
       dut->afe_regs_event_q = afe;
       dut->echo_regs_oow_q = oow;
       dut->post_regs_saturated_q = saturated;
+      dut->demod_regs_clipped_q = clipped;
       dut->out_regs_event_q = (truncated << 1) | dropped;
       dut->seq_regs_event_q = seq_events;
       tick();
@@ -527,6 +542,7 @@ void test_sticky() {
       if (seq_events & 2) err_model |= JBF_ERR_TRIGGER_EARLY_MASK;
       if (seq_events & 1) err_model |= JBF_ERR_CONFIG_INVALID_MASK;
       if (saturated) err_model |= JBF_ERR_SATURATED_MASK;
+      if (clipped) err_model |= JBF_ERR_CLIPPED_MASK;
       if (slip | missing | lost | overflow) err_model |= JBF_ERR_LANE_MASK;
       oow_model += __builtin_popcount(oow);
       drop_model += dropped;
@@ -536,6 +552,7 @@ void test_sticky() {
     dut->afe_regs_event_q = 0;
     dut->echo_regs_oow_q = 0;
     dut->post_regs_saturated_q = 0;
+    dut->demod_regs_clipped_q = 0;
     dut->out_regs_event_q = 0;
     dut->seq_regs_event_q = 0;
 
@@ -860,6 +877,119 @@ void test_copyback() {
   std::printf("copy-back tests done\n");
 }
 
+
+// Level of irq one cycle after the registers settle
+bool irq_now() {
+  idle(1);
+  dut->eval();
+  return dut->irq;
+}
+
+// ERR.CLIPPED from the demodulator's pulse: sticky, W1C by byte 1, interrupt enable bit 11
+void test_clipped() {
+  check(read_reg(JBF_ERR) == 0, "ERR not clear after reset");
+  std::printf("clipped: one-cycle pulse sets ERR.CLIPPED\n");
+  dut->demod_regs_clipped_q = 1;
+  tick();
+  dut->demod_regs_clipped_q = 0;
+  idle(3);
+  check(read_reg(JBF_ERR) == JBF_ERR_CLIPPED_MASK, "ERR " + hex(read_reg(JBF_ERR)) + " after a clamp pulse");
+  check(!irq_now(), "irq high with IRQ_EN clear");
+
+  // Interrupt enable: bit 11 alone raises irq, the other bits do not
+  write_reg(JBF_IRQ_EN, JBF_ERR_ALL_MASK & ~JBF_ERR_CLIPPED_MASK);
+  check(!irq_now(), "irq high with CLIPPED set and bit 11 of IRQ_EN clear");
+  write_reg(JBF_IRQ_EN, JBF_ERR_CLIPPED_MASK);
+  check(irq_now(), "irq low with CLIPPED set and enabled");
+  check(read_reg(JBF_IRQ_EN) == JBF_ERR_CLIPPED_MASK, "IRQ_EN bit 11 does not read back");
+  write_reg(JBF_IRQ_EN, 0xFFFFFFFFu);
+  check(read_reg(JBF_IRQ_EN) == 0xFFFu, "IRQ_EN reads " + hex(read_reg(JBF_IRQ_EN)) + ", bits 31:12 are reserved");
+  write_reg(JBF_IRQ_EN, 0x0000F800u, 0x2);
+  check(read_reg(JBF_IRQ_EN) == 0x8FFu, "IRQ_EN byte 1 write reads " + hex(read_reg(JBF_IRQ_EN)));
+  write_reg(JBF_IRQ_EN, JBF_ERR_CLIPPED_MASK);
+
+  // Clear by byte strobe: byte 0 and the reserved bytes leave bit 11 alone
+  std::printf("clipped: write one to clear with strobes\n");
+  const uint32_t other_bytes[] = {0x1, 0x4, 0x8, 0xD, 0x0};
+  for (uint32_t strobe : other_bytes) {
+    write_reg(JBF_ERR, 0xFFFFFFFFu, strobe);
+    check(read_reg(JBF_ERR) == JBF_ERR_CLIPPED_MASK, "ERR.CLIPPED cleared with strobes " + hex(strobe));
+    check(irq_now(), "irq fell on a write that did not clear CLIPPED");
+  }
+  write_reg(JBF_ERR, 0xFFFFF7FFu, 0x2);
+  check(read_reg(JBF_ERR) == JBF_ERR_CLIPPED_MASK, "ERR.CLIPPED cleared by a zero in bit 11");
+  write_reg(JBF_ERR, JBF_ERR_CLIPPED_MASK, 0x2);
+  check(read_reg(JBF_ERR) == 0, "ERR.CLIPPED not cleared by a one in bit 11 with byte 1 strobed");
+  check(!irq_now(), "irq high after CLIPPED was cleared");
+
+  // A clamp in the cycle of the clearing write stays set
+  std::printf("clipped: clamp during its own clear\n");
+  dut->demod_regs_clipped_q = 1;
+  ApbResult result = apb_access(true, JBF_ERR, JBF_ERR_CLIPPED_MASK, 0xF);
+  dut->demod_regs_clipped_q = 0;
+  check(!result.error, "ERR write failed");
+  check(read_reg(JBF_ERR) & JBF_ERR_CLIPPED_MASK, "clamp during its clear was lost");
+  write_reg(JBF_ERR, JBF_ERR_CLIPPED_MASK);
+  check(read_reg(JBF_ERR) == 0, "ERR.CLIPPED not cleared");
+
+  // A long run of pulses sets nothing else, and writes never set a flag
+  for (int k = 0; k < 50; k++) {
+    dut->demod_regs_clipped_q = rng() & 1;
+    tick();
+  }
+  dut->demod_regs_clipped_q = 1;
+  tick();
+  dut->demod_regs_clipped_q = 0;
+  write_reg(JBF_ERR, 0);
+  check(read_reg(JBF_ERR) == JBF_ERR_CLIPPED_MASK, "ERR " + hex(read_reg(JBF_ERR)) + " after clamp pulses");
+  write_reg(JBF_ERR, 0xFFFFFFFFu);
+  check(read_reg(JBF_ERR) == 0, "ERR not clear after writing ones");
+  write_reg(JBF_IRQ_EN, JBF_ERR_ALL_MASK);
+  check(!irq_now(), "irq high with every flag clear");
+  std::printf("clipped: done\n");
+}
+
+// POST.WIDE: reset value, strobes, shadow until the swap
+void test_wide() {
+  check(read_reg(JBF_POST) == JBF_POST_RESET, "POST reset " + hex(read_reg(JBF_POST)));
+  check(cfg_field("out_wide") == 0, "active POST.WIDE not zero after reset");
+  for (int pass = 0; pass < 40; pass++) {
+    uint32_t before = read_reg(JBF_POST);
+    uint32_t active = uint32_t(cfg_field("out_wide"));
+    uint32_t data = rng();
+    uint32_t strobe = pass < 4 ? 0x2 : (rng() & 0xF);
+    write_reg(JBF_POST, data, strobe);
+    uint32_t mask = JBF_POST_DECIM_MASK | JBF_POST_WIDE_MASK | JBF_POST_GAIN_MASK;
+    uint32_t bytes = strobe_mask(strobe);
+    uint32_t want = ((before & ~bytes) | (data & bytes)) & mask;
+    uint32_t value = read_reg(JBF_POST);
+    check(value == want, "POST reads " + hex(value) + " after writing " + hex(data) + " with strobes " +
+                             hex(strobe) + ", expected " + hex(want));
+    check(cfg_field("out_wide") == active, "active POST.WIDE changed before the swap");
+    if (rng() % 3 == 0) {
+      apply_swap();
+      wait_copy_done();
+      check(cfg_field("out_wide") == JBF_FIELD_GET(JBF_POST_WIDE, want), "POST.WIDE not copied at the swap");
+      check(cfg_field("out_gain") == JBF_FIELD_GET(JBF_POST_GAIN, want), "output gain not copied at the swap");
+      check(cfg_field("decim_log2") == JBF_FIELD_GET(JBF_POST_DECIM, want), "decimation not copied at the swap");
+      check(read_reg(JBF_POST) == want, "POST changed by the swap");
+    }
+  }
+
+  // Set the bit alone, swap it in, then reset
+  write_reg(JBF_POST, JBF_POST_RESET | JBF_POST_WIDE_MASK);
+  check(read_reg(JBF_POST) == (JBF_POST_RESET | JBF_POST_WIDE_MASK), "POST.WIDE alone does not read back");
+  apply_swap();
+  wait_copy_done();
+  check(cfg_field("out_wide") == 1, "POST.WIDE not active after the swap");
+  write_reg(JBF_POST, JBF_POST_RESET);
+  check(cfg_field("out_wide") == 1, "active POST.WIDE followed the shadow");
+  reset();
+  check(read_reg(JBF_POST) == JBF_POST_RESET, "POST after reset " + hex(read_reg(JBF_POST)));
+  check(cfg_field("out_wide") == 0, "active POST.WIDE not cleared by reset");
+  std::printf("wide: POST.WIDE shadowed, copied at the swap and reset\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -889,6 +1019,10 @@ int main(int argc, char** argv) {
     test_table();
   } else if (test == "copyback") {
     test_copyback();
+  } else if (test == "clipped") {
+    test_clipped();
+  } else if (test == "wide") {
+    test_wide();
   } else {
     fail("unknown test " + test);
   }
