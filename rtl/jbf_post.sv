@@ -6,10 +6,10 @@ module jbf_post
 (
     input  logic         clk,
     input  logic         rst_n,
-    // Only decim_log2, out_gain, depth and beam_count_m1 are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  post_cfg_t    regs_post_cfg_q,
     input  logic         seq_all_fire_q,
+    // Only depth and beam_count_m1 are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  line_desc_t   seq_all_line_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input  beam_sample_t sum_post_sample_q,
@@ -71,6 +71,7 @@ module jbf_post
     logic [DepthW-1:0] out_count;
     logic [1:0] decim_log2;
     logic [OutGainW-1:0] gain;
+    logic wide;
     logic [BeamW-1:0] beam_last;
   } post_line_t;
 
@@ -83,6 +84,7 @@ module jbf_post
     logic [StageW-1:0] push_stage;
     logic push_short;
     logic [OutGainW-1:0] gain;
+    logic wide;
   } post_ctrl_t;
 
   // Line descriptor queue
@@ -131,11 +133,12 @@ module jbf_post
   cdata_t result_q;
   post_ctrl_t result_ctrl;
 
-  // Capture line descriptors at fire
+  // Capture line descriptors at fire, with the line's decimation, gain and sample format
   always_comb begin
     line_new.out_count = seq_all_line_q.scan.depth >> regs_post_cfg_q.decim_log2;
     line_new.decim_log2 = regs_post_cfg_q.decim_log2;
     line_new.gain = regs_post_cfg_q.out_gain;
+    line_new.wide = regs_post_cfg_q.out_wide;
     line_new.beam_last = seq_all_line_q.scan.beam_count_m1;
     line_head = line_q[0];
     line_push = seq_all_fire_q;
@@ -232,6 +235,7 @@ module jbf_post
     in_ctrl.push = in_ctrl.push && in_data;
     in_ctrl.beam = in_sample_q.beam;
     in_ctrl.gain = line_head.gain;
+    in_ctrl.wide = line_head.wide;
     in_ctrl.sample_first = in_emit && (in_out_index == '0);
     in_ctrl.sample_last = in_emit && (in_out_index == line_head.out_count - DepthW'(1));
     if (in_abort) begin
@@ -371,6 +375,7 @@ module jbf_post
       .result_beam         (result_ctrl.beam),
       .result_first        (result_ctrl.sample_first),
       .result_last         (result_ctrl.sample_last),
+      .result_wide         (result_ctrl.wide),
       .result_gain         (result_ctrl.gain),
       .result_i_q          (result_q.i),
       .result_q_q          (result_q.q),

@@ -7,14 +7,17 @@ module jbf_post_checker
   import jbf_pkg::*;
   import jbf_filter_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            in_data,
-    input logic      [1:0] line_count_q,
-    input logic            line_push,
-    input logic            line_pop,
-    input out_kind_e       post_out_kind,
-    input logic            post_all_saturated_q
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_data,
+    input logic        [1:0] line_count_q,
+    input logic              line_push,
+    input logic              line_pop,
+    // The last-sample flag is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input out_sample_t       post_out_sample_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic              post_all_saturated_q
 );
 
   localparam int unsigned TokenSpacing = 16;
@@ -22,10 +25,24 @@ module jbf_post_checker
   localparam int unsigned Products = (Hb2Taps + 1) / 4 + 1;
   localparam int unsigned CascadeGainLimit = 158;
 
+  // Clamp limits of the two output formats
+  localparam logic signed [OutWideW-1:0] NarrowMax = OutWideW'(32767);
+  localparam logic signed [OutWideW-1:0] NarrowMin = -OutWideW'(32768);
+  localparam logic signed [OutWideW-1:0] WideMax = OutWideW'(32767) <<< OutWideFracW;
+  localparam logic signed [OutWideW-1:0] WideMin = -(OutWideW'(32768) <<< OutWideFracW);
+
+  out_kind_e post_out_kind;
+  logic out_sample;
+  logic line_start;
+  logic at_limit_i;
+  logic at_limit_q;
+  logic sample_seen_q;
+  logic sample_wide_q;
+
   logic [31:0] abs_sum;
 
-  logic [ 4:0] since_sample_q;
-  logic [ 4:0] since_output_q;
+  logic [4:0] since_sample_q;
+  logic [4:0] since_output_q;
 
   // Check the half-band shape the datapath relies on
   initial begin
@@ -49,6 +66,21 @@ module jbf_post_checker
         assert (Hb2Coeff[k] == 0)
         else $error("HB2 coefficient %0d should be zero", k);
       end
+    end
+  end
+
+  // Decode the output token
+  always_comb begin
+    post_out_kind = post_out_sample_q.kind;
+    out_sample = post_out_kind == OutSample;
+    // The first output of a line is sample 0 of beam 0
+    line_start = post_out_sample_q.sample_first && post_out_sample_q.beam == '0;
+    if (post_out_sample_q.wide) begin
+      at_limit_i = post_out_sample_q.i == WideMax || post_out_sample_q.i == WideMin;
+      at_limit_q = post_out_sample_q.q == WideMax || post_out_sample_q.q == WideMin;
+    end else begin
+      at_limit_i = post_out_sample_q.i == NarrowMax || post_out_sample_q.i == NarrowMin;
+      at_limit_q = post_out_sample_q.q == NarrowMax || post_out_sample_q.q == NarrowMin;
     end
   end
 
@@ -97,6 +129,45 @@ module jbf_post_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     post_all_saturated_q |-> post_out_kind == OutSample);
 
+  // Check the output values against the clamp of their format
+  a_wide_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_sample && post_out_sample_q.wide |->
+      post_out_sample_q.i <= WideMax && post_out_sample_q.q <= WideMax)
+  else $error("wide output sample above the clamp");
+
+  a_narrow_extended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_sample && !post_out_sample_q.wide |->
+      post_out_sample_q.i >= NarrowMin && post_out_sample_q.i <= NarrowMax &&
+      post_out_sample_q.q >= NarrowMin && post_out_sample_q.q <= NarrowMax)
+  else $error("16-bit output sample not sign-extended");
+
+  a_saturated_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_all_saturated_q |-> at_limit_i || at_limit_q)
+  else $error("saturated output sample with neither component at a clamp limit");
+
+  a_marker_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !out_sample |-> post_out_sample_q.i == '0 && post_out_sample_q.q == '0);
+
+  // Every sample of a line carries the line's format
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_seen_q <= 1'b0;
+      sample_wide_q <= 1'b0;
+    end else if (out_sample) begin
+      sample_seen_q <= 1'b1;
+      sample_wide_q <= post_out_sample_q.wide;
+    end
+  end
+
+  a_wide_within_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_sample && !line_start && sample_seen_q |-> post_out_sample_q.wide == sample_wide_q)
+  else $error("output sample format changed within a line");
+
 endmodule
 
 bind jbf_post jbf_post_checker u_jbf_post_checker (
@@ -106,7 +177,7 @@ bind jbf_post jbf_post_checker u_jbf_post_checker (
     .line_count_q        (line_count_q),
     .line_push           (line_push),
     .line_pop            (line_pop),
-    .post_out_kind       (post_out_sample_q.kind),
+    .post_out_sample_q   (post_out_sample_q),
     .post_all_saturated_q(post_all_saturated_q)
 );
 `endif

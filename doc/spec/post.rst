@@ -297,7 +297,7 @@ belongs to the line of the saturated sample.
    * - ``out_regs_event_q.lag_range``
      - One cycle after each lag-range report
 
-The output FIFO counts the AXI4-Stream output register as one of its 32
+The output FIFO counts the AXI4-Stream output register as one of its 64
 entries. A beat written in cycle ``t`` is presented on the stream no earlier
 than cycle ``t + 2``. A core reset empties the FIFO, forgets every fired line
 and clears the drop count, so that the first packet after the reset starts
