@@ -5,10 +5,10 @@ module jbf_out
 (
     input  logic                        clk,
     input  logic                        rst_n,
-    // Only decim_log2 is used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  out_cfg_t                    regs_out_cfg_q,
     input  logic                        seq_all_fire_q,
+    // Only the indices, the beam count and the depth are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  line_desc_t                  seq_all_line_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input  out_sample_t                 post_out_sample_q,
@@ -19,6 +19,7 @@ module jbf_out
     input  logic        [ NumLanes-1:0] echo_out_oow_q,
     input  logic                        delay_out_lag_error_q,
     input  logic                        post_out_saturated_q,
+    input  logic                        demod_out_clipped_q,
     output logic                        out_seq_line_done_q,
     output out_event_t                  out_regs_event_q,
     output logic        [AxisDataW-1:0] axis_tdata,
@@ -34,7 +35,8 @@ module jbf_out
   localparam int unsigned FifoCountW = FifoPtrW + 1;
   localparam int unsigned DropCountW = 8;
   localparam int unsigned SentCountW = 16;
-  localparam int unsigned HalfW = 2 * IqW;
+  // A beat holds two 16-bit samples or one wide sample
+  localparam int unsigned HalfW = AxisDataW / 2;
   localparam int unsigned BeamCountW = 3;
   localparam int unsigned YoungCycles = 512;
   localparam int unsigned YoungW = $clog2(YoungCycles + 1);
@@ -45,15 +47,18 @@ module jbf_out
     logic [LineCountW-1:0] first_beam;
     logic [BeamW-1:0] beam_last;
     logic [DepthW-1:0] samples_per_beam;
+    logic wide;
     logic lane_event;
     logic out_of_window;
     logic saturated;
     logic acquired;
     logic lag_range;
+    logic clipped;
   } out_line_t;
 
   typedef struct packed {
-    logic [2:0] zero;
+    logic [1:0] zero;
+    logic wide;
     logic [DropCountW-1:0] drop_count;
     logic [DepthW-1:0] samples_per_beam;
     logic [BeamCountW-1:0] beam_count;
@@ -66,7 +71,9 @@ module jbf_out
     logic [5:0] zero_high;
     logic [FiringIndexW-1:0] firing_index;
     logic [FrameCountW-1:0] frame_index;
-    logic [8:0] zero_low;
+    logic [6:0] zero_low;
+    logic wide;
+    logic clipped;
     logic lag_range;
     logic acquired;
     logic saturated;
@@ -103,6 +110,7 @@ module jbf_out
   logic event_oow_q;
   logic event_acquired_q;
   logic event_lag_q;
+  logic event_clipped_q;
   logic [YoungW-1:0] since_fire_q;
   logic young_recent;
   logic [LineSlots-1:0] oow_mark;
@@ -113,11 +121,13 @@ module jbf_out
   logic [TokenSlots-1:0] token_saturated_q;
   logic [1:0] token_count_q;
   logic token_valid;
-  // The line start flag is not needed once the header is written
+  // The line start flag is not needed once the header is written. The format is packed as the
+  // line queue holds it, and jbf_out_checker compares the token's format with it.
   /* verilator lint_off UNUSEDSIGNAL */
   out_sample_t token_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic token_head_saturated;
+  logic [HalfW-1:0] token_narrow;
   logic token_take;
   logic token_consume;
   logic token_close;
@@ -146,14 +156,17 @@ module jbf_out
   logic mark_saturated;
   logic packet_reset;
 
-  // FIFO
-  out_beat_t fifo_mem_q[OutFifoDepth];
+  // FIFO. The data and the beat kind are kept in separate arrays, each within the 4,096 bits
+  // allowed for one flop array, and the last flag follows from the kind.
+  logic [AxisDataW-1:0] fifo_data_q[OutFifoDepth];
+  logic [AxisUserW-1:0] fifo_user_q[OutFifoDepth];
   logic [FifoPtrW-1:0] fifo_wr_ptr_q;
   logic [FifoPtrW-1:0] fifo_rd_ptr_q;
   logic [FifoCountW-1:0] fifo_mem_count_q;
   logic [FifoCountW-1:0] fifo_occupancy_q;
   logic fifo_write;
-  out_beat_t fifo_write_beat;
+  logic [AxisUserW-1:0] fifo_write_user;
+  logic [AxisDataW-1:0] fifo_write_data;
   out_header_t header_beat;
   out_trailer_t trailer_beat;
   logic fifo_load;
@@ -169,6 +182,7 @@ module jbf_out
     line_new.first_beam = seq_all_line_q.first_beam;
     line_new.beam_last = seq_all_line_q.scan.beam_count_m1;
     line_new.samples_per_beam = seq_all_line_q.scan.depth >> regs_out_cfg_q.decim_log2;
+    line_new.wide = regs_out_cfg_q.out_wide;
     line_head = line_q[0];
     line_push = seq_all_fire_q;
   end
@@ -180,11 +194,13 @@ module jbf_out
       event_oow_q <= 1'b0;
       event_acquired_q <= 1'b0;
       event_lag_q <= 1'b0;
+      event_clipped_q <= 1'b0;
     end else begin
       event_lag_q <= delay_out_lag_error_q;
       event_lane_q <= |afe_out_event_q.mark;
       event_oow_q <= |echo_out_oow_q;
       event_acquired_q <= afe_out_event_q.acquired;
+      event_clipped_q <= demod_out_clipped_q;
     end
   end
 
@@ -228,6 +244,7 @@ module jbf_out
           line_q[k].out_of_window <= line_q[k].out_of_window | oow_mark[k];
           line_q[k].lag_range <= line_q[k].lag_range | lag_mark[k];
           line_q[k].acquired <= line_q[k].acquired | event_acquired_q;
+          line_q[k].clipped <= line_q[k].clipped | event_clipped_q;
         end
       end
       if (mark_saturated) begin
@@ -239,6 +256,7 @@ module jbf_out
         line_q[0].out_of_window <= line_q[1].out_of_window | oow_mark[1];
         line_q[0].lag_range <= line_q[1].lag_range | lag_mark[1];
         line_q[0].acquired <= line_q[1].acquired | event_acquired_q;
+        line_q[0].clipped <= line_q[1].clipped | event_clipped_q;
       end
       if (line_push) begin
         if (line_count_q == 2'd0 || (line_count_q == 2'd1 && line_pop)) begin
@@ -262,6 +280,8 @@ module jbf_out
     token_valid = token_count_q != 2'd0;
     token_head = token_q[0];
     token_head_saturated = token_saturated_q[0];
+    // A 16-bit sample takes half a beat, I in its lower 16 bits
+    token_narrow = {token_head.q[IqW-1:0], token_head.i[IqW-1:0]};
     token_close = token_valid &&
         (token_head.kind == OutAbort || token_head.kind == OutEnd ||
          (token_head.kind == OutSample && token_head.sample_last &&
@@ -335,14 +355,20 @@ module jbf_out
           if (token_valid) begin
             token_consume  = 1'b1;
             mark_saturated = token_head.kind == OutSample && token_head_saturated;
+            // A wide sample is a beat of its own. Two 16-bit samples share a beat, the earlier
+            // one waiting in the lower half.
             if (token_head.kind == OutSample && !truncated_q) begin
-              if (half_valid_q) begin
+              if (line_head.wide) begin
+                beat_lower   = token_head.i;
+                beat_upper   = token_head.q;
+                beat_samples = 2'd1;
+              end else if (half_valid_q) begin
                 beat_lower   = half_sample_q;
-                beat_upper   = {token_head.q, token_head.i};
+                beat_upper   = token_narrow;
                 beat_samples = 2'd2;
                 release_half = 1'b1;
               end else if (token_close) begin
-                beat_lower   = {token_head.q, token_head.i};
+                beat_lower   = token_narrow;
                 beat_samples = 2'd1;
               end else begin
                 hold_half = 1'b1;
@@ -429,7 +455,7 @@ module jbf_out
 
   always_ff @(posedge clk) begin
     if (hold_half) begin
-      half_sample_q <= {token_head.q, token_head.i};
+      half_sample_q <= token_narrow;
     end
   end
 
@@ -442,6 +468,7 @@ module jbf_out
     header_beat.beam_count = BeamCountW'(line_head.beam_last) + BeamCountW'(1);
     header_beat.samples_per_beam = line_head.samples_per_beam;
     header_beat.drop_count = drop_count_q;
+    header_beat.wide = line_head.wide;
 
     trailer_beat = '0;
     trailer_beat.sample_count = sent_count_q;
@@ -452,21 +479,21 @@ module jbf_out
     trailer_beat.saturated = line_head.saturated;
     trailer_beat.acquired = line_head.acquired;
     trailer_beat.lag_range = line_head.lag_range;
+    trailer_beat.clipped = line_head.clipped;
+    trailer_beat.wide = line_head.wide;
     trailer_beat.frame_index = line_head.frame_index;
     trailer_beat.firing_index = line_head.firing_index;
 
     fifo_write = write_header || write_sample || write_trailer;
-    fifo_write_beat = '0;
     if (write_header) begin
-      fifo_write_beat.user = UserHeader;
-      fifo_write_beat.data = header_beat;
+      fifo_write_user = UserHeader;
+      fifo_write_data = header_beat;
     end else if (write_trailer) begin
-      fifo_write_beat.user = UserTrailer;
-      fifo_write_beat.last = 1'b1;
-      fifo_write_beat.data = trailer_beat;
+      fifo_write_user = UserTrailer;
+      fifo_write_data = trailer_beat;
     end else begin
-      fifo_write_beat.user = UserSample;
-      fifo_write_beat.data = {beat_upper, beat_lower};
+      fifo_write_user = UserSample;
+      fifo_write_data = {beat_upper, beat_lower};
     end
   end
 
@@ -508,7 +535,8 @@ module jbf_out
 
   always_ff @(posedge clk) begin
     if (fifo_write) begin
-      fifo_mem_q[fifo_wr_ptr_q] <= fifo_write_beat;
+      fifo_data_q[fifo_wr_ptr_q] <= fifo_write_data;
+      fifo_user_q[fifo_wr_ptr_q] <= fifo_write_user;
     end
   end
 
@@ -517,7 +545,9 @@ module jbf_out
     if (!rst_n) begin
       axis_beat_q <= '0;
     end else if (fifo_load) begin
-      axis_beat_q <= fifo_mem_q[fifo_rd_ptr_q];
+      axis_beat_q.data <= fifo_data_q[fifo_rd_ptr_q];
+      axis_beat_q.user <= fifo_user_q[fifo_rd_ptr_q];
+      axis_beat_q.last <= fifo_user_q[fifo_rd_ptr_q] == UserTrailer;
     end
   end
 

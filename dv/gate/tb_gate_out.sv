@@ -51,6 +51,7 @@ module tb_gate_out
       .echo_out_oow_q      (oow),
       .delay_out_lag_error_q(lag_error),
       .post_out_saturated_q(saturated),
+      .demod_out_clipped_q (saturated),
       .out_seq_line_done_q (out_seq_line_done_q),
       .out_regs_event_q    (out_regs_event_q),
       .axis_tdata          (axis_tdata),
