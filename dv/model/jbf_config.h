@@ -52,6 +52,7 @@ struct Config {
   uint32_t sys_offset = 0;
   unsigned decim_log2 = 0;
   uint16_t out_gain = 0x0100;  // 8.8
+  bool out_wide = false;       // POST.WIDE
   uint32_t tx_aperture = 0;
   std::array<Pattern, 4> pattern{};
   std::array<uint8_t, 128> channel_map{};

@@ -23,6 +23,13 @@ int64_t saturate(int64_t a, int width) {
   return std::clamp(a, -high - 1, high);
 }
 
+// Saturate and count a clamp
+int64_t saturate_counted(int64_t a, int width, uint64_t* clamps) {
+  int64_t out = saturate(a, width);
+  *clamps += out != a;
+  return out;
+}
+
 int nco_table(int i) {
   static int quarter[513];
   static bool ready = false;
@@ -69,6 +76,7 @@ void Demodulator::reset(int64_t acquired_frame) {
   acquired_frame_ = acquired_frame;
   next_frame_ = 0;
   first_round_ = 0;
+  clamps_ = 0;
   for (Channel& channel : channels_) channel = Channel();
   for (auto& history : baseband_) history.clear();
 }
@@ -101,12 +109,12 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
       double ideal_y = ideal_x - state.ideal_mean;
       state.ideal_mean = k == 0 ? 0.0 : state.ideal_mean + (ideal_x - state.ideal_mean) / double(1 << k);
       int64_t g = config.gain_trim[slot] & 0xFFF;
-      int64_t z = saturate(round_shift(y * g, 10), 19);
+      int64_t z = saturate_counted(round_shift(y * g, 10), 19, &clamps_);
       double ideal_z = ideal_y * g / 1024.0;
 
       // Mix to 3 bits below the ring LSB, and the ideal value to ring LSB
-      int64_t v_i = saturate(round_shift(z * cosine, 16), 20);
-      int64_t v_q = saturate(round_shift(z * negative_sine, 16), 20);
+      int64_t v_i = saturate_counted(round_shift(z * cosine, 16), 20, &clamps_);
+      int64_t v_q = saturate_counted(round_shift(z * negative_sine, 16), 20, &clamps_);
       state.v[f % 11] = {v_i, v_q};
       state.ideal_v[f % 11] = {4.0 * ideal_z * ideal_cos, 4.0 * ideal_z * ideal_nsin};
 
@@ -120,7 +128,8 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           sum_q += h1[j] * state.v[(f - j) % 11].imag();
           ideal_sum += double(h1[j]) * state.ideal_v[(f - j) % 11];
         }
-        state.u[(f / 2) % 31] = {saturate((sum_i + (1 << 14)) >> 15, 20), saturate((sum_q + (1 << 14)) >> 15, 20)};
+        state.u[(f / 2) % 31] = {saturate_counted((sum_i + (1 << 14)) >> 15, 20, &clamps_),
+                                 saturate_counted((sum_q + (1 << 14)) >> 15, 20, &clamps_)};
         state.ideal_u[(f / 2) % 31] = ideal_sum / 32768.0;
       }
 
@@ -136,7 +145,8 @@ void Demodulator::run_to_round(const Config& config, FrameSource& frames, int64_
           ideal_sum += double(h2[j]) * state.ideal_u[(source / 2) % 31];
         }
         Sample out;
-        out.exact = {int(saturate((sum_i + (1 << 17)) >> 18, 16)), int(saturate((sum_q + (1 << 17)) >> 18, 16))};
+        out.exact = {int(saturate_counted((sum_i + (1 << 17)) >> 18, 16, &clamps_)),
+                     int(saturate_counted((sum_q + (1 << 17)) >> 18, 16, &clamps_))};
         out.unrounded = {double(sum_i) / 262144.0, double(sum_q) / 262144.0};
         out.ideal = ideal_sum / 32768.0;
         baseband_[slot].push_back(out);

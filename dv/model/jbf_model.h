@@ -9,6 +9,7 @@
 
 #include "jbf_config.h"
 #include "jbf_geometry.h"
+#include "jbf_packet.h"
 
 namespace jbf {
 
@@ -43,23 +44,35 @@ enum Stage : unsigned {
 };
 
 struct LineResult {
-  std::vector<int16_t> i;  // bit-exact, beam-interleaved as in the packet
+  std::vector<int16_t> i;  // bit-exact 16-bit format, beam-interleaved as in the packet
   std::vector<int16_t> q;
-  std::vector<double> unrounded_i;  // bit-exact before the output rounding and clamp, same scale
+  std::vector<int32_t> wide_i;  // bit-exact wide format, kWideUnits per output LSB
+  std::vector<int32_t> wide_q;
+  std::vector<double> unrounded_i;  // bit-exact before the output rounding and clamp, output LSB
   std::vector<double> unrounded_q;
   std::vector<double> ideal_i;  // double precision with exact geometry, same scale
   std::vector<double> ideal_q;
   std::vector<double> reference_i;  // double precision with the delays of the Geometry section unquantized
   std::vector<double> reference_q;
-  std::vector<std::vector<double>> mixed_i;  // one per budget mask, same scale
+  std::vector<std::vector<double>> mixed_i;  // one per budget mask, output LSB, output rounding in the line's format
   std::vector<std::vector<double>> mixed_q;
+  bool wide = false;  // POST.WIDE of the configuration the line was fired with
   bool out_of_window = false;
   bool lag_range = false;  // the line's delay spread does not fit the echo ring
-  bool saturated = false;
+  bool saturated = false;       // a 16-bit sample was clamped
+  bool wide_saturated = false;  // a wide sample was clamped
   bool uncertain = false;  // a weighted tap sits where the ring timing is not specified
   unsigned read_lag = 0;
   int64_t fire_round = 0;
   int64_t t0 = 0;
+
+  // Sample k and the saturation flag in a format, as a packet of that format carries them
+  int32_t sample_i(size_t k, bool in_wide) const { return in_wide ? wide_i[k] : int32_t(i[k]); }
+  int32_t sample_q(size_t k, bool in_wide) const { return in_wide ? wide_q[k] : int32_t(q[k]); }
+  bool saturated_in(bool in_wide) const { return in_wide ? wide_saturated : saturated; }
+  // Sample k in the line's own format, output LSB
+  double word_i(size_t k) const { return wide ? wide_i[k] / kWideUnits : double(i[k]); }
+  double word_q(size_t k) const { return wide ? wide_q[k] / kWideUnits : double(q[k]); }
 };
 
 struct TxPlan {
@@ -81,6 +94,8 @@ class ReceiveModel {
   // frame0 is the global frame released in slot 0 of the line's fire round
   LineResult line(const Config& config, const Line& line, int64_t frame0);
   int64_t acquired_frame() const { return acquired_frame_; }
+  // Values the demodulator clamped in the frames it has run since the acquisition
+  uint64_t demod_clamps() const;
   std::vector<unsigned> budget_masks;  // stage masks to compute alongside, empty for none
 
  private:

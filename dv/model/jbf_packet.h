@@ -8,6 +8,9 @@
 
 namespace jbf {
 
+// Wide-format units per output LSB
+constexpr double kWideUnits = 65536.0;
+
 struct Beat {
   uint64_t data;
   unsigned user;
@@ -22,6 +25,7 @@ struct PacketHeader {
   unsigned beam_count;
   unsigned samples_per_beam;
   unsigned dropped;
+  bool wide;
 };
 
 struct PacketTrailer {
@@ -33,6 +37,8 @@ struct PacketTrailer {
   bool saturated;
   bool acquired;
   bool lag_range;
+  bool clipped;
+  bool wide;
   unsigned frame_index;
   unsigned firing_index;
 };
@@ -40,15 +46,19 @@ struct PacketTrailer {
 struct Packet {
   PacketHeader header;
   PacketTrailer trailer;
-  // Complex samples in stream order, beam-interleaved
-  std::vector<int16_t> i;
-  std::vector<int16_t> q;
+  // Complex samples in stream order, beam-interleaved, each the value of the packet's format (16-bit, or wide in
+  // kWideUnits per output LSB)
+  std::vector<int32_t> i;
+  std::vector<int32_t> q;
   uint64_t first_cycle;
   uint64_t last_cycle;
   std::vector<std::string> errors;
 
-  int16_t sample_i(unsigned beam, unsigned n) const { return i[n * header.beam_count + beam]; }
-  int16_t sample_q(unsigned beam, unsigned n) const { return q[n * header.beam_count + beam]; }
+  int32_t sample_i(unsigned beam, unsigned n) const { return i[n * header.beam_count + beam]; }
+  int32_t sample_q(unsigned beam, unsigned n) const { return q[n * header.beam_count + beam]; }
+  bool wide() const { return header.wide; }
+  // Units of a sample per output LSB
+  double units() const { return header.wide ? kWideUnits : 1.0; }
 };
 
 PacketHeader decode_header(uint64_t data);

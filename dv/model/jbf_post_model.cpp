@@ -46,6 +46,19 @@ int64_t apply_gain(int64_t y, unsigned gain, bool* saturated) {
   return out;
 }
 
+// Wide format: 16 fraction bits kept below the output LSB, the same two clamp values
+constexpr int64_t kWideLow = -32768 * (int64_t{1} << 16);
+constexpr int64_t kWideHigh = 32767 * (int64_t{1} << 16);
+
+int64_t apply_gain_wide(int64_t y, unsigned gain, bool* saturated) {
+  int64_t p = y * int64_t(gain);
+  int64_t magnitude = (std::llabs(p) + (int64_t{1} << 3)) >> 4;
+  int64_t r = p < 0 ? -magnitude : magnitude;
+  int64_t out = std::clamp<int64_t>(r, kWideLow, kWideHigh);
+  if (out != r) *saturated = true;
+  return out;
+}
+
 }  // namespace
 
 size_t run_length(unsigned depth, unsigned decim_log2) { return depth + 15 * ((1u << decim_log2) - 1); }
@@ -53,7 +66,7 @@ size_t run_length(unsigned depth, unsigned decim_log2) { return depth + 15 * ((1
 size_t kept_outputs(size_t run, unsigned decim_log2) { return (run - 15 * ((size_t{1} << decim_log2) - 1)) >> decim_log2; }
 
 std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2, unsigned gain, bool round_filter,
-                               bool round_output) {
+                               bool round_output, bool wide) {
   // Scale to the filter input
   std::vector<double> u(x.size());
   for (size_t n = 0; n < x.size(); n++) u[n] = round_filter ? std::floor((x[n] + 8.0) / 16.0) : x[n] / 16.0;
@@ -78,7 +91,10 @@ std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2
   std::vector<double> out(kept);
   for (size_t m = 0; m < kept; m++) {
     double p = u[m] * double(gain);
-    if (round_output) {
+    if (round_output && wide) {
+      double magnitude = std::floor((std::fabs(p) + 8.0) / 16.0);
+      out[m] = std::clamp(p < 0 ? -magnitude : magnitude, double(kWideLow), double(kWideHigh)) / 65536.0;
+    } else if (round_output) {
       double magnitude = std::floor((std::fabs(p) + 524288.0) / 1048576.0);
       out[m] = std::clamp(p < 0 ? -magnitude : magnitude, -32768.0, 32767.0);
     } else {
@@ -102,10 +118,12 @@ PostOutput post_component(const std::vector<int64_t>& x, const std::vector<doubl
   }
   size_t kept = kept_outputs(x.size(), decim_log2);
   out.exact.resize(kept);
+  out.wide.resize(kept);
   out.unrounded.resize(kept);
   out.ideal.resize(kept);
   for (size_t m = 0; m < kept; m++) {
     out.exact[m] = int16_t(apply_gain(u[m], gain, &out.saturated));
+    out.wide[m] = int32_t(apply_gain_wide(u[m], gain, &out.wide_saturated));
     out.unrounded[m] = double(u[m]) * double(gain) / 1048576.0;
     out.ideal[m] = w[m] * gain / 256.0 / 4096.0;
   }

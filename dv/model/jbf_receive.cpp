@@ -15,6 +15,8 @@ ReceiveModel::ReceiveModel(FrameSource& frames) : frames_(frames), demod_(new De
 
 ReceiveModel::~ReceiveModel() { delete demod_; }
 
+uint64_t ReceiveModel::demod_clamps() const { return demod_->clamps(); }
+
 void ReceiveModel::acquired(int64_t acquired_frame) {
   acquired_frame_ = acquired_frame;
   demod_->reset(acquired_frame);
@@ -199,6 +201,7 @@ std::complex<double> mixed_renormalize(unsigned mask, std::complex<double> sum, 
 
 LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t frame0) {
   LineResult result;
+  result.wide = config.out_wide;
   int64_t frames_since = frame0 - acquired_frame_;
   if (frames_since < 0 || frames_since % 4 != 0) throw std::runtime_error("line frame 0 is not on a round");
   int64_t fire_round = frames_since / 4;
@@ -353,6 +356,7 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
     ref_i[b] = post_component(beam_i[b], reference_i[b], config.decim_log2, config.out_gain, hb2);
     ref_q[b] = post_component(beam_q[b], reference_q[b], config.decim_log2, config.out_gain, hb2);
     result.saturated |= out_i[b].saturated || out_q[b].saturated;
+    result.wide_saturated |= out_i[b].wide_saturated || out_q[b].wide_saturated;
   }
   result.mixed_i.assign(masks, {});
   result.mixed_q.assign(masks, {});
@@ -361,8 +365,10 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
     bool round_output = budget_masks[k] & kStageOutput;
     std::vector<std::vector<double>> post_i(beams), post_q(beams);
     for (unsigned b = 0; b < beams; b++) {
-      post_i[b] = post_mixed(mixed_i[k][b], config.decim_log2, config.out_gain, round_filter, round_output);
-      post_q[b] = post_mixed(mixed_q[k][b], config.decim_log2, config.out_gain, round_filter, round_output);
+      post_i[b] =
+          post_mixed(mixed_i[k][b], config.decim_log2, config.out_gain, round_filter, round_output, config.out_wide);
+      post_q[b] =
+          post_mixed(mixed_q[k][b], config.decim_log2, config.out_gain, round_filter, round_output, config.out_wide);
     }
     for (unsigned m = 0; m < kept; m++)
       for (unsigned b = 0; b < beams; b++) {
@@ -374,6 +380,8 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
     for (unsigned b = 0; b < beams; b++) {
       result.i.push_back(out_i[b].exact[m]);
       result.q.push_back(out_q[b].exact[m]);
+      result.wide_i.push_back(out_i[b].wide[m]);
+      result.wide_q.push_back(out_q[b].wide[m]);
       result.unrounded_i.push_back(out_i[b].unrounded[m]);
       result.unrounded_q.push_back(out_q[b].unrounded[m]);
       result.ideal_i.push_back(out_i[b].ideal[m]);

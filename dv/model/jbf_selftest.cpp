@@ -210,6 +210,30 @@ void check_post() {
   PostOutput clip = post_component({int64_t(40000) * 65536}, {40000.0}, 0, 0x0100, hb2_coefficients());
   saturated = clip.saturated && clip.exact[0] == 32767;
   expect(saturated, "gain saturates and reports it", clip.exact[0]);
+  expect(clip.wide_saturated && clip.wide[0] == 32767 * 65536, "wide gain saturates at 32767 LSB and reports it",
+         clip.wide[0] / 65536.0);
+  PostOutput low = post_component({int64_t(-40000) * 65536}, {-40000.0}, 0, 0x0100, hb2_coefficients());
+  expect(low.wide_saturated && low.wide[0] == -32768 * 65536, "wide gain saturates at -32768 LSB",
+         low.wide[0] / 65536.0);
+
+  // Wide rounding half away from zero at 2^-16 LSB: products of 8, -8, 7 and -7 at gain 1
+  PostOutput halves = post_component({16 * 8, -16 * 8, 16 * 7, -16 * 7}, {0.0, 0.0, 0.0, 0.0}, 0, 1,
+                                     hb2_coefficients());
+  expect(halves.wide == std::vector<int32_t>{1, -1, 0, 0} && !halves.wide_saturated, "wide rounding of half a unit",
+         halves.wide[0]);
+
+  // Wide samples lie within half a unit of the unrounded value, and a sample 16-bit rounding clips may pass wide
+  std::mt19937_64 wide_rng(11);
+  std::normal_distribution<double> wide_normal(0.0, 20000.0 * 65536.0);
+  std::vector<int64_t> x(256);
+  for (int64_t& value : x) value = int64_t(std::llround(wide_normal(wide_rng)));
+  PostOutput out = post_component(x, std::vector<double>(x.size(), 0.0), 1, 0x01A0, hb2_coefficients());
+  double worst = 0.0;
+  for (size_t m = 0; m < out.wide.size(); m++) {
+    double clamped = std::clamp(out.unrounded[m], -32768.0, 32767.0);
+    worst = std::max(worst, std::fabs(out.wide[m] / 65536.0 - clamped));
+  }
+  expect(worst <= 0.5 / 65536.0 + 1e-12, "wide sample from the unrounded value, 2^-16 LSB", worst * 65536.0);
 }
 
 void check_pair() {

@@ -27,9 +27,11 @@ constexpr int kKernelStepBits = 9;
 
 struct PostOutput {
   std::vector<int16_t> exact;
+  std::vector<int32_t> wide;  // wide format, 2^-16 output LSB
   std::vector<double> unrounded;  // bit-exact up to the gain product, before its rounding and clamp, output LSB
   std::vector<double> ideal;      // output LSB, no rounding or saturation
   bool saturated = false;
+  bool wide_saturated = false;
 };
 
 const std::vector<int>& hb1_coefficients();
@@ -51,6 +53,8 @@ class Demodulator {
   void forget_before(int64_t round);
   int64_t rounds_done() const { return next_frame_ / 4; }
   int64_t acquired_frame() const { return acquired_frame_; }
+  // Values that a saturating stage clamped (gain trim, mixer, HB1, ring word) since the reset
+  uint64_t clamps() const { return clamps_; }
 
  private:
   struct Channel {
@@ -64,6 +68,7 @@ class Demodulator {
   int64_t acquired_frame_ = 0;
   int64_t next_frame_ = 0;
   int64_t first_round_ = 0;
+  uint64_t clamps_ = 0;
   std::array<Channel, 128> channels_{};
   std::array<std::deque<Sample>, 128> baseband_{};
 };
@@ -185,9 +190,10 @@ class LineGeometry {
 size_t run_length(unsigned depth, unsigned decim_log2);
 size_t kept_outputs(size_t run, unsigned decim_log2);
 
-// Post filter and gain on a beam in sum units (256 per output LSB at unit gain), rounding only where asked
+// Post filter and gain on a beam in sum units (256 per output LSB at unit gain), rounding only where asked, the
+// output in the 16-bit or the wide format and given in output LSB either way
 std::vector<double> post_mixed(const std::vector<double>& x, unsigned decim_log2, unsigned gain, bool round_filter,
-                               bool round_output);
+                               bool round_output, bool wide = false);
 
 PostOutput post_component(const std::vector<int64_t>& x, const std::vector<double>& ideal, unsigned decim_log2,
                           unsigned gain, const std::vector<int>& hb2);
