@@ -387,38 +387,48 @@ void Bench::on_packet(const jbf::Packet& packet) {
   }
   env.expect(trailer.out_of_window == result.out_of_window, "packet %zu out-of-window flag %d, model %d", index,
              trailer.out_of_window, result.out_of_window);
-  env.expect(trailer.saturated == result.saturated, "packet %zu saturated flag %d, model %d", index,
-             trailer.saturated, result.saturated);
+  bool wide = packet.wide();
+  double units = packet.units();
+  env.expect(wide == config.out_wide, "packet %zu in the %s format, POST.WIDE %d", index, wide ? "wide" : "16-bit",
+             config.out_wide);
+  env.expect(trailer.saturated == result.saturated_in(wide), "packet %zu saturated flag %d, model %d", index,
+             trailer.saturated, result.saturated_in(wide));
   env.expect(trailer.lag_range == result.lag_range, "packet %zu lag-range flag %d, model %d", index,
              trailer.lag_range, result.lag_range);
   size_t count = std::min(packet.i.size(), result.i.size());
   env.expect(packet.i.size() == result.i.size(), "packet %zu has %zu samples, model %zu", index, packet.i.size(),
              result.i.size());
-  LineReport report{unsigned(index), 0, 0.0, 0.0, beam_errors(result, line.scan.beams, packet.i, packet.q, count)};
+  LineReport report{unsigned(index), 0, 0.0, 0.0, beam_errors(result, line.scan.beams, packet, count)};
+  int64_t tolerance = int64_t(tolerance_lsb) * (wide ? int64_t(jbf::kWideUnits) : 1);
   for (size_t k = 0; k < count; k++) {
-    if (std::abs(packet.i[k] - result.i[k]) > tolerance_lsb || std::abs(packet.q[k] - result.q[k]) > tolerance_lsb) {
+    int32_t model_i = result.sample_i(k, wide);
+    int32_t model_q = result.sample_q(k, wide);
+    if (std::llabs(int64_t(packet.i[k]) - model_i) > tolerance || std::llabs(int64_t(packet.q[k]) - model_q) > tolerance) {
       if (report.mismatches < 3)
-        std::printf("  packet %zu sample %zu (beam %zu, n %zu): I %d Q %d, model I %d Q %d\n", index, k,
-                    k % line.scan.beams, k / line.scan.beams, packet.i[k], packet.q[k], result.i[k], result.q[k]);
+        std::printf("  packet %zu sample %zu (beam %zu, n %zu): I %d Q %d, model I %d Q %d%s\n", index, k,
+                    k % line.scan.beams, k / line.scan.beams, packet.i[k], packet.q[k], model_i, model_q,
+                    wide ? " (wide)" : "");
       report.mismatches++;
     }
-    double error_i = packet.i[k] - result.reference_i[k];
-    double error_q = packet.q[k] - result.reference_q[k];
+    double packet_i = packet.i[k] / units;
+    double packet_q = packet.q[k] / units;
+    double error_i = packet_i - result.reference_i[k];
+    double error_q = packet_q - result.reference_q[k];
     report.signal += result.reference_i[k] * result.reference_i[k] + result.reference_q[k] * result.reference_q[k];
     report.noise += error_i * error_i + error_q * error_q;
-    error_i = packet.i[k] - result.ideal_i[k];
-    error_q = packet.q[k] - result.ideal_q[k];
+    error_i = packet_i - result.ideal_i[k];
+    error_q = packet_q - result.ideal_q[k];
     exact_geometry_noise += error_i * error_i + error_q * error_q;
-    error_i = result.i[k] - result.reference_i[k];
-    error_q = result.q[k] - result.reference_q[k];
+    error_i = model_i / units - result.reference_i[k];
+    error_q = model_q / units - result.reference_q[k];
     model_noise += error_i * error_i + error_q * error_q;
-    peak_magnitude = std::max(peak_magnitude, std::hypot(double(packet.i[k]), double(packet.q[k])));
+    peak_magnitude = std::max(peak_magnitude, std::hypot(packet_i, packet_q));
   }
   if (report.mismatches && dump_mismatches) {
     FILE* dump = std::fopen(("packet" + std::to_string(index) + ".txt").c_str(), "w");
     for (size_t k = 0; k < count; k++)
-      std::fprintf(dump, "%zu %d %d %d %d %.2f %.2f\n", k, packet.i[k], packet.q[k], result.i[k], result.q[k],
-                   result.reference_i[k], result.reference_q[k]);
+      std::fprintf(dump, "%zu %d %d %d %d %.2f %.2f\n", k, packet.i[k], packet.q[k], result.sample_i(k, wide),
+                   result.sample_q(k, wide), result.reference_i[k], result.reference_q[k]);
     std::fclose(dump);
   }
   exact_mismatches += report.mismatches;
@@ -471,7 +481,9 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
     size_t best = 0;
     std::vector<double> power(packet.i.size());
     for (size_t k = 0; k < packet.i.size(); k++) {
-      power[k] = double(packet.i[k]) * packet.i[k] + double(packet.q[k]) * packet.q[k];
+      double value_i = packet.i[k] / packet.units();
+      double value_q = packet.q[k] / packet.units();
+      power[k] = value_i * value_i + value_q * value_q;
       if (power[k] > power[best]) best = k;
     }
     double sum = 0.0, moment = 0.0;
@@ -490,9 +502,10 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
     run_single_frame(400000);
     calibration_peak = 0.0;
     double peak = peak_of(env.parser.packets.back());
-    for (size_t k = 0; k < env.parser.packets.back().i.size(); k++)
-      calibration_peak = std::max(calibration_peak, std::hypot(double(env.parser.packets.back().i[k]),
-                                                               double(env.parser.packets.back().q[k])));
+    const jbf::Packet& shot_packet = env.parser.packets.back();
+    for (size_t k = 0; k < shot_packet.i.size(); k++)
+      calibration_peak = std::max(calibration_peak, std::hypot(shot_packet.i[k] / shot_packet.units(),
+                                                               shot_packet.q[k] / shot_packet.units()));
     std::printf("calibrate: pass %d, SYS_OFFSET %u, peak at sample %.3f, reflector at %.3f\n", pass,
                 shot.sys_offset, peak, truth);
     if (pass == 0) offset = shot.sys_offset + 512.0 * (peak - truth);
@@ -506,7 +519,7 @@ uint32_t Bench::calibrate(const jbf::Config& imaging) {
   jbf::LineResult result = model.line(config, line, line_frame0.back());
   size_t differ = 0;
   for (size_t k = 0; k < std::min(result.i.size(), packet.i.size()); k++)
-    differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
+    differ += result.sample_i(k, packet.wide()) != packet.i[k] || result.sample_q(k, packet.wide()) != packet.q[k];
   std::printf("calibrate: predicted frame %lld and round 0 give %zu of %zu samples different\n",
               static_cast<long long>(acquired_frame), differ, result.i.size());
   env.expect(differ == 0 && packet.i.size() == result.i.size(),

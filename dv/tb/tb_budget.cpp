@@ -6,8 +6,87 @@
 #include <cmath>
 
 #include "../model/jbf_stages.h"
+#include "../model/jbf_trim.h"
 
 namespace tb {
+
+namespace {
+
+// Fine units per microsecond
+constexpr double kFinePerMicrosecond = 128.0 * jbf::kRfRate * 1e-6;
+
+// Echo level below the peak at the band's edges, dB
+constexpr double kBandEdgeDb = 20.0;
+
+// Spectrum magnitude of the scene's echo pulse at f MHz. The pulse is even, so its transform is real.
+double pulse_spectrum(const EchoScene& scene, double mhz) {
+  double reach = 4.0 * scene.sigma_fine;
+  double omega = 2.0 * M_PI * scene.cycles_per_fine;
+  double turn = 2.0 * M_PI * mhz / kFinePerMicrosecond;
+  double sum = 0.0;
+  int half = int(std::ceil(reach));
+  for (int t = -half; t <= half; t++) {
+    double pulse = std::exp(-double(t) * t / (2.0 * scene.sigma_fine * scene.sigma_fine)) * std::cos(omega * t);
+    sum += pulse * std::cos(turn * t);
+  }
+  return std::fabs(sum);
+}
+
+// Frequency between a point inside the band and one outside where the spectrum crosses the edge level
+double band_edge(const EchoScene& scene, double inside, double outside, double level) {
+  for (int step = 0; step < 40; step++) {
+    double middle = 0.5 * (inside + outside);
+    if (pulse_spectrum(scene, middle) >= level)
+      inside = middle;
+    else
+      outside = middle;
+  }
+  return 0.5 * (inside + outside);
+}
+
+}  // namespace
+
+EchoBand echo_band(const EchoScene& scene) {
+  EchoBand band;
+  double centre = scene.cycles_per_fine * kFinePerMicrosecond;
+  if (centre <= 0.0) return band;
+
+  // Scan the spectrum for its peak
+  const double step = 0.01;
+  double top = 4.0 * centre;
+  double peak_level = 0.0;
+  std::vector<double> level;
+  for (double f = 0.0; f <= top; f += step) {
+    level.push_back(pulse_spectrum(scene, f));
+    if (level.back() > peak_level) {
+      peak_level = level.back();
+      band.peak = f;
+    }
+  }
+
+  // Walk out from the peak to the edges, then refine each by bisection
+  double edge = peak_level * std::pow(10.0, -kBandEdgeDb / 20.0);
+  size_t peak_index = size_t(std::lround(band.peak / step));
+  size_t low = peak_index, high = peak_index;
+  while (low > 0 && level[low - 1] >= edge) low--;
+  while (high + 1 < level.size() && level[high + 1] >= edge) high++;
+  band.low = low == 0 ? 0.0 : band_edge(scene, low * step, (low - 1) * step, edge);
+  band.high = band_edge(scene, high * step, (high + 1) * step, edge);
+  return band;
+}
+
+unsigned trim_by_band(jbf::Config& config, const EchoScene& scene, const std::string& name) {
+  EchoBand band = echo_band(scene);
+  double carrier = config.nco_step * jbf::kRfRate * 1e-6 / 65536.0;
+  unsigned trim = jbf::gain_trim_for_band(band.low, band.high, carrier);
+  config.gain_trim.fill(uint16_t(trim));
+  std::printf("%s: echo band %.3f to %.3f MHz (peak %.3f MHz) at -%.0f dB, carrier %.4f MHz, band peak %.4f, gain "
+              "trim %u (%.4f)\n",
+              name.c_str(), band.low, band.high, band.peak, kBandEdgeDb, carrier,
+              jbf::band_peak(band.low, band.high, carrier), trim, trim / 1024.0);
+  std::fflush(stdout);
+  return trim;
+}
 
 namespace {
 
@@ -349,14 +428,15 @@ BudgetResult measure_budget(const jbf::Config& config, const EchoScene& scene, c
   LineSnr total;
   for (size_t k = 0; k < results.size(); k++) {
     const jbf::LineResult& result = results[k];
-    out.saturated |= result.saturated;
+    out.saturated |= result.saturated_in(result.wide);
     out.out_of_window |= result.out_of_window;
+    std::vector<double> i(result.i.size()), q(result.q.size());
     for (size_t n = 0; n < result.i.size(); n++) {
-      out.exact_peak = std::max(out.exact_peak, std::hypot(double(result.i[n]), double(result.q[n])));
+      i[n] = result.word_i(n);
+      q[n] = result.word_q(n);
+      out.exact_peak = std::max(out.exact_peak, std::hypot(i[n], q[n]));
       out.ideal_peak = std::max(out.ideal_peak, std::hypot(result.ideal_i[n], result.ideal_q[n]));
     }
-    std::vector<double> i(result.i.begin(), result.i.end());
-    std::vector<double> q(result.q.begin(), result.q.end());
     std::vector<LineSnr> beams = beam_line_snr(result, frame.lines[k].scan.beams, i, q);
     for (size_t b = 0; b < beams.size(); b++) {
       total.signal += beams[b].signal;
@@ -368,7 +448,7 @@ BudgetResult measure_budget(const jbf::Config& config, const EchoScene& scene, c
     }
     if (rows.back().mask != jbf::kStageAll) continue;
     for (size_t n = 0; n < result.i.size(); n++)
-      out.differ += result.mixed_i.back()[n] != result.i[n] || result.mixed_q.back()[n] != result.q[n];
+      out.differ += result.mixed_i.back()[n] != i[n] || result.mixed_q.back()[n] != q[n];
   }
   out.exact_frame = total.db();
   return out;

@@ -23,6 +23,19 @@ struct SceneSpec {
   double depth_mm = 46.0;
 };
 
+// Band of the echo pulse a scene generates, where its spectrum is within 20 dB of its peak, MHz
+struct EchoBand {
+  double low = 0.0;
+  double high = 0.0;
+  double peak = 0.0;
+};
+
+EchoBand echo_band(const EchoScene& scene);
+
+// Set every slot's gain trim by the rule of Demodulation, Scaling and headroom, from the scene's echo band and
+// the programmed carrier; returns the trim
+unsigned trim_by_band(jbf::Config& config, const EchoScene& scene, const std::string& name);
+
 // Scatterers of a use-case scene over the lines of a configuration, at the stated levels
 void build_scene(EchoScene& scene, const jbf::Config& config, const SceneSpec& spec, std::mt19937_64& rng);
 

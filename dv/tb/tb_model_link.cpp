@@ -11,3 +11,4 @@
 #include "../model/jbf_selftest.cpp"
 #include "../model/jbf_sum_model.cpp"
 #include "../model/jbf_transmit.cpp"
+#include "../model/jbf_trim.cpp"

@@ -33,7 +33,8 @@ void program_config(Env& env, const jbf::Config& config) {
   env.write(JBF_APOD_COS, JBF_FIELD(JBF_APOD_COS, config.cos_limit));
   env.write(JBF_READ_LAG, JBF_FIELD(JBF_READ_LAG, config.read_lag));
   env.write(JBF_SYS_OFFSET, JBF_FIELD(JBF_SYS_OFFSET, config.sys_offset));
-  env.write(JBF_POST, JBF_FIELD(JBF_POST_DECIM, config.decim_log2) | JBF_FIELD(JBF_POST_GAIN, config.out_gain));
+  env.write(JBF_POST, JBF_FIELD(JBF_POST_DECIM, config.decim_log2) | JBF_FIELD(JBF_POST_WIDE, config.out_wide) |
+                          JBF_FIELD(JBF_POST_GAIN, config.out_gain));
   env.write(JBF_TX_APERTURE, JBF_FIELD(JBF_TX_APERTURE, config.tx_aperture));
 
   // Pulse patterns

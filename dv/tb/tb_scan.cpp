@@ -220,7 +220,8 @@ bool ScanCheck::align(const jbf::Config& config, const jbf::Line& line, const jb
       jbf::LineResult result = trial.line(config, line, base + shift + 4 * (round + rounds));
       size_t differ = 0;
       size_t count = std::min(result.i.size(), packet.i.size());
-      for (size_t k = 0; k < count; k++) differ += result.i[k] != packet.i[k] || result.q[k] != packet.q[k];
+      for (size_t k = 0; k < count; k++)
+        differ += result.sample_i(k, packet.wide()) != packet.i[k] || result.sample_q(k, packet.wide()) != packet.q[k];
       exact += differ == 0;
       if (differ < fewest) {
         fewest = differ;
@@ -309,7 +310,7 @@ void ScanCheck::judge(size_t index) {
     jbf::Line line = make_line(config, header.frame_index, header.firing_index);
     unsigned per_beam = jbf::samples_per_beam(config, line);
     if (header.first_beam != line.first_beam || header.beam_count != line.scan.beams ||
-        header.samples_per_beam != per_beam) {
+        header.samples_per_beam != per_beam || header.wide != config.out_wide) {
       why += " list " + std::to_string(l) + " header";
       continue;
     }
@@ -326,11 +327,13 @@ void ScanCheck::judge(size_t index) {
     size_t sent = std::min<size_t>(trailer.sample_count, packet.i.size());
     size_t differ = 0;
     if (sent > result.i.size()) differ = sent;
+    bool wide = packet.wide();
     for (size_t k = 0; k < sent && k < result.i.size(); k++) {
-      if (packet.i[k] == result.i[k] && packet.q[k] == result.q[k]) continue;
+      if (packet.i[k] == result.sample_i(k, wide) && packet.q[k] == result.sample_q(k, wide)) continue;
       if (differ < 3 && verbose)
-        std::printf("  packet %zu list %zu sample %zu (beam %zu, n %zu): I %d Q %d, model I %d Q %d\n", index, l, k,
-                    k % line.scan.beams, k / line.scan.beams, packet.i[k], packet.q[k], result.i[k], result.q[k]);
+        std::printf("  packet %zu list %zu sample %zu (beam %zu, n %zu): I %d Q %d, model I %d Q %d%s\n", index, l,
+                    k, k % line.scan.beams, k / line.scan.beams, packet.i[k], packet.q[k], result.sample_i(k, wide),
+                    result.sample_q(k, wide), wide ? " (wide)" : "");
       differ++;
     }
     if (differ > 0 && result.uncertain) {
@@ -371,12 +374,12 @@ void ScanCheck::judge(size_t index) {
       env.expect(trailer.sample_count == record.expected_samples, "packet %zu sent %u of %zu samples unmarked", index,
                  trailer.sample_count, record.expected_samples);
     if (trailer.truncated && !trailer.aborted)
-      env.expect(trailer.sample_count < record.expected_samples && trailer.sample_count % 2 == 0,
+      env.expect(trailer.sample_count < record.expected_samples && (packet.wide() || trailer.sample_count % 2 == 0),
                  "packet %zu truncated after %u of %zu samples", index, trailer.sample_count, record.expected_samples);
     if (trailer.aborted) env.expect(trailer.sample_count <= record.expected_samples, "packet %zu too long", index);
     if (have_result && !cut_short) {
-      env.expect(trailer.saturated == chosen_result.saturated, "packet %zu saturated flag %d, model %d", index,
-                 trailer.saturated, chosen_result.saturated);
+      env.expect(trailer.saturated == chosen_result.saturated_in(packet.wide()), "packet %zu saturated flag %d, model %d",
+                 index, trailer.saturated, chosen_result.saturated_in(packet.wide()));
       env.expect(trailer.out_of_window == chosen_result.out_of_window, "packet %zu out-of-window flag %d, model %d",
                  index, trailer.out_of_window, chosen_result.out_of_window);
       env.expect(trailer.lag_range == chosen_result.lag_range, "packet %zu lag-range flag %d, model %d", index,

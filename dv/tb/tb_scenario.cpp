@@ -351,8 +351,11 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
   std::printf("%s: %u firings, array type %u, NCO step %u\n", scenario.name.c_str(), config.firing_count,
               config.array_type, config.nco_step);
 
-  // Calibrate on the calibration probe, then image with each slot carrying its mapped element
+  // Calibrate on the calibration probe, then image with each slot carrying its mapped element, both with the
+  // gain trim of the probe's band and in the same output format
+  scenario.calibration.out_wide = config.out_wide;
   setup_scene(env, scenario.calibration, "none", 0.0);
+  trim_by_band(scenario.calibration, env.frontends.scene, scenario.name + " calibration");
   for (int slot = 0; slot < 128; slot++)
     env.frontends.slot_element[slot] = scenario.calibration.channel_map[slot] & 127;
   Bench bench(env);
@@ -360,7 +363,9 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
   bench.start(scenario.calibration);
   uint32_t offset = bench.calibrate(scenario.calibration);
   setup_scene(env, config, "none", 0.0);
+  trim_by_band(config, env.frontends.scene, scenario.name);
   for (int slot = 0; slot < 128; slot++) env.frontends.slot_element[slot] = config.channel_map[slot] & 127;
+  std::printf("%s: output samples in the %s format\n", scenario.name.c_str(), config.out_wide ? "wide" : "16-bit");
 
   // Scale the reflectors so that the strongest echo of the frame peaks at the front end at the level of the
   // accuracy figure
@@ -445,12 +450,16 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
   bench.run_single_frame(budget);
   env.cycle(200);
 
-  // Packets: one per firing, nothing dropped or truncated
+  // Packets: one per firing, nothing dropped, truncated or clamped, each in the programmed format
   env.expect(env.parser.packets.size() - first_packet == config.firing_count, "%zu packets for %u firings",
              env.parser.packets.size() - first_packet, config.firing_count);
+  size_t clipped = 0;
   for (size_t k = first_packet; k < env.parser.packets.size(); k++) {
     const jbf::Packet& packet = env.parser.packets[k];
     env.expect(!packet.trailer.truncated && packet.header.dropped == 0, "packet %zu truncated or after a drop", k);
+    env.expect(packet.wide() == config.out_wide, "packet %zu in the %s format, POST.WIDE %d", k,
+               packet.wide() ? "wide" : "16-bit", config.out_wide);
+    clipped += packet.trailer.clipped;
     outcome.any_trailer_oow |= packet.trailer.out_of_window;
     outcome.trailer_oow.push_back(packet.trailer.out_of_window);
     outcome.trailer_lag_range.push_back(packet.trailer.lag_range);
@@ -458,6 +467,11 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
   outcome.oow_count = env.read(JBF_OOW_COUNT);
   uint32_t err = env.read(JBF_ERR);
   outcome.err = err;
+  std::printf("%s: %zu packets marked clipped, ERR.CLIPPED %d, %llu values clamped in the model's demodulator\n",
+              scenario.name.c_str(), clipped, bool(err & kErrClipped),
+              static_cast<unsigned long long>(bench.model.demod_clamps()));
+  env.expect(clipped == 0 && bench.model.demod_clamps() == 0, "%zu packets marked clipped, %llu values clamped in the "
+             "model at the gain trim of the rule", clipped, static_cast<unsigned long long>(bench.model.demod_clamps()));
   env.expect(env.read(JBF_DROP_COUNT) == 0, "DROP_COUNT not zero");
   env.expect(env.read(JBF_TRUNC_COUNT) == 0, "TRUNC_COUNT not zero");
   uint32_t allowed = scenario.expect_out_of_window ? JBF_ERR_OUT_OF_WINDOW_MASK : 0u;
@@ -561,6 +575,7 @@ Scenario scenario_on(const char* name, const jbf::Config& probe, const Args& arg
   scenario.name = name;
   scenario.calibration = calibration_for(probe, 15.0);
   scenario.imaging = probe;
+  scenario.imaging.out_wide = args.number("wide", 1) != 0;
   scenario.snr_check = args.number("snr_check", 1) != 0;
   return scenario;
 }

@@ -20,6 +20,8 @@ constexpr uint32_t kErrLagRange = JBF_ERR_LAG_RANGE_MASK;
 constexpr uint32_t kErrLagRange = 1u << 10;
 #endif
 
+constexpr uint32_t kErrClipped = JBF_ERR_CLIPPED_MASK;
+
 constexpr double kFinePerMm = jbf::kFinePerMetre * 1e-3;
 constexpr double kFocusStep = 64.0 * 128.0;  // fine units per focus step
 

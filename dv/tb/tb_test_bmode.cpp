@@ -80,8 +80,11 @@ void test_bmode(Env& env, const Args& args) {
   std::printf("bmode: %u lines of %u beams, depth %u, %s, TREADY %.0f%%\n", use_case.lines, use_case.beams,
               use_case.depth, scene.c_str(), ready * 100);
 
-  // Scene at the levels of the accuracy figure
+  // Scene at the levels of the accuracy figure, gain trim from the probe's band
   setup_scene(env, config, scene, 0.0);
+  config.out_wide = args.number("wide", 1) != 0;
+  trim_by_band(config, env.frontends.scene, "bmode");
+  std::printf("bmode: output samples in the %s format\n", config.out_wide ? "wide" : "16-bit");
   SceneSpec spec;
   spec.kind = scene;
   spec.depth_mm = use_case.depth * 256.0 / kFinePerMm;

@@ -74,6 +74,8 @@ void test_bmode_budget(Env& env, const Args& args) {
     }
     scene.cycles_per_fine = config.nco_step / 65536.0 / 128.0;
     scene.sigma_fine = 0.6 / scene.cycles_per_fine;
+    config.out_wide = args.number("wide", 1) != 0;
+    trim_by_band(config, scene, "budget");
     build_scene(scene, config, spec, env.rng);
     std::fflush(stdout);
     config.out_gain = output_gain_for(config, scene);
@@ -96,13 +98,16 @@ void test_bmode_budget(Env& env, const Args& args) {
     size_t all = std::size(kRows) - 1;
     for (const jbf::LineResult& result : results)
       for (size_t k = 0; k < result.i.size(); k++)
-        differ += result.mixed_i[all][k] != result.i[k] || result.mixed_q[all][k] != result.q[k];
+        differ += result.mixed_i[all][k] != result.word_i(k) || result.mixed_q[all][k] != result.word_q(k);
     env.expect(differ == 0, "%llu samples of the all-stage budget path differ from the bit-exact model",
                static_cast<unsigned long long>(differ));
     double exact_worst = 999.0;
     for (const jbf::LineResult& result : results) {
-      std::vector<double> i(result.i.begin(), result.i.end());
-      std::vector<double> q(result.q.begin(), result.q.end());
+      std::vector<double> i(result.i.size()), q(result.q.size());
+      for (size_t k = 0; k < result.i.size(); k++) {
+        i[k] = result.word_i(k);
+        q[k] = result.word_q(k);
+      }
       for (const LineSnr& beam : beam_line_snr(result, scene_case.beams, i, q)) exact_worst = std::min(exact_worst, beam.db());
     }
     std::printf("budget: bit-exact model, worst line %.1f dB\n", exact_worst);
@@ -351,6 +356,7 @@ uint16_t calibrated_gain(const ScanScene& scan, uint64_t seed) {
   shot.firing_count = 1;
   shot.out_gain = 0x0100;
   EchoScene scene = probe_scene(shot);
+  trim_by_band(shot, scene, "budget: calibration shot");
   scene.scatterers = {{0.0, shot.firing[0].focus * 8192.0, 1.0}};
   ModelFrame frame(shot, scene, seed);
   double peak = 0.0;
@@ -458,6 +464,8 @@ void test_scan_budget(Env& env, const Args& args) {
     if (!only.empty() && only != column) continue;
     jbf::Config config = scan.imaging;
     EchoScene scene = probe_scene(config);
+    config.out_wide = args.number("wide", 1) != 0;
+    trim_by_band(config, scene, "budget: " + name);
     double tone = 0.0;
     std::string kind = column;
     if (kind == "test") {

@@ -181,7 +181,8 @@ void test_calibrate_steered(Env& env, const Args& args) {
     bench.run_single_frame(600000);
     const jbf::Packet& packet = env.parser.packets.back();
     std::vector<double> magnitude;
-    for (size_t k = 0; k < packet.i.size(); k++) magnitude.push_back(std::hypot(double(packet.i[k]), double(packet.q[k])));
+    for (size_t k = 0; k < packet.i.size(); k++)
+      magnitude.push_back(std::hypot(packet.i[k] / packet.units(), packet.q[k] / packet.units()));
     peak = power_centroid(magnitude);
     std::printf("calibrate: pass %d, SYS_OFFSET %u, peak %+.4f samples from the reflector\n", pass, shot.sys_offset,
                 peak - truth);
@@ -205,7 +206,8 @@ void test_calibrate_steered(Env& env, const Args& args) {
   bench.run_single_frame(600000);
   const jbf::Packet& packet = env.parser.packets.back();
   std::vector<double> magnitude;
-  for (size_t k = 0; k < packet.i.size(); k++) magnitude.push_back(std::hypot(double(packet.i[k]), double(packet.q[k])));
+  for (size_t k = 0; k < packet.i.size(); k++)
+      magnitude.push_back(std::hypot(packet.i[k] / packet.units(), packet.q[k] / packet.units()));
   std::printf("calibrate: at the predicted SYS_OFFSET %u the power centroid lies %+.4f samples from the reflector, "
               "the parabola peak %+.4f\n",
               shot.sys_offset, power_centroid(magnitude) - truth, parabola_peak(magnitude) - truth);

@@ -13,7 +13,7 @@ double peak_index(const jbf::Packet& packet) {
   size_t best = 0;
   std::vector<double> magnitude(packet.i.size());
   for (size_t k = 0; k < packet.i.size(); k++) {
-    magnitude[k] = std::hypot(double(packet.i[k]), double(packet.q[k]));
+    magnitude[k] = std::hypot(packet.i[k] / packet.units(), packet.q[k] / packet.units());
     if (magnitude[k] > magnitude[best]) best = k;
   }
   if (best == 0 || best + 1 >= magnitude.size()) return double(best);

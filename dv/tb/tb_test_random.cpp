@@ -222,6 +222,15 @@ void test_random_config(Env& env, const Args& args) {
   count = unsigned(points.size());
   scan.add_echoes(config, points, 1.0);
 
+  // Take the gain trim of the probe's band where the accuracy is judged or budgeted, and the output format
+  bool judged = args.number("snr_check", 1) != 0;
+  bool by_rule = args.number("trim_rule", judged || args.number("budget", 0) != 0) != 0;
+  if (by_rule) trim_by_band(config, env.frontends.scene, "random");
+  config.out_wide = args.number("wide", 1) != 0;
+  scan.lists = {config};
+  std::printf("random: gain trim %s, output samples in the %s format\n", by_rule ? "of the rule" : "drawn per slot",
+              config.out_wide ? "wide" : "16-bit");
+
   // Scale the points to peak at the use-case level, or to a forced peak, and add speckle below them
   EchoScene& scene = env.frontends.scene;
   FieldLevel point_level = field_level(config, scene, points);
@@ -299,7 +308,7 @@ void test_random_config(Env& env, const Args& args) {
   scan.check_sequence();
 
   // Judge every packet against the double-precision model, per line and beam
-  size_t saturated = 0, truncated = 0;
+  size_t saturated = 0, truncated = 0, clipped = 0;
   SceneJudge judge("random");
   jbf::ReceiveModel model(scan.bench.frames);
   model.acquired(env.afe_acquired_frame);
@@ -310,26 +319,27 @@ void test_random_config(Env& env, const Args& args) {
     const jbf::Packet& packet = env.parser.packets[record.packet];
     truncated += record.truncated;
     saturated += packet.trailer.saturated;
+    clipped += packet.trailer.clipped;
     env.expect(packet.i.size() == packet.trailer.sample_count, "packet %zu carries %zu samples, trailer says %u",
                record.packet, packet.i.size(), packet.trailer.sample_count);
     if (record.list < 0 || record.fire_round < 0 || packet.i.empty()) continue;
     jbf::Line line = make_line(config, record.frame, record.firing);
     jbf::LineResult result = model.line(config, line, scan.bench.acquired_frame + 4 * record.fire_round);
     std::string where = "line " + std::to_string(record.frame) + "." + std::to_string(record.firing);
-    judge.add(where, beam_errors(result, line.scan.beams, packet.i, packet.q, packet.i.size()));
+    judge.add(where, beam_errors(result, line.scan.beams, packet, packet.i.size()));
     if (budget) line_budget.add(where, result, line.scan.beams, packet.i.size());
   }
   if (budget) line_budget.print("random");
-  int peak = 0;
+  double peak = 0;
   size_t zero = 0, total = 0;
   for (const jbf::Packet& packet : env.parser.packets) {
     for (size_t k = 0; k < packet.i.size(); k++) {
-      peak = std::max({peak, std::abs(int(packet.i[k])), std::abs(int(packet.q[k]))});
+      peak = std::max({peak, std::fabs(packet.i[k] / packet.units()), std::fabs(packet.q[k] / packet.units())});
       zero += packet.i[k] == 0 && packet.q[k] == 0;
       total++;
     }
   }
-  std::printf("random: peak sample %d, %zu of %zu samples zero, %zu firings with late echoes (largest lost echo "
+  std::printf("random: peak sample %.1f, %zu of %zu samples zero, %zu firings with late echoes (largest lost echo "
               "sample %.2f LSB)\n",
               peak, zero, total, scan.late_echoes, scan.late_peak);
   uint32_t err = env.read(JBF_ERR);
@@ -358,7 +368,15 @@ void test_random_config(Env& env, const Args& args) {
   else
     env.expect(saturated == 0 && !flag, "%zu packets saturated, ERR.SATURATED %d, at the gain of the model", saturated,
                flag);
-  judge.judge(env, args.number("snr_check", 1) != 0);
+
+  // Clamps of the demodulator, none at the trim of the rule
+  std::printf("random: %zu packets marked clipped, ERR.CLIPPED %d, %llu values clamped in the model's demodulator\n",
+              clipped, bool(err & kErrClipped), static_cast<unsigned long long>(model.demod_clamps()));
+  if (by_rule)
+    env.expect(clipped == 0 && !(err & kErrClipped) && model.demod_clamps() == 0,
+               "%zu packets marked clipped, ERR.CLIPPED %d, %llu values clamped in the model, at the trim of the rule",
+               clipped, bool(err & kErrClipped), static_cast<unsigned long long>(model.demod_clamps()));
+  judge.judge(env, judged);
 }
 
 static Registration random_config_test("random_config", test_random_config);

@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "tb_scenario.h"
@@ -51,11 +52,12 @@ void test_curved(Env& env, const Args& args) {
   run_scenario(env, args, scenario);
 }
 
-// Use case 3: one frame of plane waves at up to 16 angles on a linear array
+// Use case 3: one frame of plane waves at up to 16 angles on a linear array of 0.3 mm pitch
 void test_plane(Env& env, const Args& args) {
   unsigned depth = unsigned(args.number("depth", 128));
   unsigned angles = unsigned(args.number("angles", 16));
-  jbf::Config probe = linear_probe(0.3 * kFinePerMm, 5.0);
+  double centre_mhz = std::stod(args.text("centre_mhz", "5.0"));
+  jbf::Config probe = linear_probe(0.3 * kFinePerMm, centre_mhz);
   Scenario scenario = scenario_on("plane", probe, args);
   jbf::Config& config = scenario.imaging;
   for (unsigned f = 0; f < angles; f++) {
