@@ -170,8 +170,10 @@ int16_t FrontEnds::quantize(double value, int64_t global, int slot) const {
   hash *= 0xBF58476D1CE4E5B9ull;
   hash ^= hash >> 29;
   double uniform = double(hash >> 11) / double(1ull << 53) - 0.5;
-  double tone = tone_amplitude * std::cos(2.0 * M_PI * tone_cycles_per_frame * double(global));
-  double scaled = value * scene.amplitude_scale + tone + noise_lsb * 3.46 * uniform;
+  double tone = 0.0;
+  if (global >= tone_first_frame && global <= tone_last_frame)
+    tone = tone_amplitude * std::cos(2.0 * M_PI * tone_cycles_per_frame * double(global));
+  double scaled = value * scene.amplitude_scale + tone + dc_offset + noise_lsb * 3.46 * uniform;
   long code = std::lround(scaled);
   return int16_t(std::clamp(code, -8192L, 8191L));
 }

@@ -103,6 +103,9 @@ class FrontEnds {
   int only_slot = -1;  // drive a single lane-channel slot, zero elsewhere
   double tone_amplitude = 0.0;  // continuous wave added to every slot
   double tone_cycles_per_frame = 0.0;
+  int64_t tone_first_frame = INT64_MIN;  // the tone starts and stops abruptly at these global frames
+  int64_t tone_last_frame = INT64_MAX;
+  double dc_offset = 0.0;  // input LSB added to every slot
   uint64_t noise_seed = 1;
   int64_t presented_max = -1;
 

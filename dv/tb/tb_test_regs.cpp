@@ -10,6 +10,11 @@ namespace tb {
 
 namespace {
 
+// Bits that Registers gives for the clamp flag and the wide format
+static_assert(JBF_ERR_CLIPPED_MASK == 1u << 11, "ERR.CLIPPED is bit 11");
+static_assert(JBF_ERR_ALL_MASK == 0xFFFu && JBF_IRQ_EN_MASK == 0xFFFu, "ERR and IRQ_EN hold bits 11:0");
+static_assert(JBF_POST_WIDE_MASK == 1u << 8, "POST.WIDE is bit 8");
+
 struct Register {
   const char* name;
   uint32_t address;
@@ -28,7 +33,7 @@ std::vector<Register> scan_registers() {
       {"APOD_COS", JBF_APOD_COS, 0, JBF_APOD_COS_MASK},
       {"READ_LAG", JBF_READ_LAG, 0, JBF_READ_LAG_MASK},
       {"SYS_OFFSET", JBF_SYS_OFFSET, 0, JBF_SYS_OFFSET_MASK},
-      {"POST", JBF_POST, JBF_POST_RESET, JBF_POST_DECIM_MASK | JBF_POST_GAIN_MASK},
+      {"POST", JBF_POST, JBF_POST_RESET, JBF_POST_DECIM_MASK | JBF_POST_WIDE_MASK | JBF_POST_GAIN_MASK},
       {"TX_APERTURE", JBF_TX_APERTURE, 0, JBF_TX_APERTURE_MASK},
   };
   for (unsigned p = 0; p < JBF_PATTERN_COUNT; p++) {
@@ -128,7 +133,22 @@ void test_regs_access(Env& env, const Args&) {
   env.write(JBF_CTRL, 0);
   env.write(JBF_IRQ_EN, 0xFFFFFFFFu);
   check_read(env, "IRQ_EN", JBF_IRQ_EN, JBF_IRQ_EN_MASK);
+  env.write(JBF_IRQ_EN, JBF_ERR_CLIPPED_MASK, 0x2);
+  check_read(env, "IRQ_EN", JBF_IRQ_EN, JBF_ERR_CLIPPED_MASK | (JBF_IRQ_EN_MASK & 0xFFu));
   env.write(JBF_IRQ_EN, 0);
+  env.write(JBF_ERR, ~JBF_ERR_ALL_MASK);
+  uint32_t reserved = env.read(JBF_ERR) & ~JBF_ERR_ALL_MASK;
+  env.expect(reserved == 0, "ERR bits 31:12 read 0x%08X", reserved);
+
+  // POST.WIDE alone and by byte strobe
+  std::printf("regs_access: POST.WIDE\n");
+  env.write(JBF_POST, JBF_POST_RESET | JBF_POST_WIDE_MASK);
+  check_read(env, "POST", JBF_POST, JBF_POST_RESET | JBF_POST_WIDE_MASK);
+  env.write(JBF_POST, 0, 0xD);
+  check_read(env, "POST", JBF_POST, JBF_POST_WIDE_MASK);
+  env.write(JBF_POST, 0, 0x2);
+  check_read(env, "POST", JBF_POST, 0);
+  env.write(JBF_POST, JBF_POST_RESET);
   env.write(JBF_LANE_EN, 0xFFFFFF00u);
   check_read(env, "LANE_EN", JBF_LANE_EN, 0);
   env.write(JBF_LANE_EN, 0xFFu);
