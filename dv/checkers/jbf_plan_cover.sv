@@ -22,6 +22,9 @@ module jbf_plan_cover
   input window_pair_t [Lanes-1:0] echo_sum_pair_q,
   input logic [NumLanes-1:0] echo_all_oow_q,
   input logic post_all_saturated_q,
+  input out_sample_t post_out_sample_q,
+  input logic demod_all_clipped_q,
+  input logic out_seq_line_done_q,
   input out_event_t out_regs_event_q,
   input logic apb_psel,
   input logic apb_penable,
@@ -32,11 +35,18 @@ module jbf_plan_cover
   input logic irq
 );
 
+  localparam int unsigned StallW = $clog2(OutFifoDepth) + 2;
+
   logic [Lanes-1:0] pair_before_start;
   logic [Lanes-1:0] pair_dead_in_aperture;
-  logic [5:0] stall_cycles_q;
+  logic [StallW-1:0] stall_cycles_q;
   logic long_stall;
   logic apb_access;
+  logic fired_once_q;
+  logic fire_wide_q;
+  logic sample_wide_q;
+  logic [1:0] open_lines_q;
+  logic format_change;
 
   // Per-lane pair conditions
   always_comb begin
@@ -62,7 +72,39 @@ module jbf_plan_cover
     end
   end
 
-  assign long_stall = stall_cycles_q > 6'(OutFifoDepth);
+  assign long_stall = stall_cycles_q > StallW'(OutFifoDepth);
+
+  // Remember the format of the previous fire and of the newest output token
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fired_once_q  <= 1'b0;
+      fire_wide_q   <= 1'b0;
+      sample_wide_q <= 1'b0;
+    end else begin
+      if (seq_all_fire_q) begin
+        fired_once_q <= 1'b1;
+        fire_wide_q  <= cfg_q.out_wide;
+      end
+      if (post_out_sample_q.kind != OutIdle) begin
+        sample_wide_q <= post_out_sample_q.wide;
+      end
+    end
+  end
+
+  assign format_change = seq_all_fire_q && fired_once_q && cfg_q.out_wide != fire_wide_q;
+
+  // Count the lines open at the output, from the fire to the line-done pulse
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      open_lines_q <= '0;
+    end else if (seq_all_fire_q != out_seq_line_done_q) begin
+      if (seq_all_fire_q) begin
+        open_lines_q <= open_lines_q + 1'b1;
+      end else if (open_lines_q != '0) begin
+        open_lines_q <= open_lines_q - 1'b1;
+      end
+    end
+  end
   assign apb_access = apb_psel && apb_penable && apb_pready;
 
   // Firings by mode, array, beams, window and rate
@@ -113,6 +155,13 @@ module jbf_plan_cover
   cover_truncated: cover property (@(posedge clk) out_regs_event_q.truncated);
   cover_dropped: cover property (@(posedge clk) out_regs_event_q.dropped);
   cover_long_stall: cover property (@(posedge clk) long_stall);
+
+  // Output formats
+  cover_wide_line: cover property (@(posedge clk) seq_all_fire_q && cfg_q.out_wide);
+  cover_format_change: cover property (@(posedge clk) format_change);
+  cover_wide_truncated: cover property (@(posedge clk) out_regs_event_q.truncated && sample_wide_q);
+  cover_wide_saturated: cover property (@(posedge clk) post_all_saturated_q && post_out_sample_q.wide);
+  cover_clipped_open: cover property (@(posedge clk) demod_all_clipped_q && open_lines_q != '0);
   cover_slverr: cover property (@(posedge clk) apb_access && apb_pslverr);
   cover_irq: cover property (@(posedge clk) irq);
 

@@ -449,6 +449,93 @@ void test_ctl_abort_swap(Env& env, const Args&) {
   finish(scan);
 }
 
+// Abort at each point of a line while a swap to the other output format is pending. The aborted
+// packet keeps the format of its fire, and the next frame takes the new one.
+void test_ctl_abort_format(Env& env, const Args&) {
+  jbf::Config narrow = control_list(4, 48, 0);
+  narrow.out_gain = 0x0300;
+  jbf::Config wide = narrow;
+  wide.out_wide = true;
+  ScanCheck scan(env);
+  scan.lists = {narrow, wide};
+  scan.start(narrow, 3000, 200);
+  env.ready_probability = 0.8;
+  env.ready_burst_low = 8;
+  auto position = [&] {
+    uint32_t value = env.read(JBF_POSITION);
+    return std::make_pair(unsigned(JBF_FIELD_GET(JBF_POSITION_FRAME, value)),
+                          unsigned(JBF_FIELD_GET(JBF_POSITION_FIRING, value)));
+  };
+  auto swap_done = [&] {
+    env.run_until(
+        [&] { return (scan.status() & (JBF_STATUS_SWAP_PENDING_MASK | JBF_STATUS_COPY_BUSY_MASK)) == 0; }, 800000,
+        "the swap");
+  };
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  int active = 0;
+  scan.allowed.assign(1, 1u);
+
+  // Points from the fire: before the pulses, in the pulses, mid-line, the last samples, the end
+  const char* names[] = {"before the pulses", "in the pulses", "mid-line", "in the last samples", "at the end"};
+  for (int point = 0; point < 5; point++) {
+    for (unsigned firing : {0u, 2u}) {
+      // Fire a line, request the other format, then abort
+      auto start = position();
+      env.run_until(
+          [&] {
+            auto now = position();
+            return now.second == firing && now != start;
+          },
+          800000, "the line to abort");
+      uint64_t seen = env.cycle_count;
+      auto fired = position();
+      const jbf::Config& target = scan.lists[1 - active];
+      env.write(JBF_POST, JBF_FIELD(JBF_POST_DECIM, target.decim_log2) |
+                              JBF_FIELD(JBF_POST_WIDE, target.out_wide ? 1u : 0u) |
+                              JBF_FIELD(JBF_POST_GAIN, target.out_gain));
+      env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+      unsigned rounds = line_rounds(narrow, make_line(narrow, fired.first, firing));
+      const int64_t offsets[] = {0, 3 * 64, 32 * int64_t(rounds), 64 * (int64_t(rounds) - 2), 64 * int64_t(rounds)};
+      int64_t at = int64_t(seen) + offsets[point];
+      if (at > int64_t(env.cycle_count)) env.cycle(uint64_t(at - int64_t(env.cycle_count)));
+      auto aborted = position();
+      scan.abort();
+      std::printf("ctl_abort_format: abort %s of line %u.%u, %llu cycles after its fire was seen, %s pending\n",
+                  names[point], fired.first, firing, static_cast<unsigned long long>(env.cycle_count - seen),
+                  target.out_wide ? "wide" : "16-bit");
+      env.expect(aborted.first == fired.first, "the abort fell in frame %u, the request in frame %u", aborted.first,
+                 fired.first);
+
+      // Frames up to the aborted one keep the format, every later one takes the new one
+      scan.allowed.resize(fired.first + 1, 1u << active);
+      active = 1 - active;
+      for (unsigned frame = fired.first + 1; frame < fired.first + 40; frame++) scan.allowed.push_back(1u << active);
+      swap_done();
+    }
+  }
+  size_t packets = env.parser.packets.size();
+  scan.wait_packets(packets + 3, 400000);
+  env.write(JBF_CTRL, 0);
+  scan.wait_idle(400000);
+  finish(scan);
+
+  // Aborted packets keep the format of their fire
+  size_t aborted = 0, per_format[2] = {0, 0};
+  for (const jbf::Packet& packet : env.parser.packets) {
+    per_format[packet.header.wide]++;
+    if (!packet.trailer.aborted) continue;
+    aborted++;
+    unsigned frame = packet.header.frame_index;
+    unsigned mask = frame < scan.allowed.size() ? scan.allowed[frame] : 3u;
+    env.expect(mask == (packet.header.wide ? 2u : 1u) && packet.trailer.wide == packet.header.wide,
+               "aborted line %u.%u in the %s format, its frame allows lists 0x%X", frame, packet.header.firing_index,
+               packet.header.wide ? "wide" : "16-bit", mask);
+  }
+  std::printf("ctl_abort_format: %zu aborted packets, %zu 16-bit and %zu wide packets\n", aborted, per_format[0],
+              per_format[1]);
+  env.expect(aborted >= 6, "only %zu aborted packets", aborted);
+}
+
 void test_ctl_invalid(Env& env, const Args&) {
   jbf::Config good = control_list(4, 48, 0);
   jbf::Config bad_mode = good;
@@ -597,6 +684,7 @@ static Registration single_run("ctl_single_run", test_ctl_single_run);
 static Registration abort_line("ctl_abort", test_ctl_abort);
 static Registration abort_sweep("ctl_abort_sweep", test_ctl_abort_sweep);
 static Registration abort_swap("ctl_abort_swap", test_ctl_abort_swap);
+static Registration abort_format("ctl_abort_format", test_ctl_abort_format);
 static Registration invalid("ctl_invalid", test_ctl_invalid);
 static Registration table_access("ctl_table_access", test_ctl_table_access);
 

@@ -1,10 +1,13 @@
 // Swaps in mid-scan and output backpressure through the top
 
 #include <algorithm>
+#include <functional>
 #include <map>
 
 #include "../../sw/jbf_regs.h"
+#include "../model/jbf_stages.h"
 #include "tb_program.h"
+#include "tb_scenario.h"
 #include "tb_scan.h"
 #include "tb_tap.h"
 #include "tb_tests.h"
@@ -168,10 +171,12 @@ void test_stream_swap(Env& env, const Args& args) {
       std::printf("stream: %s swap at cycle %llu, after line %u.%u\n", name,
                   static_cast<unsigned long long>(env.cycle_count), now.frame, now.firing);
 
-      // Hold TREADY low from the second-to-last line until the next frame has fired
+      // Hold TREADY low from two lines before the last until the next frame has fired, so that
+      // their packets fill the 64-entry FIFO and the last line is dropped whole
       if (kind == 3) {
         unsigned count = active_list.firing_count;
-        env.run_until([&] { return position(env).firing == count - 2; }, 400000, "second-to-last line");
+        unsigned from = count >= 3 ? count - 3 : 0;
+        env.run_until([&] { return position(env).firing == from; }, 400000, "the line two before the last");
         env.cycle(64 * 4);
         double saved = env.ready_probability;
         env.ready_probability = 0.0;
@@ -651,10 +656,546 @@ void test_stream_swap_idle(Env& env, const Args&) {
                record.firing, record.matches, active);
 }
 
+namespace {
+
+const char* format_name(bool wide) { return wide ? "wide" : "16-bit"; }
+
+// POST as the configuration sets it
+uint32_t post_word(const jbf::Config& config) {
+  return JBF_FIELD(JBF_POST_DECIM, config.decim_log2) | JBF_FIELD(JBF_POST_WIDE, config.out_wide ? 1u : 0u) |
+         JBF_FIELD(JBF_POST_GAIN, config.out_gain);
+}
+
+// Write the target's POST into the shadow and request the swap
+void request_format(Env& env, const jbf::Config& target) {
+  env.write(JBF_POST, post_word(target));
+  env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+}
+
+// Rounds of a line from its fire to its last, read lag included
+unsigned rounds_of(const jbf::Config& config, const jbf::Line& line) {
+  jbf::TxPlan plan = jbf::transmit_plan(config, line);
+  jbf::LineGeometry geometry(config, line, plan.t0, 0);
+  return geometry.read_lag() + line.scan.depth;
+}
+
+// Poll POSITION until a new fire of the given entry shows; returns the cycle of the read that saw
+// it, a few cycles after the fire
+uint64_t wait_fired(Env& env, unsigned firing, uint64_t limit, const char* what) {
+  Position start = position(env);
+  env.run_until(
+      [&] {
+        Position now = position(env);
+        return now.firing == firing && (now.frame != start.frame || now.firing != start.firing);
+      },
+      limit, what);
+  return env.cycle_count;
+}
+
+// Packets of one format, with the samples that sit on a clamp value
+struct FormatCount {
+  size_t packets = 0;
+  size_t saturated = 0;
+  size_t at_limit = 0;
+  size_t beyond = 0;
+  int64_t peak = 0;
+};
+
+FormatCount count_format(const Env& env, size_t first, size_t end, bool wide) {
+  const int64_t high = wide ? int64_t{32767} << 16 : 32767;
+  const int64_t low = wide ? -(int64_t{32768} << 16) : -32768;
+  FormatCount count;
+  for (size_t k = first; k < end; k++) {
+    const jbf::Packet& packet = env.parser.packets[k];
+    if (packet.header.wide != wide) continue;
+    count.packets++;
+    count.saturated += packet.trailer.saturated;
+    for (size_t n = 0; n < packet.i.size(); n++) {
+      for (int64_t value : {int64_t(packet.i[n]), int64_t(packet.q[n])}) {
+        count.peak = std::max(count.peak, value < 0 ? -value : value);
+        count.at_limit += value == high || value == low;
+        count.beyond += value > high || value < low;
+      }
+    }
+  }
+  return count;
+}
+
+// Cycle of each packet's header and first sample beat on the stream, from the cycle hook
+class BeatLog {
+ public:
+  explicit BeatLog(Env& env) : env_(env), chained_(env.on_cycle) {
+    env.on_cycle = [this] {
+      if (chained_) chained_();
+      observe();
+    };
+  }
+  ~BeatLog() { env_.on_cycle = chained_; }
+
+  struct Entry {
+    uint64_t header = 0;
+    uint64_t first_sample = 0;
+  };
+  std::map<size_t, Entry> packets;
+
+ private:
+  void observe() {
+    if (env_.parser.beats == seen_) return;
+    seen_ = env_.parser.beats;
+    bool open = env_.parser.in_packet();
+    if (open && !open_) {
+      index_ = env_.parser.packets.size();
+      packets[index_].header = env_.cycle_count;
+      samples_ = 0;
+    } else if (open && samples_++ == 0) {
+      packets[index_].first_sample = env_.cycle_count;
+    }
+    open_ = open;
+  }
+
+  Env& env_;
+  std::function<void()> chained_;
+  uint64_t seen_ = 0;
+  bool open_ = false;
+  size_t index_ = 0;
+  size_t samples_ = 0;
+};
+
+}  // namespace
+
+// Format changes requested at each phase of the frame's last line, with an abort, twice in a
+// frame and during a copy-back. Every packet is parsed by its own header and must match the list
+// of its format bit for bit.
+void test_stream_format_swap(Env& env, const Args& args) {
+  unsigned rounds = unsigned(args.number("rounds", 1));
+  jbf::Config narrow = control_list(4, 40, 0);
+  narrow.out_gain = 0x0300;
+  jbf::Config wide = narrow;
+  wide.out_wide = true;
+  ScanCheck scan(env);
+  scan.lists = {narrow, wide};
+  scan.start(narrow, 3000, 200);
+  env.ready_probability = args.number("ready", 70) / 100.0;
+  env.ready_burst_low = 8;
+  std::vector<Request> requests;
+  std::uniform_real_distribution<double> fraction(0.0, 1.0);
+  const unsigned count = narrow.firing_count;
+  const unsigned last = count - 1;
+  int active = 0;
+
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  for (unsigned round = 0; round < rounds; round++) {
+    for (int kind = 0; kind < 6; kind++) {
+      wait_swap_done(scan);
+      const int other = 1 - active;
+      const jbf::Config& target = scan.lists[other];
+      Position now;
+      const char* name = "";
+      bool strict = true;
+
+      if (kind == 0) {
+        // In the PRI before the last line fires
+        name = "before the last fire";
+        wait_fired(env, last - 1, 400000, "the second-to-last line");
+        env.cycle(uint64_t(fraction(env.rng) * 0.8 * 64.0 * narrow.scan[0].pri));
+      } else if (kind == 1) {
+        name = "during the last line";
+        wait_fired(env, last, 400000, "the last line");
+        jbf::Line line = make_line(narrow, position(env).frame, last);
+        env.cycle(uint64_t((0.1 + 0.6 * fraction(env.rng)) * 64.0 * rounds_of(narrow, line)));
+      } else if (kind == 2) {
+        // Around the last samples, racing the frame boundary
+        name = "in the last samples";
+        uint64_t seen = wait_fired(env, last, 400000, "the last line");
+        jbf::Line line = make_line(narrow, position(env).frame, last);
+        int64_t end = int64_t(seen) + 64 * int64_t(rounds_of(narrow, line));
+        int64_t at = end + int64_t(env.rng() % 320) - 256;
+        if (at > int64_t(env.cycle_count)) env.cycle(uint64_t(at - int64_t(env.cycle_count)));
+        std::printf("stream: request %lld cycles from the estimated end of the last line\n",
+                    static_cast<long long>(int64_t(env.cycle_count) - end));
+        strict = false;
+      } else if (kind == 3) {
+        name = "before an abort";
+        unsigned firing = unsigned(env.rng() % (count - 1));
+        wait_fired(env, firing, 400000, "a line to abort");
+        jbf::Line line = make_line(narrow, position(env).frame, firing);
+        env.cycle(uint64_t(fraction(env.rng) * 0.4 * 64.0 * rounds_of(narrow, line)));
+      } else if (kind == 4) {
+        name = "twice in one frame";
+        wait_fired(env, 0, 400000, "a frame start");
+        env.cycle(env.rng() % 600);
+      } else {
+        // Swap the same format in, then request the change while that copy-back runs. POSITION
+        // still shows the frame before the swap until the next fire.
+        name = "during a copy-back";
+        env.cycle(env.rng() % (64ull * narrow.scan[0].pri * count));
+        request_format(env, scan.lists[active]);
+        env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 800000, "COPY_BUSY");
+      }
+
+      now = position(env);
+      unsigned first = now.frame + 1;
+      unsigned final = now.frame + (strict ? 1u : 2u);
+      if (kind == 5) {
+        // The frame that the first swap begins has fired nothing yet, so take it or the next one
+        // here; stream_format_copyback holds the order to the next boundary
+        first = now.firing == last ? now.frame + 1 : now.frame;
+        final = first + 1;
+      }
+      request_format(env, target);
+      requests.push_back({env.cycle_count, other, first, final, name});
+      std::printf("stream: %s request for the %s format at cycle %llu, after line %u.%u\n", name,
+                  format_name(target.out_wide), static_cast<unsigned long long>(env.cycle_count), now.frame,
+                  now.firing);
+
+      if (kind == 3) {
+        env.cycle(1 + env.rng() % 400);
+        Position at_abort = position(env);
+        env.expect(at_abort.frame == now.frame, "the abort fell in frame %u, the request in frame %u", at_abort.frame,
+                   now.frame);
+        scan.abort();
+      } else if (kind == 4) {
+        // The second request must not make a second swap, which a changed shadow would show
+        env.cycle(64 + env.rng() % 400);
+        Position second = position(env);
+        env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+        env.expect(second.frame == now.frame && second.firing < last, "the second request fell after line %u.%u",
+                   second.frame, second.firing);
+        wait_swap_done(scan);
+        env.write(JBF_POST, post_word(scan.lists[active]));
+        wait_fired(env, 0, 800000, "the next frame");
+        wait_fired(env, 0, 800000, "the frame after it");
+        env.write(JBF_POST, post_word(target));
+      } else if (kind == 5) {
+        uint32_t status = scan.status();
+        env.expect((status & JBF_STATUS_COPY_BUSY_MASK) && (status & JBF_STATUS_SWAP_PENDING_MASK),
+                   "STATUS 0x%08X after a request during the copy-back", status);
+      }
+      active = other;
+    }
+  }
+  // Run two more frames so that the last request shows
+  wait_swap_done(scan);
+  wait_fired(env, 0, 800000, "the next frame");
+  wait_fired(env, 0, 800000, "the frame after it");
+  env.write(JBF_CTRL, 0);
+  env.ready_probability = 1.0;
+  finish(scan);
+  check_frames(scan, requests);
+
+  // Both formats present, each packet labelled the same at both ends
+  size_t per_format[2] = {0, 0};
+  for (const jbf::Packet& packet : env.parser.packets) {
+    per_format[packet.header.wide]++;
+    env.expect(packet.header.wide == packet.trailer.wide, "line %u.%u header format %d, trailer %d",
+               packet.header.frame_index, packet.header.firing_index, packet.header.wide, packet.trailer.wide);
+  }
+  size_t truncated = 0, aborted = 0;
+  count_outcomes(scan, &truncated, &aborted);
+  std::printf("stream_format_swap: %zu requests, %zu 16-bit and %zu wide packets, %zu truncated, %zu aborted\n",
+              requests.size(), per_format[0], per_format[1], truncated, aborted);
+  env.expect(per_format[0] > 0 && per_format[1] > 0, "packets of only one format");
+  env.expect(aborted >= rounds, "%zu aborted packets, one abort per round was issued", aborted);
+}
+
+// A format change, then a second one requested during the first one's copy-back, which must wait
+// for the boundary after the frame that the first one began (Scan control, Copy-back)
+void test_stream_format_copyback(Env& env, const Args& args) {
+  unsigned pairs = unsigned(args.number("pairs", 2));
+  jbf::Config narrow = control_list(3, 40, 0);
+  narrow.out_gain = 0x0300;
+  jbf::Config wide = narrow;
+  wide.out_wide = true;
+  ScanCheck scan(env);
+  scan.lists = {narrow, wide};
+  scan.start(narrow, 3000, 200);
+  std::vector<Request> requests;
+  const unsigned last = narrow.firing_count - 1;
+  int active = 0;
+
+  env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+  for (unsigned pair = 0; pair < pairs; pair++) {
+    wait_swap_done(scan);
+    wait_fired(env, 1, 400000, "line 1");
+    Position now = position(env);
+    const int other = 1 - active;
+    request_format(env, scan.lists[other]);
+    requests.push_back({env.cycle_count, other, now.frame + 1, now.frame + 1, "first"});
+    env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 800000, "COPY_BUSY");
+    Position during = position(env);
+    unsigned current = during.firing == last ? during.frame + 1 : during.frame;
+    request_format(env, scan.lists[active]);
+    uint32_t status = scan.status();
+    env.expect((status & JBF_STATUS_COPY_BUSY_MASK) && (status & JBF_STATUS_SWAP_PENDING_MASK),
+               "STATUS 0x%08X after the request during the copy-back", status);
+    requests.push_back({env.cycle_count, active, current + 1, current + 1, "copy-back"});
+    std::printf("stream_format_copyback: %s format requested in frame %u, back to %s during its copy-back in "
+                "frame %u\n",
+                format_name(scan.lists[other].out_wide), now.frame, format_name(scan.lists[active].out_wide), current);
+  }
+  wait_swap_done(scan);
+  wait_fired(env, 0, 800000, "the next frame");
+  wait_fired(env, 0, 800000, "the frame after it");
+  env.write(JBF_CTRL, 0);
+  finish(scan);
+  check_frames(scan, requests);
+}
+
+// TREADY held low from before a fire for just under and just over the time the output FIFO
+// covers, in each format, and long enough that the next line is dropped whole
+void test_stream_format_backpressure(Env& env, const Args& args) {
+  const int64_t margin = args.number("margin", 48);
+  jbf::Config narrow = control_list(4, 80, 0);
+  for (unsigned f = 0; f < narrow.firing_count; f++) {
+    narrow.firing[f].scan_index = 0;
+    narrow.firing[f].origin = 0;
+    narrow.firing[f].angle = 0;
+  }
+  narrow.scan[0].beams = 4;
+  narrow.decim_log2 = 0;
+  set_pri(narrow, 6);
+  jbf::Config wide = narrow;
+  wide.out_wide = true;
+  ScanCheck scan(env);
+  scan.lists = {narrow, wide};
+  scan.start(narrow, 3000, 200);
+  BeatLog log(env);
+  env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+  const jbf::Line line = make_line(narrow, 0, 0);
+  const int64_t pri = 64 * int64_t(narrow.scan[0].pri);
+  const size_t full = size_t(jbf::samples_per_beam(narrow, line)) * narrow.scan[0].beams;
+
+  // Expected outcome per line, by frame and firing
+  enum Outcome { kComplete, kTruncated, kDropped };
+  std::map<std::pair<unsigned, unsigned>, std::pair<Outcome, bool>> expected;
+  unsigned drops = 0;
+
+  for (int format = 0; format < 2; format++) {
+    const jbf::Config& config = scan.lists[format];
+    if (format == 1) {
+      scan.load_shadow(wide);
+      env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+      wait_swap_done(scan);
+    }
+    env.write(JBF_CTRL, JBF_CTRL_RUN_MASK);
+
+    // First sample beat against the fire, with the sink always ready
+    size_t fired = env.firings.size();
+    env.run_until([&] { return env.firings.size() > fired; }, 400000, "a firing");
+    int64_t fire = fire_cycle_of(config, line, env.firings[fired]);
+    env.run_until(
+        [&] {
+          for (const auto& [index, entry] : log.packets)
+            if (int64_t(entry.header) >= fire && entry.first_sample != 0) return true;
+          return false;
+        },
+        4 * uint64_t(pri), "the first sample beat");
+    int64_t anchor = 0;
+    for (const auto& [index, entry] : log.packets)
+      if (int64_t(entry.header) >= fire && entry.first_sample != 0) anchor = int64_t(entry.first_sample) - fire;
+    const int64_t spacing = config.out_wide ? 16 : 32;
+    std::printf("stream_format_backpressure: %s format, first sample beat %lld cycles after the fire\n",
+                format_name(config.out_wide), static_cast<long long>(anchor));
+
+    for (int stall = 0; stall < 3; stall++) {
+      // The next fire is one PRI after the newest, with the FIFO empty
+      size_t before = env.firings.size();
+      env.run_until([&] { return env.firings.size() > before; }, 400000, "a firing");
+      int64_t newest = fire_cycle_of(config, line, env.firings[before]);
+      size_t global = before + 1;
+      int64_t next = newest + pri;
+      int64_t refused = next + anchor + spacing * 62;
+      int64_t release = stall == 0 ? refused - margin : (stall == 1 ? refused + margin : next + pri + anchor + 160);
+      env.cycle(uint64_t(next - 32 - int64_t(env.cycle_count)));
+      env.ready_probability = 0.0;
+      env.cycle(uint64_t(release - int64_t(env.cycle_count)));
+      env.ready_probability = 1.0;
+      const char* names[] = {"just under the FIFO's cover", "just over the FIFO's cover",
+                             "past the next line's first sample"};
+      std::printf("stream_format_backpressure: %s format, TREADY low for %lld cycles (%lld from the first sample "
+                  "beat), %s\n",
+                  format_name(config.out_wide), static_cast<long long>(release - next + 32),
+                  static_cast<long long>(release - next - anchor), names[stall]);
+      const unsigned count = config.firing_count;
+      expected[{unsigned(global / count), unsigned(global % count)}] = {stall == 0 ? kComplete : kTruncated,
+                                                                        config.out_wide};
+      if (stall == 2) {
+        expected[{unsigned((global + 1) / count), unsigned((global + 1) % count)}] = {kDropped, config.out_wide};
+        drops++;
+      }
+      env.cycle(uint64_t(3 * pri));
+    }
+    env.write(JBF_CTRL, 0);
+    scan.wait_idle(400000);
+  }
+  finish(scan);
+
+  // Each stalled line against its expected outcome
+  for (const auto& [where, want] : expected) {
+    const jbf::Packet* found = nullptr;
+    for (const jbf::Packet& packet : env.parser.packets)
+      if (packet.header.frame_index == where.first && packet.header.firing_index == where.second) found = &packet;
+    const size_t covered = want.second ? 62 : 124;
+    const char* format = format_name(want.second);
+    if (want.first == kDropped) {
+      env.expect(found == nullptr, "line %u.%u (%s) sent a packet, expected a drop", where.first, where.second,
+                 format);
+      continue;
+    }
+    env.expect(found != nullptr, "line %u.%u (%s) has no packet", where.first, where.second, format);
+    if (!found) continue;
+    const jbf::PacketTrailer& trailer = found->trailer;
+    std::printf("stream_format_backpressure: line %u.%u (%s) sent %u of %zu samples%s\n", where.first, where.second,
+                format, trailer.sample_count, full, trailer.truncated ? ", truncated" : "");
+    env.expect(found->header.wide == want.second, "line %u.%u in the wrong format", where.first, where.second);
+    if (want.first == kComplete) {
+      env.expect(!trailer.truncated && trailer.sample_count == full, "line %u.%u (%s) sent %u of %zu samples",
+                 where.first, where.second, format, trailer.sample_count, full);
+    } else {
+      env.expect(trailer.truncated && trailer.sample_count == covered,
+                 "line %u.%u (%s) truncated %d after %u samples, expected after %zu", where.first, where.second,
+                 format, trailer.truncated, trailer.sample_count, covered);
+    }
+  }
+
+  // Counters and sticky flags
+  size_t truncated = 0, aborted = 0;
+  count_outcomes(scan, &truncated, &aborted);
+  uint32_t trunc_count = env.read(JBF_TRUNC_COUNT);
+  uint32_t drop_count = env.read(JBF_DROP_COUNT);
+  uint32_t err = env.read(JBF_ERR);
+  std::printf("stream_format_backpressure: %zu packets, %zu truncated, TRUNC_COUNT %u, DROP_COUNT %u\n",
+              scan.records.size(), truncated, trunc_count, drop_count);
+  env.expect(truncated == 4 && trunc_count == 4, "%zu truncated packets and TRUNC_COUNT %u, expected 4", truncated,
+             trunc_count);
+  env.expect(drop_count == drops, "DROP_COUNT %u, expected %u", drop_count, drops);
+  env.expect((err & JBF_ERR_TRUNCATED_MASK) && (err & JBF_ERR_DROPPED_MASK), "ERR 0x%03X without TRUNCATED and DROPPED",
+             err);
+}
+
+// Output gain high enough to clamp in each format
+void test_stream_format_saturation(Env& env, const Args& args) {
+  jbf::Config narrow = control_list(3, 40, 0);
+  narrow.out_gain = uint16_t(args.number("gain", 0xFFFF));
+  jbf::Config wide = narrow;
+  wide.out_wide = true;
+  ScanCheck scan(env);
+  scan.lists = {narrow, wide};
+
+  // Reflectors down every line, peaking at the front ends at the given level
+  std::vector<Scatterer> points;
+  for (unsigned f = 0; f < narrow.firing_count; f++) {
+    jbf::Line line = make_line(narrow, 0, f);
+    jbf::BeamGeometry beam = jbf::beam_geometry(narrow, line, 0);
+    for (double fraction : {0.3, 0.6}) {
+      jbf::Point point = jbf::beam_point(beam, fraction * line.scan.depth);
+      points.push_back({point.x, point.z, 1.0});
+    }
+  }
+  scan.add_echoes(narrow, points, 1.0);
+  EchoScene& scene = env.frontends.scene;
+  const double peak = double(args.number("echo", 4096));
+  FieldLevel level = field_level(narrow, scene, points);
+  for (Scatterer& point : scene.scatterers) point.amplitude *= peak / std::max(level.peak, 1e-9);
+  const double tone = double(args.number("tone", 3000));
+  std::printf("stream_format_saturation: %zu reflectors peaking at %.0f LSB at the front ends, tone %.0f LSB\n",
+              points.size(), peak, tone);
+  scan.start(narrow, tone, 200);
+
+  for (int format = 0; format < 2; format++) {
+    const jbf::Config& config = scan.lists[format];
+    if (format == 1) {
+      scan.load_shadow(wide);
+      env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+      wait_swap_done(scan);
+    }
+    env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+    size_t first = env.parser.packets.size();
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+    scan.wait_packets(first + config.firing_count, 400000);
+    scan.wait_idle(200000);
+    uint32_t err = env.read(JBF_ERR);
+    FormatCount count = count_format(env, first, env.parser.packets.size(), config.out_wide);
+    std::printf("stream_format_saturation: %zu firings with late echoes, largest lost %.0f LSB\n", scan.late_echoes,
+                scan.late_peak);
+    std::printf("stream_format_saturation: %s format at gain 0x%04X: %zu packets, %zu marked saturated, %zu "
+                "components on a clamp value, peak %lld, ERR 0x%03X\n",
+                format_name(config.out_wide), config.out_gain, count.packets, count.saturated, count.at_limit,
+                static_cast<long long>(count.peak), err);
+    env.expect(count.packets == config.firing_count, "%zu packets in the %s format, expected %u", count.packets,
+               format_name(config.out_wide), config.firing_count);
+    env.expect(count.saturated > 0 && count.at_limit > 0, "no clamped sample in the %s format",
+               format_name(config.out_wide));
+    env.expect(count.beyond == 0, "%zu components beyond the clamp values", count.beyond);
+    env.expect((err & JBF_ERR_SATURATED_MASK) != 0, "ERR.SATURATED clear after a %s frame with clamped samples",
+               format_name(config.out_wide));
+
+    // A marked packet carries a clamp value, and a clamp mark needs ERR.CLIPPED
+    for (size_t k = first; k < env.parser.packets.size(); k++) {
+      FormatCount one = count_format(env, k, k + 1, config.out_wide);
+      const jbf::Packet& packet = env.parser.packets[k];
+      env.expect(!packet.trailer.saturated || one.at_limit > 0,
+                 "line %u.%u marked saturated with no clamp value", packet.header.frame_index,
+                 packet.header.firing_index);
+      env.expect(!packet.trailer.clipped || (err & JBF_ERR_CLIPPED_MASK) != 0,
+                 "line %u.%u marked clipped with ERR.CLIPPED clear", packet.header.frame_index,
+                 packet.header.firing_index);
+    }
+  }
+  finish(scan);
+}
+
+// A gain trim past the rule's limit clamps the ring word on every channel while lines are open, so
+// every packet carries the Clipped flag in either format
+void test_stream_clipped(Env& env, const Args& args) {
+  jbf::Config narrow = control_list(3, 40, 0);
+  const uint16_t trim = uint16_t(args.number("trim", 0x0C00));
+  for (uint16_t& slot : narrow.gain_trim) slot = trim;
+  jbf::Config wide = narrow;
+  wide.out_wide = true;
+  ScanCheck scan(env);
+  scan.lists = {narrow, wide};
+  const double tone = double(args.number("tone", 6000));
+  scan.start(narrow, tone, 200);
+
+  // The tone's image in the passband reaches 2 A g in the ring (Demodulation, Scaling and headroom)
+  const double ring = 2.0 * tone * trim / 1024.0;
+  std::printf("stream_clipped: gain trim 0x%04X, tone %.0f LSB, %.0f ring LSB against a limit of 32767\n", trim,
+              tone, ring);
+  env.expect(ring > 32767.0 * 1.05, "the tone does not reach the ring's limit");
+
+  for (int format = 0; format < 2; format++) {
+    const jbf::Config& config = scan.lists[format];
+    if (format == 1) {
+      scan.load_shadow(wide);
+      env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+      wait_swap_done(scan);
+    }
+    env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+    size_t first = env.parser.packets.size();
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+    scan.wait_packets(first + config.firing_count, 400000);
+    scan.wait_idle(200000);
+    uint32_t err = env.read(JBF_ERR);
+    size_t marked = 0;
+    for (size_t k = first; k < env.parser.packets.size(); k++) marked += env.parser.packets[k].trailer.clipped;
+    std::printf("stream_clipped: %s format: %zu of %zu packets marked clipped, ERR 0x%03X\n",
+                format_name(config.out_wide), marked, env.parser.packets.size() - first, err);
+    env.expect((err & JBF_ERR_CLIPPED_MASK) != 0, "ERR.CLIPPED clear after a frame with the ring clamped");
+    env.expect(marked == config.firing_count, "%zu of %u packets marked clipped", marked, config.firing_count);
+  }
+  finish(scan);
+}
+
 static Registration swap("stream_swap", test_stream_swap);
 static Registration swap_idle("stream_swap_idle", test_stream_swap_idle);
 static Registration copyback("stream_copyback", test_stream_copyback);
 static Registration swap_twice("stream_swap_twice", test_stream_swap_twice);
 static Registration backpressure("stream_backpressure", test_stream_backpressure);
+static Registration format_swap("stream_format_swap", test_stream_format_swap);
+static Registration format_backpressure("stream_format_backpressure", test_stream_format_backpressure);
+static Registration format_saturation("stream_format_saturation", test_stream_format_saturation);
+static Registration format_copyback("stream_format_copyback", test_stream_format_copyback);
+static Registration clipped("stream_clipped", test_stream_clipped);
 
 }  // namespace tb

@@ -26,6 +26,7 @@ constexpr int kUserSample = 0;
 constexpr int kUserHeader = 1;
 constexpr int kUserTrailer = 2;
 constexpr uint64_t kWatchdog = 3000000;
+constexpr int kFifoDepth = 64;
 
 std::string g_test = "out";
 
@@ -44,10 +45,17 @@ struct Token {
   int beam = 0;
   int first = 0;
   int last = 0;
-  uint16_t i = 0;
-  uint16_t q = 0;
+  int wide = 0;
+  uint32_t i = 0;
+  uint32_t q = 0;
   int sat = 0;
   int line = -1;
+};
+
+// One complex sample as driven, sign-extended from 16 bits in the 16-bit format
+struct Sample {
+  uint32_t i = 0;
+  uint32_t q = 0;
 };
 
 // Flags are checked only when every event is clearly inside or outside the open window
@@ -68,12 +76,17 @@ struct Line {
   bool lost = false;
   uint64_t close = 0;
   bool saturated = false;
-  std::vector<uint32_t> delivered;
+  bool wide = false;
+  std::vector<Sample> delivered;
   Flag lane = Flag::kClear;
   Flag oow = Flag::kClear;
   Flag acquired = Flag::kClear;
   Flag lag = Flag::kClear;
+  Flag clipped = Flag::kClear;
   int unmarked = 0;  // overflows of a lane that is down while the line is open
+  int expect_count = -1;  // directed tests: samples the packet must carry
+  bool expect_dropped = false;
+  bool got_packet = false;
 };
 
 struct Event {
@@ -83,6 +96,7 @@ struct Event {
   int oow_lane = 0;
   bool acquired = false;
   bool lag = false;
+  bool clip = false;
 };
 
 struct Profile {
@@ -101,6 +115,10 @@ struct Profile {
   int overlap = 60;
   bool oow_only = false;
   bool split = false;  // both lines of an open pair must get out-of-window events
+  int wide_percent = 0;
+  bool clip = false;        // demodulator clamp pulses among the events
+  bool toggle_cfg = false;  // POST.WIDE moves between fires, so only its value at the fire counts
+  std::string directed;     // fixed scenario instead of random lines
 };
 
 Profile profile_for(const std::string& test) {
@@ -164,6 +182,43 @@ Profile profile_for(const std::string& test) {
     p.event_per_mille = 2;
     p.ready_mode = 2;
     p.dense = true;
+  } else if (test == "wide_basic") {
+    p.lines = 24;
+    p.max_depth = 60;
+    p.wide_percent = 100;
+  } else if (test == "wide_stall") {
+    p.lines = 150;
+    p.max_depth = 120;
+    p.ready_mode = 2;
+    p.dense = true;
+    p.wide_percent = 100;
+  } else if (test == "format_mixed") {
+    p.lines = 300;
+    p.max_depth = 100;
+    p.abort_percent = 20;
+    p.orphan_percent = 10;
+    p.short_percent = 15;
+    p.event_per_mille = 2;
+    p.ready_mode = 2;
+    p.dense = true;
+    p.wide_percent = 50;
+    p.clip = true;
+    p.toggle_cfg = true;
+  } else if (test == "clip_flags") {
+    p.lines = 150;
+    p.event_per_mille = 4;
+    p.sat_percent = 3;
+    p.ready_mode = 1;
+    p.wide_percent = 50;
+    p.clip = true;
+    p.toggle_cfg = true;
+  } else if (test == "fifo_points") {
+    p.ready_mode = 4;
+    p.sat_percent = 0;
+    p.directed = test;
+  } else if (test == "event_timing") {
+    p.sat_percent = 0;
+    p.directed = test;
   } else {
     fail("unknown test " + test);
   }
@@ -172,12 +227,190 @@ Profile profile_for(const std::string& test) {
 
 class Bench {
  public:
-  Bench(const Profile& profile, uint32_t seed) : p_(profile), rng_(seed) {}
+  Bench(const Profile& profile, uint32_t seed) : p_(profile), rng_(seed), toggle_rng_(seed ^ 0x5BD1E995u) {}
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
 
+  // Draw a sample in the line's format
+  Sample sample_value(bool wide) {
+    Sample value;
+    if (wide) {
+      value.i = static_cast<uint32_t>(uniform(INT32_MIN, INT32_MAX));
+      value.q = static_cast<uint32_t>(uniform(INT32_MIN, INT32_MAX));
+    } else {
+      value.i = static_cast<uint32_t>(static_cast<int32_t>(static_cast<int16_t>(uniform(0, 65535))));
+      value.q = static_cast<uint32_t>(static_cast<int32_t>(static_cast<int16_t>(uniform(0, 65535))));
+    }
+    return value;
+  }
+
+  // Samples a line sends with TREADY low from before its fire and an empty FIFO: the header takes
+  // one entry, and every beat needs two free entries so that the trailer always finds one
+  static int stalled_count(bool wide, int total) {
+    int free = kFifoDepth - 1;
+    int sent = 0;
+    const int per_beat = wide ? 1 : 2;
+    for (int first = 0; first < total; first += per_beat) {
+      if (free < 2) break;
+      free--;
+      sent += std::min(per_beat, total - first);
+    }
+    return sent;
+  }
+
+  // Add a line whose tokens arrive every 16 cycles from `start`; an abort after `abort_after`
+  // samples replaces the rest. Returns the line's index.
+  int add_line(uint64_t fire, uint64_t start, bool wide, int beams, int per_beam, int abort_after) {
+    Line line;
+    line.id = static_cast<int>(lines_.size());
+    line.fire = fire;
+    line.frame = 0x3400 + line.id / 8;
+    line.firing = line.id % 8;
+    line.first_beam = uniform(0, 4095);
+    line.beams = beams;
+    line.decim = 0;
+    line.depth = per_beam;
+    line.per_beam = per_beam;
+    line.wide = wide;
+    uint64_t at = start;
+    const int total = beams * per_beam;
+    for (int t = 0; t < total; t++, at += 16) {
+      Token tok;
+      tok.line = line.id;
+      tok.wide = wide;
+      if (t == abort_after) {
+        tok.kind = kOutAbort;
+        line.abort_at = t;
+        tokens_[at] = tok;
+        line.close = at;
+        break;
+      }
+      const int m = t / beams;
+      const Sample value = sample_value(wide);
+      tok.kind = kOutSample;
+      tok.beam = t % beams;
+      tok.first = m == 0;
+      tok.last = m == per_beam - 1;
+      tok.i = value.i;
+      tok.q = value.q;
+      line.delivered.push_back(value);
+      tokens_[at] = tok;
+      line.close = at;
+    }
+    fires_[fire] = line.id;
+    lines_.push_back(line);
+    return line.id;
+  }
+
+  // Stall the sink over whole lines at each format's truncation point, then fire a line into the
+  // full FIFO so that it is dropped whole
+  void generate_fifo_points() {
+    struct Case {
+      bool wide;
+      int beams;
+      int per_beam;
+      int abort_after;
+    };
+    const Case cases[] = {
+        {false, 1, 124, -1}, {false, 1, 125, -1}, {false, 1, 126, -1}, {false, 4, 31, -1},
+        {false, 4, 32, -1},  {false, 1, 200, 124}, {false, 1, 200, 125}, {false, 1, 200, 123},
+        {true, 1, 62, -1},   {true, 1, 63, -1},    {true, 2, 31, -1},    {true, 2, 32, -1},
+        {true, 4, 40, -1},   {true, 1, 100, 62},   {true, 1, 100, 63},   {true, 1, 100, 61},
+    };
+    uint64_t t = 200;
+    for (const Case& c : cases) {
+      const int k = add_line(t, t + 64, c.wide, c.beams, c.per_beam, c.abort_after);
+      Line& line = lines_[k];
+      const int total = static_cast<int>(line.delivered.size());
+      line.expect_count = stalled_count(c.wide, total);
+      low_.push_back({t - 20, line.close + 40});
+      std::printf("tb_out: %s line of %d samples%s under a stall, %d expected\n",
+                  c.wide ? "wide" : "16-bit", total, c.abort_after >= 0 ? " and an abort" : "",
+                  line.expect_count);
+      t = line.close + 40 + 600;
+    }
+
+    // A full FIFO drops the next line whole, and the line after it reports the drop
+    for (bool wide : {false, true}) {
+      const int full = add_line(t, t + 64, wide, 1, wide ? 70 : 140, -1);
+      lines_[full].expect_count = stalled_count(wide, wide ? 70 : 140);
+      const uint64_t second = lines_[full].close + 20;
+      const int dropped = add_line(second, second + 64, wide, 2, 5, -1);
+      lines_[dropped].expect_dropped = true;
+      low_.push_back({t - 20, lines_[dropped].close + 40});
+      t = lines_[dropped].close + 40 + 600;
+      const int after = add_line(t, t + 64, !wide, 2, 6, -1);
+      lines_[after].expect_count = static_cast<int>(lines_[after].delivered.size());
+      t = lines_[after].close + 600;
+    }
+    end_ = t + 2000;
+  }
+
+  // Single event pulses at the edges of the open window of one line, and of two lines open at
+  // once, for the clamp pulse and for a lane event. The pulse in the cycle of the close token is
+  // only reported, because the cycle in which the trailer is written is not observable.
+  void generate_event_timing() {
+    enum Edge { kBeforeFire, kAtFire, kBeforeClose, kAtClose, kAfterClose, kEdges };
+    uint64_t t = 200;
+    for (int kind = 0; kind < 2; kind++) {
+      for (int edge = 0; edge < kEdges; edge++) {
+        const int k = add_line(t, t + 64, edge % 2 == 1, 2, 6, -1);
+        Line& line = lines_[k];
+        const uint64_t at = edge == kBeforeFire ? line.fire - 1
+                            : edge == kAtFire   ? line.fire
+                                                : line.close + static_cast<uint64_t>(edge - kAtClose);
+        put_timing_event(kind, at);
+        Flag want = edge == kAtFire || edge == kBeforeClose ? Flag::kSet : Flag::kClear;
+        if (edge == kAtClose) want = Flag::kEither;
+        (kind == 0 ? line.clipped : line.lane) = want;
+        line.expect_count = static_cast<int>(line.delivered.size());
+        t = line.close + 400;
+      }
+
+      // Two lines open: the younger is fired 200 cycles before the older closes
+      for (int edge = 0; edge < kEdges; edge++) {
+        const int older = add_line(t, t + 64, edge % 2 == 0, 3, 8, -1);
+        const uint64_t young_fire = lines_[older].close - 200;
+        const int younger = add_line(young_fire, lines_[older].close + 16, edge % 2 == 1, 1, 10, -1);
+        const uint64_t older_close = lines_[older].close;
+        const uint64_t at = edge == kBeforeFire ? young_fire - 1
+                            : edge == kAtFire   ? young_fire
+                                                : older_close + static_cast<uint64_t>(edge - kAtClose);
+        put_timing_event(kind, at);
+        Flag& old_flag = kind == 0 ? lines_[older].clipped : lines_[older].lane;
+        Flag& young_flag = kind == 0 ? lines_[younger].clipped : lines_[younger].lane;
+        old_flag = edge <= kBeforeClose ? Flag::kSet : (edge == kAtClose ? Flag::kEither : Flag::kClear);
+        young_flag = edge >= kAtFire ? Flag::kSet : Flag::kClear;
+        lines_[older].expect_count = static_cast<int>(lines_[older].delivered.size());
+        lines_[younger].expect_count = static_cast<int>(lines_[younger].delivered.size());
+        t = lines_[younger].close + 400;
+      }
+    }
+    end_ = t + 2000;
+  }
+
+  void put_timing_event(int kind, uint64_t at) {
+    Event ev;
+    if (kind == 0) {
+      ev.clip = true;
+    } else {
+      ev.lane_kind = 1;
+      ev.lane_index = uniform(0, 7);
+    }
+    events_[at] = ev;
+    std::printf("tb_out: %s pulse at cycle %lu\n", kind == 0 ? "clamp" : "lane", static_cast<unsigned long>(at));
+  }
+
   // Build lines, their tokens and the event stream
   void generate() {
+    if (p_.directed == "fifo_points") {
+      generate_fifo_points();
+      return;
+    }
+    if (p_.directed == "event_timing") {
+      generate_event_timing();
+      return;
+    }
     uint64_t prev_close = 20;
     uint64_t prev_prev_close = 0;
     uint64_t prev_fire = 0;
@@ -190,6 +423,7 @@ class Bench {
       line.first_beam = uniform(0, 4095);
       line.beams = uniform(1, 4);
       line.decim = uniform(0, 3);
+      if (p_.wide_percent > 0) line.wide = uniform(0, 99) < p_.wide_percent;
       if (!final_line && uniform(0, 99) < p_.short_percent) {
         line.depth = uniform(1, 2 << line.decim);
       } else {
@@ -249,6 +483,7 @@ class Bench {
             // An abort can follow the previous sample by as little as one cycle
             if (t > 0) at = previous + static_cast<uint64_t>(p_.race ? 1 : uniform(1, 16));
             tok.kind = kOutAbort;
+            tok.wide = line.wide;
             tokens_[at] = tok;
             line.close = at;
             line.abort_at = t;
@@ -259,11 +494,13 @@ class Bench {
           tok.beam = b;
           tok.first = m == 0;
           tok.last = m == line.per_beam - 1;
-          tok.i = static_cast<uint16_t>(uniform(0, 65535));
-          tok.q = static_cast<uint16_t>(uniform(0, 65535));
+          const Sample value = sample_value(line.wide);
+          tok.wide = line.wide;
+          tok.i = value.i;
+          tok.q = value.q;
           tok.sat = uniform(0, 99) < p_.sat_percent;
           line.saturated = line.saturated || tok.sat;
-          line.delivered.push_back(static_cast<uint32_t>(tok.q) << 16 | tok.i);
+          line.delivered.push_back(value);
           tokens_[at] = tok;
           line.close = at;
           previous = at;
@@ -273,6 +510,7 @@ class Bench {
         Token tok;
         tok.line = k;
         tok.kind = line.abort_at == 0 ? kOutAbort : kOutEnd;
+        tok.wide = line.wide;
         tok.beam = line.beams - 1;
         tok.last = 1;
         tokens_[cycle] = tok;
@@ -303,8 +541,10 @@ class Bench {
     for (uint64_t c = 1; c < end_ && p_.event_per_mille > 0; c++) {
       if (uniform(0, 999) >= p_.event_per_mille) continue;
       Event ev;
-      const int what = uniform(0, 3);
-      if (what == 0) {
+      const int what = uniform(0, p_.clip ? 4 : 3);
+      if (what == 4) {
+        ev.clip = true;
+      } else if (what == 0) {
         ev.lane_kind = uniform(1, 6);
         ev.lane_index = uniform(0, 7);
       } else if (what == 1) {
@@ -325,6 +565,7 @@ class Bench {
         if (ev.oow) flag = &line.oow;
         if (ev.acquired) flag = &line.acquired;
         if (ev.lag) flag = &line.lag;
+        if (ev.clip) flag = &line.clipped;
         const bool inside = c >= line.fire + 1 && c + 1 <= line.close;
         if (ev.lane_kind == 6 && inside) ++line.unmarked;
         if (ev.oow && inside) oow_inside = true;
@@ -401,6 +642,10 @@ class Bench {
         return uniform(0, 99) < ready_percent_;
       case 3:
         return race_ready_.count(cycle) != 0;
+      case 4:
+        for (const auto& [from, to] : low_)
+          if (cycle >= from && cycle <= to) return false;
+        return true;
       default:
         if (cycle >= stall_until_) {
           if (cycle >= run_until_) {
@@ -437,6 +682,8 @@ class Bench {
       top->oow_event = 0;
       top->lag_event = 0;
       top->acquired_event = 0;
+      top->clipped = 0;
+      if (p_.toggle_cfg) top->wide = toggle_rng_() & 1;
       if (reset_at_ != 0 && cycle == reset_at_) on_reset(cycle);
 
       // Stimulus before the reset is dropped, as the upstream pipeline is reset too
@@ -446,6 +693,7 @@ class Bench {
         const Line& line = lines_[fire->second];
         top->fire = 1;
         top->decim_log2 = line.decim;
+        top->wide = line.wide;
         top->frame_index = line.frame;
         top->firing_index = line.firing;
         top->first_beam = line.first_beam;
@@ -460,6 +708,7 @@ class Bench {
         top->tok_beam = token->second.beam;
         top->tok_first = token->second.first;
         top->tok_last = token->second.last;
+        top->tok_wide = token->second.wide;
         top->tok_i = token->second.i;
         top->tok_q = token->second.q;
         top->tok_saturated = token->second.sat;
@@ -472,6 +721,7 @@ class Bench {
         top->lag_event = event->second.lag;
         top->oow_lane = event->second.oow_lane;
         top->acquired_event = event->second.acquired;
+        top->clipped = event->second.clip;
       }
       const bool ready = tready(cycle);
       top->axis_tready = ready;
@@ -491,6 +741,7 @@ class Bench {
       prev_user = top->axis_tuser;
       prev_last = top->axis_tlast;
       if (top->axis_tvalid && ready && !in_reset) {
+        cycle_ = cycle;
         beat(top->axis_tdata, top->axis_tuser, top->axis_tlast);
       }
 
@@ -560,7 +811,17 @@ class Bench {
       check(drops == std::min(skipped, 255),
             "header of line " + std::to_string(found) + " reports " + std::to_string(drops) +
                 " drops, expected " + std::to_string(skipped));
-      check((data >> 61) == 0, "header reserved bits");
+      check((data >> 62) == 0, "header reserved bits");
+      packet_wide_ = data >> 61 & 1;
+      check(packet_wide_ == line.wide, "header of line " + std::to_string(found) + " wide bit " +
+                                           std::to_string(packet_wide_) + ", the line was fired with " +
+                                           std::to_string(line.wide));
+      for (int k = next_line_; k < found; k++) {
+        check(lines_[k].lost || lines_[k].expect_count < 0,
+              "line " + std::to_string(k) + " dropped, expected a packet of " +
+                  std::to_string(lines_[k].expect_count) + " samples");
+      }
+      lines_[found].got_packet = true;
       dropped_lines_ += skipped;
       current_ = found;
       next_line_ = found + 1;
@@ -571,9 +832,18 @@ class Bench {
       return;
     }
     check(in_packet_, "beat outside a packet");
+
+    // Unpack by the packet's own header: two samples a beat, or one wide sample
     if (user == kUserSample) {
-      samples_.push_back(static_cast<uint32_t>(data));
-      samples_.push_back(static_cast<uint32_t>(data >> 32));
+      if (packet_wide_) {
+        samples_.push_back({static_cast<uint32_t>(data), static_cast<uint32_t>(data >> 32)});
+      } else {
+        for (int half = 0; half < 2; half++) {
+          const uint32_t word = static_cast<uint32_t>(data >> (32 * half));
+          samples_.push_back({static_cast<uint32_t>(static_cast<int16_t>(word & 0xFFFF)),
+                              static_cast<uint32_t>(static_cast<int16_t>(word >> 16))});
+        }
+      }
       last_upper_ = static_cast<uint32_t>(data >> 32);
       beats_++;
       return;
@@ -587,16 +857,29 @@ class Bench {
     const std::string tag = "line " + std::to_string(current_) + ": ";
     check(static_cast<int>(data >> 32 & 0xFFFF) == line.frame, tag + "trailer frame index");
     check(static_cast<int>(data >> 48 & 0x3FF) == line.firing, tag + "trailer firing index");
-    check((data >> 23 & 0x1FF) == 0 && (data >> 58) == 0, tag + "trailer reserved bits");
-    check(beats_ == (count + 1) / 2, tag + "sample beats do not match the count");
+    check((data >> 25 & 0x7F) == 0 && (data >> 58) == 0, tag + "trailer reserved bits");
+    check(static_cast<bool>(data >> 24 & 1) == packet_wide_,
+          tag + "trailer wide bit " + std::to_string(data >> 24 & 1) + ", header " + std::to_string(packet_wide_));
+    check(beats_ == (packet_wide_ ? count : (count + 1) / 2), tag + "sample beats do not match the count");
     check(count <= static_cast<int>(line.delivered.size()), tag + "more samples than delivered");
-    if (count % 2 == 1) {
+    if (count % 2 == 1 && !packet_wide_) {
       check(last_upper_ == 0, tag + "odd count without a zero upper half");
       check(count == static_cast<int>(line.delivered.size()),
             tag + "odd count on a truncated packet");
     }
     for (int k = 0; k < count; k++) {
-      check(samples_[k] == line.delivered[k], tag + "sample " + std::to_string(k) + " differs");
+      const Sample& want = line.delivered[k];
+      const Sample& got = samples_[k];
+      if (got.i != want.i || got.q != want.q) {
+        char text[160];
+        std::snprintf(text, sizeof(text), "sample %d is I 0x%08X Q 0x%08X, delivered I 0x%08X Q 0x%08X", k,
+                      got.i, got.q, want.i, want.q);
+        fail(tag + text);
+      }
+    }
+    if (line.expect_count >= 0) {
+      check(count == line.expect_count,
+            tag + std::to_string(count) + " samples sent, expected " + std::to_string(line.expect_count));
     }
     check(truncated == (count < static_cast<int>(line.delivered.size())),
           tag + "truncated flag " + std::to_string(truncated) + " with " +
@@ -607,19 +890,42 @@ class Bench {
     check_flag(line.oow, data >> 19 & 1, tag + "out-of-window flag");
     check_flag(line.acquired, data >> 21 & 1, tag + "acquired flag");
     check_flag(line.lag, data >> 22 & 1, tag + "lag-range flag");
+    check_flag(line.clipped, data >> 23 & 1, tag + "clipped flag");
+    if (line.wide) wide_packets_++;
+    if (line.wide && truncated) wide_truncated_++;
+    if (data >> 23 & 1) clipped_packets_++;
+    if (p_.directed == "event_timing") {
+      std::printf("tb_out: line %d trailer on the stream %lu cycles after its close token\n", current_,
+                  static_cast<unsigned long>(cycle_ - line.close));
+    }
     truncated_packets_ += truncated;
     packets_++;
     in_packet_ = false;
   }
 
-  static void check_flag(Flag want, bool got, const std::string& what) {
+  // The timing scenarios report every flag before they fail, so that the edges can be compared
+  void check_flag(Flag want, bool got, const std::string& what) {
+    if (p_.directed == "event_timing" && want == Flag::kEither) {
+      std::printf("tb_out: %s %d with the pulse in the cycle of the close token\n", what.c_str(), got);
+      return;
+    }
     if (want == Flag::kEither) return;
+    if (p_.directed == "event_timing") {
+      std::printf("tb_out: %s %d, expected %d\n", what.c_str(), got, want == Flag::kSet);
+      flag_errors_ += got != (want == Flag::kSet);
+      return;
+    }
     check(got == (want == Flag::kSet), what);
   }
 
   void finish() {
+    check(flag_errors_ == 0, std::to_string(flag_errors_) + " flags differ at the edges of the open window");
     check(!in_packet_, "run ended inside a packet");
     check(next_line_ == static_cast<int>(lines_.size()), "the final line produced no packet");
+    for (const Line& line : lines_) {
+      if (line.expect_dropped) check(!line.got_packet, "line " + std::to_string(line.id) + " was not dropped");
+      if (line.expect_count >= 0) check(line.got_packet, "line " + std::to_string(line.id) + " has no packet");
+    }
     int closed = 0;
     for (int k = first_after_reset_; k < static_cast<int>(lines_.size()); k++) {
       closed += !lines_[k].lost;
@@ -653,10 +959,17 @@ class Bench {
     }
     std::printf("tb_out: %d packets, %d truncated, %d dropped whole, %d orphan aborts\n",
                 packets_, truncated_packets_, dropped_lines_, orphan_count_);
+    std::printf("tb_out: %d wide packets, %d of them truncated, %d packets marked clipped\n", wide_packets_,
+                wide_truncated_, clipped_packets_);
+    if (p_.wide_percent > 0) check(wide_packets_ > 0, "no wide packet");
+    if (p_.ready_mode == 2 && p_.wide_percent > 0) check(wide_truncated_ > 0, "no wide packet was truncated");
+    if (p_.clip) check(clipped_packets_ > 0, "no packet marked clipped");
   }
 
   Profile p_;
   std::mt19937 rng_;
+  std::mt19937 toggle_rng_;
+  std::vector<std::pair<uint64_t, uint64_t>> low_;
   std::vector<Line> lines_;
   std::map<uint64_t, int> fires_;
   std::map<uint64_t, Token> tokens_;
@@ -678,7 +991,13 @@ class Bench {
   int current_ = 0;
   int next_line_ = 0;
   int first_after_reset_ = 0;
-  std::vector<uint32_t> samples_;
+  std::vector<Sample> samples_;
+  bool packet_wide_ = false;
+  uint64_t cycle_ = 0;
+  int flag_errors_ = 0;
+  int wide_packets_ = 0;
+  int wide_truncated_ = 0;
+  int clipped_packets_ = 0;
   int beats_ = 0;
   uint32_t last_upper_ = 0;
   int packets_ = 0;

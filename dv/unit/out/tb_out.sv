@@ -6,6 +6,7 @@ module tb_out
     input  logic              clk,
     input  logic              rst_n,
     input  logic [       1:0] decim_log2,
+    input  logic              wide,
     input  logic              fire,
     input  logic [      15:0] frame_index,
     input  logic [       9:0] firing_index,
@@ -16,8 +17,9 @@ module tb_out
     input  logic [ BeamW-1:0] tok_beam,
     input  logic              tok_first,
     input  logic              tok_last,
-    input  logic [      15:0] tok_i,
-    input  logic [      15:0] tok_q,
+    input  logic              tok_wide,
+    input  logic [      31:0] tok_i,
+    input  logic [      31:0] tok_q,
     input  logic              tok_saturated,
     input  logic [       2:0] lane_event,
     input  logic [       2:0] lane_index,
@@ -25,6 +27,7 @@ module tb_out
     input  logic              lag_event,
     input  logic [       2:0] oow_lane,
     input  logic              acquired_event,
+    input  logic              clipped,
     input  logic              axis_tready,
     output logic [      63:0] axis_tdata,
     output logic              axis_tvalid,
@@ -46,6 +49,7 @@ module tb_out
   always_comb begin
     cfg = '0;
     cfg.decim_log2 = decim_log2;
+    cfg.out_wide = wide;
     line = '0;
     line.frame_index = frame_index;
     line.firing_index = firing_index;
@@ -56,6 +60,7 @@ module tb_out
     sample.beam = tok_beam;
     sample.sample_first = tok_first;
     sample.sample_last = tok_last;
+    sample.wide = tok_wide;
     sample.i = tok_i;
     sample.q = tok_q;
 
@@ -99,6 +104,7 @@ module tb_out
       .echo_out_oow_q       (oow),
       .delay_out_lag_error_q(lag_event),
       .post_out_saturated_q (tok_saturated),
+      .demod_out_clipped_q  (clipped),
       .out_seq_line_done_q  (line_done),
       .out_regs_event_q     (out_event),
       .axis_tdata           (axis_tdata),

@@ -34,6 +34,11 @@ constexpr int kMaxGain = 65535;
 constexpr int kDataFrac = 12;
 constexpr int kCutShift = 16 - kDataFrac;
 constexpr int kGainShift = kDataFrac + 8;
+constexpr int kWideFrac = 16;
+constexpr int64_t kWideMax = int64_t{32767} << kWideFrac;
+constexpr int64_t kWideMin = -(int64_t{32768} << kWideFrac);
+// Filter values reachable from a 32-bit input at decimation 1, with a margin for the rounding
+constexpr int64_t kFilterReach = (int64_t{1} << 27) - 2;
 constexpr int64_t kDataLimit = int64_t{1} << 29;
 constexpr int32_t kInputMax = INT32_MAX;
 constexpr int32_t kInputMin = INT32_MIN;
@@ -47,6 +52,7 @@ struct Line {
   int depth = 1;   // programmed depth
   int inputs = 1;  // input samples per beam, the depth and the filter delay
   int beams = 1;
+  bool wide = false;
   int abort_at = -1;  // interleaved token index replaced by the abort token
   std::vector<std::vector<int32_t>> xi, xq;
 };
@@ -56,8 +62,9 @@ struct Token {
   int beam = 0;
   int first = 0;
   int last = 0;
-  int i = 0;
-  int q = 0;
+  int wide = 0;
+  int64_t i = 0;
+  int64_t q = 0;
   int sat = 0;
   int source = 0;  // interleaved input token that produces it
 };
@@ -156,12 +163,19 @@ class PostModel {
     return u;
   }
 
-  static int gain(int64_t y, int g, int* saturated) {
-    const int64_t p = y * g;
-    const int64_t half = int64_t{1} << (kGainShift - 1);
-    const int64_t r = p >= 0 ? (p + half) >> kGainShift : -((-p + half) >> kGainShift);
-    if (r > 32767 || r < -32768) *saturated = 1;
-    return static_cast<int>(clamp(r, -32768, 32767));
+  // Round half away from zero to the format's LSB and clamp to -32768 and 32767 output LSB
+  static int64_t rounded(int64_t p, bool wide) {
+    const int shift = wide ? kGainShift - kWideFrac : kGainShift;
+    const int64_t half = int64_t{1} << (shift - 1);
+    return p >= 0 ? (p + half) >> shift : -((-p + half) >> shift);
+  }
+
+  static int64_t gain(int64_t y, int g, bool wide, int* saturated) {
+    const int64_t r = rounded(y * g, wide);
+    const int64_t lo = wide ? kWideMin : -32768;
+    const int64_t hi = wide ? kWideMax : 32767;
+    if (r > hi || r < lo) *saturated = 1;
+    return clamp(r, lo, hi);
   }
 
   // Output tokens of one line, in the order they leave the unit
@@ -188,8 +202,9 @@ class PostModel {
           tok.beam = b;
           tok.first = m == 0;
           tok.last = m == outputs - 1;
-          tok.i = gain(yi[b][m], line.gain, &tok.sat);
-          tok.q = gain(yq[b][m], line.gain, &tok.sat);
+          tok.wide = line.wide;
+          tok.i = gain(yi[b][m], line.gain, line.wide, &tok.sat);
+          tok.q = gain(yq[b][m], line.gain, line.wide, &tok.sat);
           tok.source = t;
           out.push_back(tok);
         }
@@ -198,11 +213,13 @@ class PostModel {
     if (line.abort_at >= 0) {
       Token tok;
       tok.kind = kOutAbort;
+      tok.wide = line.wide;
       tok.source = line.abort_at;
       out.push_back(tok);
     } else if (outputs == 0) {
       Token tok;
       tok.kind = kOutEnd;
+      tok.wide = line.wide;
       tok.beam = line.beams - 1;
       tok.last = 1;
       tok.source = total - 1;
@@ -343,6 +360,47 @@ std::vector<int32_t> worst_case(const PostModel& model, int decim, int inputs, i
   return x;
 }
 
+// Gain and filter value whose product lies in [lo, hi], at the largest gain that reaches it
+bool solve_product(int64_t lo, int64_t hi, int* gain, int64_t* y) {
+  for (int g = kMaxGain; g >= 1; g--) {
+    const int64_t q = lo >= 0 ? (lo + g - 1) / g : -((-lo) / g);
+    if (q * g <= hi && q <= kFilterReach && q >= -kFilterReach) {
+      *gain = g;
+      *y = q;
+      return true;
+    }
+  }
+  return false;
+}
+
+// Product range that rounds to `target` in a format, or only its tie when `tie` is set
+struct ClampCase {
+  const char* name;
+  bool wide;
+  int64_t target;
+  bool tie;
+};
+
+void product_range(const ClampCase& c, int64_t* lo, int64_t* hi) {
+  const int shift = c.wide ? kGainShift - kWideFrac : kGainShift;
+  const int64_t unit = int64_t{1} << shift;
+  const int64_t half = unit / 2;
+  const int64_t magnitude = c.target < 0 ? -c.target : c.target;
+  // Half away from zero: the tie below the magnitude rounds up to it
+  const int64_t low = magnitude * unit - half;
+  const int64_t high = magnitude * unit + half - 1;
+  if (c.tie) {
+    *lo = c.target < 0 ? -low : low;
+    *hi = *lo;
+  } else if (c.target < 0) {
+    *lo = -high;
+    *hi = -(low + 1);
+  } else {
+    *lo = low + 1;
+    *hi = high;
+  }
+}
+
 std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const PostModel& model) {
   std::vector<Line> lines;
   auto add_line = [&](int decim, int gain, int depth, int beams) -> Line& {
@@ -356,7 +414,72 @@ std::vector<Line> build_lines(const std::string& test, Stimulus* stim, const Pos
     return lines.back();
   };
 
-  if (test.rfind("impulse", 0) == 0) {
+  if (test == "clamp_limits") {
+    // Products at and just past each format's limits, their ties, ties in mid range, and the
+    // bands that only the wide format clamps
+    const int64_t tie_16 = stim->uniform(1, 30000);
+
+    // Draw the mid-range wide tie again until some gain divides its product exactly
+    int64_t tie_wide = 0;
+    for (int attempt = 0; attempt < 1000 && tie_wide == 0; attempt++) {
+      const int64_t target = int64_t{stim->uniform(1, 30000)} << kWideFrac | stim->uniform(0, 65535);
+      int64_t lo = 0, hi = 0, y = 0;
+      int gain = 0;
+      product_range({"", true, target, true}, &lo, &hi);
+      if (solve_product(lo, hi, &gain, &y)) tie_wide = target;
+    }
+    const ClampCase cases[] = {
+        {"16-bit top", false, 32767, false},
+        {"16-bit top, tie", false, 32767, true},
+        {"16-bit past the top, tie", false, 32768, true},
+        {"16-bit past the top", false, 32768, false},
+        {"16-bit bottom", false, -32768, false},
+        {"16-bit bottom, tie", false, -32768, true},
+        {"16-bit past the bottom, tie", false, -32769, true},
+        {"16-bit past the bottom", false, -32769, false},
+        {"16-bit tie", false, tie_16, true},
+        {"16-bit negative tie", false, -tie_16, true},
+        {"wide top", true, kWideMax, false},
+        {"wide top, tie", true, kWideMax, true},
+        {"wide past the top, tie", true, kWideMax + 1, true},
+        {"wide past the top", true, kWideMax + 1, false},
+        {"wide bottom", true, kWideMin, false},
+        {"wide bottom, tie", true, kWideMin, true},
+        {"wide past the bottom, tie", true, kWideMin - 1, true},
+        {"wide past the bottom", true, kWideMin - 1, false},
+        {"wide tie", true, tie_wide, true},
+        {"wide negative tie", true, -tie_wide, true},
+        {"wide band above the top", true, kWideMax + (1 << 14), false},
+        {"wide band below the bottom", true, kWideMin - (1 << 14), false},
+    };
+    for (const ClampCase& c : cases) {
+      int64_t lo = 0, hi = 0, y = 0;
+      int gain = 0;
+      product_range(c, &lo, &hi);
+      if (!solve_product(lo, hi, &gain, &y)) fail(std::string("no gain reaches the case ") + c.name);
+      const int64_t r = PostModel::rounded(y * gain, c.wide);
+      if (r != c.target) fail(std::string("stimulus of ") + c.name + " misses its target");
+      std::printf("tb_post: %s: gain %d, filter value %lld, product %lld\n", c.name, gain,
+                  static_cast<long long>(y), static_cast<long long>(y * gain));
+
+      // Each case in both formats, the value on I and its neighbours on the other samples
+      for (bool wide : {c.wide, !c.wide}) {
+        Line& line = add_line(0, gain, 4, 2);
+        line.wide = wide;
+        stim->fill_zero(&line);
+        const int64_t values[4][4] = {{y, -y, y - 1, y + 1}, {y + 1, -y - 1, y, -y},
+                                      {y - 1, -y + 1, -y, y}, {-y, y, y + 2, y - 2}};
+        for (int n = 0; n < 4; n++) {
+          for (int b = 0; b < 2; b++) {
+            const int64_t vi = std::clamp(values[n][2 * b], -kFilterReach, kFilterReach);
+            const int64_t vq = std::clamp(values[n][2 * b + 1], -kFilterReach, kFilterReach);
+            line.xi[b][n] = static_cast<int32_t>(vi * 16);
+            line.xq[b][n] = static_cast<int32_t>(vq * 16);
+          }
+        }
+      }
+    }
+  } else if (test.rfind("impulse", 0) == 0) {
     const int decim = test.back() - '0';
     for (int beams = 1; beams <= 4; beams++) {
       Line& line = add_line(decim, kUnityGain, 96, beams);
@@ -554,7 +677,18 @@ int main(int argc, char** argv) {
   std::printf("tb_post: HB2 has %zu taps, %d fraction bits\n", coeff.size(), top->hb2_frac);
 
   Stimulus stim(static_cast<uint32_t>(seed));
-  const std::vector<Line> lines = build_lines(g_test, &stim, model);
+  std::vector<Line> lines = build_lines(g_test, &stim, model);
+
+  // Give a share of the lines the wide format, drawn after the lines so that they stay the same
+  const int wide_percent = unit_bench::plusarg_int(Verilated::threadContextp(), "wide", 0);
+  std::mt19937 format_rng(static_cast<uint32_t>(seed) ^ 0x5BD1E995u);
+  if (wide_percent > 0) {
+    for (Line& line : lines) line.wide = static_cast<int>(format_rng() % 100) < wide_percent;
+  }
+  const bool toggle_format = wide_percent > 0 || g_test == "clamp_limits";
+  int wide_lines = 0;
+  for (const Line& line : lines) wide_lines += line.wide;
+  std::printf("tb_post: %d of %zu lines in the wide format\n", wide_lines, lines.size());
   std::map<uint64_t, InputEvent> fires;
   std::map<uint64_t, InputEvent> tokens;
   std::vector<std::vector<uint64_t>> token_cycles;
@@ -575,6 +709,7 @@ int main(int argc, char** argv) {
 
   size_t received = 0;
   int saturations = 0;
+  int wide_saturations = 0;
   std::vector<std::vector<int>> centre_i(4), centre_q(4);
   const uint64_t end = last_token + 200;
   for (uint64_t cycle = 0; cycle < end; cycle++) {
@@ -584,9 +719,12 @@ int main(int argc, char** argv) {
     top->in_kind = kIdle;
     top->in_first = 0;
     top->in_last = 0;
+    // POST.WIDE counts only at the fire, so it moves at random in between
+    if (toggle_format) top->wide = format_rng() & 1;
     auto fire = fires.find(cycle);
     if (fire != fires.end()) {
       top->fire = 1;
+      top->wide = fire->second.line->wide;
       top->decim_log2 = fire->second.line->decim;
       top->out_gain = fire->second.line->gain;
       top->depth = fire->second.line->depth;
@@ -615,10 +753,11 @@ int main(int argc, char** argv) {
       got.beam = top->out_beam;
       got.first = top->out_first;
       got.last = top->out_last;
-      got.i = static_cast<int16_t>(top->out_i);
-      got.q = static_cast<int16_t>(top->out_q);
+      got.wide = top->out_wide;
+      got.i = static_cast<int32_t>(top->out_i);
+      got.q = static_cast<int32_t>(top->out_q);
       got.sat = top->saturated;
-      bool match = got.kind == want.kind;
+      bool match = got.kind == want.kind && got.wide == want.wide;
       if (want.kind == kOutSample) {
         match = match && got.beam == want.beam && got.first == want.first &&
                 got.last == want.last && got.i == want.i && got.q == want.q &&
@@ -627,12 +766,13 @@ int main(int argc, char** argv) {
         match = match && got.beam == want.beam && got.last == 1;
       }
       if (!match) {
-        char text[256];
+        char text[320];
         std::snprintf(text, sizeof(text),
-                      "token %zu: got kind %d beam %d first %d last %d i %d q %d sat %d, "
-                      "want kind %d beam %d first %d last %d i %d q %d sat %d",
-                      received, got.kind, got.beam, got.first, got.last, got.i, got.q, got.sat,
-                      want.kind, want.beam, want.first, want.last, want.i, want.q, want.sat);
+                      "token %zu: got kind %d wide %d beam %d first %d last %d i %lld q %lld sat %d, "
+                      "want kind %d wide %d beam %d first %d last %d i %lld q %lld sat %d",
+                      received, got.kind, got.wide, got.beam, got.first, got.last, static_cast<long long>(got.i),
+                      static_cast<long long>(got.q), got.sat, want.kind, want.wide, want.beam, want.first,
+                      want.last, static_cast<long long>(want.i), static_cast<long long>(want.q), want.sat);
         fail(text);
       }
       // The output register is loaded at this edge and is seen from the next cycle
@@ -642,9 +782,10 @@ int main(int argc, char** argv) {
              std::to_string(seen - source_cycle[received]) + ", want " + std::to_string(latency));
       }
       saturations += got.sat;
+      wide_saturations += got.sat && got.wide;
       if (got.kind == kOutSample && got.beam < 4) {
-        centre_i[got.beam].push_back(got.i);
-        centre_q[got.beam].push_back(got.q);
+        centre_i[got.beam].push_back(static_cast<int>(got.i));
+        centre_q[got.beam].push_back(static_cast<int>(got.q));
       }
       received++;
       if (received % 200 == 0) std::printf("tb_post: %zu tokens checked\n", received);
@@ -659,6 +800,10 @@ int main(int argc, char** argv) {
          " tokens");
   }
   if (g_test == "gain_saturation" && saturations == 0) fail("no saturation was exercised");
+  if ((g_test == "gain_saturation" || g_test == "clamp_limits") && wide_percent >= 100 && wide_saturations == 0)
+    fail("no wide saturation was exercised");
+  if (g_test == "clamp_limits" && (wide_saturations == 0 || saturations == wide_saturations))
+    fail("the limits were not exercised in both formats");
   if (g_test.rfind("accuracy", 0) == 0) {
     // Output against the double-precision cascade, skipping the outputs that see the line start
     const Line& line = lines.front();
@@ -732,7 +877,8 @@ int main(int argc, char** argv) {
     if (model.peak() * 10 < input_range * 16) fail("filter peak below 1.6 times the input range");
     if (saturations == 0) fail("no saturation was exercised");
   }
-  std::printf("tb_post: %zu tokens matched, %d saturated\n", received, saturations);
+  std::printf("tb_post: %zu tokens matched, %d saturated, %d of them wide\n", received, saturations,
+              wide_saturations);
   std::printf("PASS %s\n", g_test.c_str());
   return 0;
 }

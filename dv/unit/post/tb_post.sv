@@ -7,6 +7,7 @@ module tb_post
     input  logic              rst_n,
     input  logic [       1:0] decim_log2,
     input  logic [      15:0] out_gain,
+    input  logic              wide,
     input  logic              fire,
     input  logic [DepthW-1:0] depth,
     input  logic [       1:0] beam_count_m1,
@@ -20,8 +21,9 @@ module tb_post
     output logic [ BeamW-1:0] out_beam,
     output logic              out_first,
     output logic              out_last,
-    output logic [      15:0] out_i,
-    output logic [      15:0] out_q,
+    output logic              out_wide,
+    output logic [      31:0] out_i,
+    output logic [      31:0] out_q,
     output logic              saturated,
     output logic [       7:0] hb2_taps,
     output logic [       7:0] hb2_frac,
@@ -38,6 +40,7 @@ module tb_post
     cfg = '0;
     cfg.decim_log2 = decim_log2;
     cfg.out_gain = out_gain;
+    cfg.out_wide = wide;
     line = '0;
     line.scan.depth = depth;
     line.scan.beam_count_m1 = beam_count_m1;
@@ -64,6 +67,7 @@ module tb_post
   assign out_beam = result.beam;
   assign out_first = result.sample_first;
   assign out_last = result.sample_last;
+  assign out_wide = result.wide;
   assign out_i = result.i;
   assign out_q = result.q;
 
