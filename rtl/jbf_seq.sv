@@ -77,11 +77,13 @@ module jbf_seq
   logic stretch_flagged_q;
   logic trig_prev_q;
   logic trig_armed_q;
+  logic frame_fresh_q;
 
   // Decisions of this cycle
   logic round_start;
   logic frame_start;
   logic scan_wanted;
+  logic swap_held;
   logic abort_now;
   logic apply_now;
   logic fetch_now;
@@ -107,20 +109,26 @@ module jbf_seq
   // Abort on command, or when the cadence stops under a line
   assign abort_now = regs_all_ctrl_q.abort_pulse || (line_in_flight_q && !afe_all_sched_q.run);
 
+  // Hold a second swap until the frame that the first one opened has run. The
+  // scan waits at entry 0 until the copy-back ends, and a request made then
+  // would otherwise take the frame from the list it was swapped in for.
+  assign swap_held = frame_fresh_q && scan_wanted;
+
   // Swap at a frame boundary once every fired line has left the output
-  assign apply_now = !abort_now && regs_seq_swap_pending_q && frame_start &&
+  assign apply_now = !abort_now && regs_seq_swap_pending_q && frame_start && !swap_held &&
       outstanding_q == '0 && !line_in_flight_q && !regs_seq_copy_busy_q &&
       !seq_regs_swap_apply_q && !fetch_busy_q;
 
   // Prefetch, never entry 0 while a swap waits
   assign fetch_now = !abort_now && !apply_now && slot_q == SlotEmpty && !fetch_busy_q &&
-      scan_wanted && !(frame_start && regs_seq_swap_pending_q) && !seq_regs_swap_apply_q;
+      scan_wanted && !(frame_start && regs_seq_swap_pending_q && !swap_held) &&
+      !seq_regs_swap_apply_q;
 
   // Fire on a round boundary
   assign timing_met = regs_all_ctrl_q.trig_ext ? trig_armed_q : rounds_q >= slot_pri_wait_q;
   assign fire_now = !abort_now && round_start && slot_q == SlotReady && !line_open &&
       timing_met && !regs_all_ctrl_q.freeze && scan_wanted &&
-      !(frame_start && regs_seq_swap_pending_q);
+      !(frame_start && regs_seq_swap_pending_q && !swap_held);
 
   // Limit the depth by the decimation
   always_comb begin
@@ -286,6 +294,17 @@ module jbf_seq
           stopped_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // Frame opened by a swap, until its first fire or an abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_fresh_q <= 1'b0;
+    end else if (fire_now || abort_now) begin
+      frame_fresh_q <= 1'b0;
+    end else if (seq_regs_swap_apply_q) begin
+      frame_fresh_q <= 1'b1;
     end
   end
 

@@ -52,7 +52,11 @@ Frame boundary and swap
   hardware copies the new active bank into the new shadow bank (1,024 words,
   ``STATUS.COPY_BUSY``), so that the shadow again reads as the active list.
   Two swap requests in one frame make one swap. A request written in the
-  cycle in which a swap is applied stays pending for the next frame.
+  cycle in which a swap is applied stays pending for the next frame. The
+  frame that a swap opens belongs to the list it swapped in, so a request made
+  before that frame's first firing (during its fetch or its copy-back) waits
+  for the end of that frame. Only an abort, or a scan that goes idle before
+  the first firing, ends the frame earlier.
 
 Swap while idle
   The scan is idle when no frame is in progress (``RUN`` is clear and no

@@ -154,6 +154,8 @@ struct Model {
   std::vector<int> frame_lists;
   uint64_t swap_requested_at = kNever;
   uint64_t last_apply = kNever;
+  // A swap opened this frame and none of its lines has fired yet
+  bool frame_fresh = false;
 
   // Counts
   uint64_t fires = 0;
@@ -238,7 +240,7 @@ bool expected_fire(const Inputs& in, uint64_t at) {
   // A line closed on this boundary no longer holds back the next one
   bool open = model.in_flight && !in.delay_done;
   return boundary && !abort && tx_ready_for_next(at - 1) && !open && timing &&
-         !in.ctrl_freeze && wanted && !(frame_start && in.swap_pending);
+         !in.ctrl_freeze && wanted && !(frame_start && in.swap_pending && !(model.frame_fresh && wanted));
 }
 
 // Apply what the design decided in the previous cycle, and check it
@@ -269,12 +271,14 @@ void update_model(const Inputs& in, uint64_t at) {
     if (frame_start_before) {
       model.frame_list = model.active.id;
       model.frame_lists.push_back(model.active.id);
-      // Every frame that starts after a swap request uses the new list
-      check(model.swap_requested_at == kNever || model.swap_requested_at > at,
+      // Every frame that starts after a swap request uses the new list, except
+      // the frame that an earlier swap opened, which runs its own list first
+      check(model.swap_requested_at == kNever || model.swap_requested_at > at || model.frame_fresh,
             "frame started after a swap request without the swap");
     }
     check(model.frame_list == model.active.id, "frame mixes two lists");
     model.fires++;
+    model.frame_fresh = false;
     model.in_flight = true;
     model.outstanding++;
     model.boundaries_since = 0;
@@ -295,6 +299,7 @@ void update_model(const Inputs& in, uint64_t at) {
     model.ready_at = kNever;
   } else if (abort) {
     model.aborts++;
+    model.frame_fresh = false;
     int phase = 0;
     if (model.in_flight) {
       phase = 2;
@@ -358,6 +363,7 @@ void update_model(const Inputs& in, uint64_t at) {
     model.active = model.shadow;
     model.applies++;
     model.swap_requested_at = kNever;
+    model.frame_fresh = true;
     model.stopped = false;
     model.prep_valid = false;
     model.ready_at = kNever;
