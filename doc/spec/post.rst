@@ -272,14 +272,18 @@ the points that decide which beats are written.
 Samples sent counts the complex samples in the sample beats of the packet, so
 it is even unless the packet ends on a half-filled beat.
 
-A lane event (``event.mark`` of the receive front) or an acquisition event
-belongs to every line that is open when it reaches ``jbf_out``, so two lines
-can carry the same event while one drains and the next has been fired. An out-of-window event belongs to one line only.
+A lane event (``event.mark`` of the receive front), an acquisition event or a
+demodulator clamp (``demod_out_clipped_q``) belongs to every line that is open
+when it reaches ``jbf_out``, so two lines can carry the same event while one
+drains and the next has been fired. An out-of-window event belongs to one line
+only.
 With two lines open it marks the older line if the younger one was fired less
 than 512 cycles before it arrives, and the younger line otherwise. A
 lag-range report (``delay_out_lag_error_q``) marks the line fired last. An
-event counts for a line if it arrives no earlier than the cycle of the fire
-event and at least two cycles before the trailer is written. A saturation
+event counts for a line if it arrives at ``jbf_out`` no earlier than the
+cycle of the fire event and no later than the cycle in which the token that
+closes the line arrives. A later event can still count when that token waits
+behind another one in the token queue. A saturation
 belongs to the line of the saturated sample.
 
 .. list-table::
