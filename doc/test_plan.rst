@@ -6,10 +6,13 @@ Juterbog-BF is verified against one transaction-level reference model in C++
 model has a double-precision mode, which uses the exact geometry, weights and
 kernels with no rounding, and a bit-exact mode, which follows every width and
 rounding of the specification. Every top-level test compares each packet with
-the bit-exact model sample for sample. The scene tests also compare it with
-the double-precision model. Each requires 70 dB over its whole output and on
-every line and beam before the output word, and reports its worst line and
-beam with the 16-bit output word beside it (Beamforming, Test scenes).
+the bit-exact model sample for sample, in the packet's own format. The scene
+tests run in the wide format and also compare each packet with the
+double-precision model. Each requires 70 dB over its whole output and on every
+line and beam with its output word, and reports the figures of the 16-bit
+format beside, from the bit-exact model (Beamforming, Test scenes). Every
+scene sets its gain trim from its probe's band (Demodulation, Scaling and
+headroom) and requires that no demodulator stage clamps.
 
 Two checkers are bound into every top-level build. ``jbf_retire_checker``
 recomputes each beam sample from the echo samples, delays and weights that
@@ -48,7 +51,8 @@ Test names are the directory and the name in its list, for example
      - Tests
    * - Use case 1: focused B-mode, four MLA beams, linear array, 70 dB
      - ``tb``: bmode_point_1beam, bmode_point_4beam, bmode_speckle_4beam,
-       bmode_frame_short (TREADY at 60%); bmode_frame64 (64 lines, long run);
+       bmode_frame_short (TREADY at 60%); bmode_frame64 (64 lines in the wide
+       format, long run);
        bmode_budget (error budget of the model, stage by stage)
    * - Echoes of the front-end model, each element's from its own first
        edge
@@ -144,6 +148,30 @@ Test names are the directory and the name in its list, for example
    * - Registers and tables, accesses that meet the sequencer or the copy-back
      - ``tb``: regs_access, ctl_table_access; ``unit/regs`` (regs_copyback
        and regs_copyback_2 time the copy-back against its bound)
+   * - Output formats: wide packing, a format change at every phase of a
+       line, aborts and copy-backs, saturation, clamp marks
+     - ``tb``: stream_format_swap, stream_format_copyback, ctl_abort_format
+       (every packet parsed by its own header and compared in its own
+       format), stream_format_backpressure (TREADY low just under and just
+       over the coverage of each format), stream_format_saturation,
+       stream_clipped, stream_bmode_wide_8 (eight lines of use case 1, TREADY
+       at 60%); ``unit/out`` out_wide_basic, out_wide_stall, out_fifo_points
+       (the truncation point of each format), out_event_timing, out_clip_flags,
+       out_format_mixed_1 and out_format_mixed_2; ``unit/post``
+       post_clamp_limits (each format's limits and rounding ties),
+       post_wide_*, post_format_*
+   * - Gain trim from the probe's band and the demodulator clamps
+     - ``tb``: headroom_above and headroom_below (full-scale tones at the
+       band's lowest frequency, with f_lo + fc at 6.1 and 4.5 MHz, at the
+       rule's trim: no clamp), headroom_crossed (the lower band's tone at the
+       higher band's trim clamps the ring word: ``ERR.CLIPPED``, the interrupt
+       and the Clipped flag of the open line, and no flag on lines fired after
+       the clear), headroom_offset_300, _1500 and _2500 (a front-end offset
+       with the DC removal off), usecase_plane_3m5 (a judged plane-wave scene
+       on a 3.5 MHz probe), model_selftest (the rule against its stated
+       figures and against abrupt full-scale tones in double precision);
+       ``unit/demod`` demod_clip_trim, demod_clip_hb1, demod_clip_ring,
+       demod_clip_rule; ``unit/regs`` regs_clipped, regs_wide
    * - Output stream: truncation, dropped lines, ready held low past the FIFO
      - ``tb``: stream_backpressure, stream_backpressure_long (long run);
        ``unit/out`` (out_flags also drives overflows of lanes that are down,
@@ -216,3 +244,7 @@ names a situation that at least one top-level test must reach.
    * - Output and registers
      - saturation, truncation, a dropped line, TREADY low for longer than the
        output FIFO holds, PSLVERR, the interrupt
+   * - Output formats
+     - a wide line, a format change between consecutive lines, a truncation
+       of a wide line, a saturation in the wide format, a demodulator clamp
+       while a line is open
