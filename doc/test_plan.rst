@@ -70,7 +70,8 @@ Test names are the directory and the name in its list, for example
        focus, with the error of the sine and cosine alone checked against
        its bound on every pair)
    * - Use case 3: plane and diverging waves, swap in mid-scan
-     - ``tb``: usecase_plane, usecase_diverging, stream_swap, stream_swap_twice,
+     - ``tb``: usecase_plane, usecase_plane_3m5 (a 3.5 MHz probe),
+       usecase_diverging, stream_swap, stream_swap_twice,
        stream_swap_twice_gap (two requests in one frame make one swap),
        stream_copyback (every register and table access during the copy-back,
        and its length against the specified bound), stream_swap_idle (a swap

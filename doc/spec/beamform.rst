@@ -1039,29 +1039,32 @@ and the output gain as you would for a scene that you can model:
   1.0 (``0x0100``). With p the largest output magnitude of that frame in LSB,
   ``out_gain`` is round(256 x 16,384 / p), limited to 1 to ``0xFFFF``, so
   that the strongest output lands at half of full scale.
+* Every channel's ``GAIN_TRIM`` is set by the rule of Demodulation, Scaling
+  and headroom from the probe's band alone. The band is where the spectrum of
+  the scene's echo pulse is within 20 dB of its peak, 0.431 to 1.569 times
+  the carrier for the Gaussian pulse below.
+* ``POST.WIDE`` is set, so the packets carry the wide format.
 
 The 6 dB above the strongest output cover what the model frame does not
 hold, such as the front-end noise, the phase of a tone and the echoes of an
 earlier frame, so that no output saturates unless a test asks for it
-(``random_gain_saturation``).
+(``random_gain_saturation``). No demodulator stage may clamp in a scene test,
+and no packet may carry the Clipped flag.
 
 A scene test passes when its whole output, with the powers of every line and
 beam of the test summed, reaches 70 dB, and when every line and beam reaches
-70 dB before the output word. The second figure is computed from the
-bit-exact model before the rounding and clamp of the output gain (``p /
-2^20`` under Post filter and gain, Output gain). The test may take it from
-the model because it also checks that the block matches the bit-exact model
-sample for sample, and it measures the arithmetic of the design line by
-line. The 16-bit output word is judged over the whole output only, because
-at the output gain above a weak line loses several dB to the rounding alone
-(at 1,000 LSB RMS the rounding allows 67.8 dB). Each test prints its
-whole-output SNR and its worst line and beam before the output word and with
-it. It also prints every line and beam that only the output word keeps below
-70 dB, with its level in LSB RMS. The tests of use case 1 (``bmode_*``) apply
-the same rule at their own output gain (Accuracy of use case 1). The corner
-tests, ``ring_newest_taps`` and ``lag_range_report`` place taps where the
-ring loses them, and they print the figures without judging them, as does
-any test run with ``+snr_check=0``.
+70 dB with its output word, in the wide format, against the double-precision
+model. The block must also match the bit-exact model sample for sample. Each
+test prints its whole-output SNR and its worst line and beam, and beside them
+the figures of the 16-bit format from the bit-exact model of the same frame:
+the whole output, and the worst line and beam before the 16-bit word and with
+it. The 16-bit figures are reported and not judged, because at the output
+gain above a weak line loses several dB to that rounding alone (at 1,000 LSB
+RMS it allows 67.8 dB). The tests of use case 1 (``bmode_*``) apply the same
+rule at their own output gain (Accuracy of use case 1). The corner tests,
+``ring_newest_taps`` and ``lag_range_report`` place taps where the ring loses
+them, and they print the figures without judging them, as does any test run
+with ``+snr_check=0``.
 
 The front-end model adds the echo of every firing element from that
 element's own first edge on the pulser pins. The echo that an element
