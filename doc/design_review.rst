@@ -6,8 +6,10 @@ and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete case, the change made, and the test or run that
 covers it. A second set of cases, found later by reading the plan against the
 requirements, is in the second table. The third table holds faults that
-tests, proofs and error budgets showed after the units were built. "Not covered yet" means that no test of
-this project exercises the case so far.
+tests, proofs and error budgets showed after the units were built. The fourth
+holds the review of the change that added the wide output format and the gain
+trim rule, which was reviewed the same way before its design work. "Not
+covered yet" means that no test of this project exercises the case so far.
 
 Plan review
 -----------
@@ -357,3 +359,75 @@ Findings in verification
        unit delay including the transmit time. The per-element delay of every
        scan is now 91.6 dB or better, the shared delay 76.0 dB or better
      - ``unit/delay`` (bit-exact, worst delay 0.0061 RF sample); ``tb`` model_selftest (kappa and the root fraction against their stated bounds); budget_* (``make test-long``); usecase_plane, usecase_sector
+   * - 40
+     - A swap requested during the copy-back of a swap applied at a running
+       frame boundary, before that frame's first firing, was applied as soon
+       as the copy-back ended, so the swapped-in list never fired a line
+     - moderate
+     - The frame that a swap opens runs its own list, and a request made
+       before its first firing waits for its end (Scan control, Frame
+       boundary and swap)
+     - ``tb`` stream_format_copyback; ``unit/seq`` seq_swap, seq_swap_seed2
+
+Review of the output word and ring scale
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - At a trim of 2 and 5 MHz a full-scale single image reaches 32,764 in
+       the ring, the half-band overshoot on an envelope step takes it to about
+       35,500 and a front-end offset with the DC removal off adds about 420,
+       while only the output gain's saturation was flagged
+     - serious
+     - The trim rule aims about 1 dB below the ring's top, bounded by the
+       step response of both images. Every demodulator clamp raises
+       ``ERR.CLIPPED`` and marks the open lines
+     - ``unit/demod`` demod_clip_trim, demod_clip_hb1, demod_clip_ring,
+       demod_clip_rule; ``unit/regs`` regs_clipped; ``tb`` headroom_above,
+       headroom_below, headroom_crossed, headroom_offset_300, _1500 and
+       _2500, stream_clipped
+   * - 42
+     - A threshold keyed to the carrier clips a 1 MHz component of a 3.5 MHz
+       probe by 4 dB at a trim of 2, because its image at -4.5 MHz passes, and
+       a Gaussian echo centred on the carrier cannot show the wrong threshold
+     - serious
+     - The rule takes the largest response over the probe's band, so the
+       band's lowest frequency sets it
+     - ``tb`` headroom_above and headroom_below (f_lo + fc at 6.1 and
+       4.5 MHz, each at its own trim), headroom_crossed (the lower band's
+       tone clamps at the higher band's trim); model_selftest
+   * - 43
+     - A two-step rule keeps a plane-wave scene on a 3.5 MHz probe near 68.5
+       dB
+     - serious
+     - The trim is continuous in the band and capped at 2
+     - ``tb`` usecase_plane_3m5
+   * - 44
+     - With four beams at decimation 1, 31 wide sample entries cover 0.83 us
+       against 1.65 us in the 16-bit format, so a 1 us TREADY stall truncates
+       only in the wide format
+     - serious
+     - The output FIFO holds 64 beats, and its coverage is stated per format
+       (Output stream)
+     - ``tb`` stream_format_backpressure, stream_bmode_wide_8, bmode_frame64
+       (long run, wide format); ``unit/out`` out_fifo_points
+   * - 45
+     - An abort with a pending format change applies it while samples of the
+       aborted line are still in ``jbf_sum``, ``jbf_post`` and a half-filled
+       beat, which are then packed in the new format under a header that
+       names the old one
+     - serious
+     - ``jbf_post`` and ``jbf_out`` latch the format with each line at its
+       fire event, and the header and trailer report it.
+       ``jbf_out_checker`` asserts that every sample token carries its line's
+       format
+     - ``tb`` stream_format_swap, ctl_abort_format; ``unit/out``
+       out_format_mixed_1 and out_format_mixed_2; ``unit/post`` post_format_*
