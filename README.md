@@ -33,7 +33,10 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
   and marks no line while it is down, channel map and dead-element mask.
 - Demodulation with DC removal, gain trim, an 18-bit NCO, mixing and two
   SciPy-designed half-band decimators, carried three bits below the ring's
-  resolution until the last half-band rounds to 16 bits.
+  resolution until the last half-band rounds to 16 bits. A rule sets the gain
+  trim from the probe's band so that a full-scale echo peaks about 1 dB below
+  the top of the ring, and every clamp of the demodulator raises a sticky
+  flag and marks the open lines.
 - Echo ring of 256 complex samples per channel in 128 single-port 256x32
   macros, interleaved by sample so that a four-sample window is read every
   cycle while a write lands every fourth cycle.
@@ -59,8 +62,12 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
   by up to four MLA beams.
 - Post filter with decimation by 1, 2, 4 or 8, each output centred on its own
   baseband sample, and output gain.
-- Line packets with header and trailer, truncation and whole-line drop that
-  are always reported, and out-of-window flags on the line whose pairs missed.
+- Two output sample formats, chosen per line at its fire: 16+16 bits, two
+  samples per beat, or the wide format of one complex sample per beat with 16
+  fraction bits below the 16-bit LSB, at the same gain and saturation.
+- Line packets with header and trailer, a 64-beat output FIFO, truncation and
+  whole-line drop that are always reported, and out-of-window flags on the
+  line whose pairs missed.
 - Focused, plane-wave and diverging-wave transmit with per-element delays at
   one-cycle resolution and three-level pulse patterns on 128 pulser pairs.
 - APB4 registers with shadow scan registers, a shadowed 1,024-entry firing
@@ -103,22 +110,26 @@ checks and known failures) and `make coverage-report`.
 Every figure names the make target that measured it. Top-level figures come
 from `make test UNIT=tb` (CI runs) or `make test-long UNIT=tb` (long runs).
 SNR is the power of the double-precision model's output over the power of the
-difference. A scene test gives it over its whole output (every line and beam
-summed), and for its worst line and beam both before the output gain rounds to
-the 16-bit word (from the bit-exact model, which the block matches sample for
-sample) and with that rounding. A scene test passes when the first two figures
-reach 70 dB. The echo levels and output gains of the test scenes are those of
-doc/spec/beamform.rst, Test scenes.
+difference. The scene tests run in the wide output format, with every
+channel's gain trim set from the probe's band by the rule of
+doc/spec/demod.rst. A scene test gives the SNR over its whole output (every
+line and beam summed) and on its worst line and beam, both with the wide
+output word, and passes when both reach 70 dB and every sample equals the
+bit-exact model. Beside them it reports the 16-bit format's figures from the
+bit-exact model of the same frame, which are not judged: the whole output, and
+the worst line and beam before the 16-bit word and with it. The echo levels
+and output gains of the test scenes are those of doc/spec/beamform.rst, Test
+scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1, top level, against the double-precision model (whole output / worst line before the output word / worst line with it) | 77.8 / 81.6 / 77.1 dB (points, one beam), 77.6 / 80.0 / 75.4 dB (points, four beams), 79.4 / 81.5 / 78.9 dB (speckle, four beams), 78.9 / 83.9 / 78.0 dB (short frame, TREADY 60%) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
+| Use case 1, top level, against the double-precision model, wide format (whole output / worst line and beam; 16-bit format beside: whole / worst line before the word / with it) | 85.0 / 84.3 dB (points, one beam; 16-bit 78.5 / 84.3 / 77.8), 84.7 / 83.4 dB (points, four beams; 78.4 / 83.4 / 76.5), 84.4 / 83.8 dB (speckle, four beams; 80.6 / 83.8 / 80.2), 86.1 / 85.5 dB (short frame, TREADY 60%; 79.2 / 85.5 / 78.0), gain trim 1,645 (5 MHz probe) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
 | Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 78.9 dB over the whole output, 82.3 dB on the worst line before the output word, 77.6 dB with it (25 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
-| Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.037 fine units (0.0003 RF sample), every sample bit-exact; SNR 69.9 dB over the whole output, 83.6 dB on the worst line before the output word, 68.4 dB with it (lines at 988 to 1,043 LSB RMS) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
-| Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.053 fine units (0.0004 RF sample), every sample bit-exact; SNR 67.2 dB over the whole output, 77.9 dB on the worst line before the output word, 64.1 dB with it (lines at 559 to 970 LSB RMS) | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
+| Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.037 fine units (0.0003 RF sample), every sample bit-exact; SNR 83.6 dB over the whole output and 82.7 dB on the worst line with the wide word (16-bit format: 69.9 dB, 82.7 dB before the word and 68.4 dB with it), gain trim 908 (2.5 MHz probe) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
+| Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.053 fine units (0.0004 RF sample), every sample bit-exact; SNR 80.2 dB over the whole output and 76.9 dB on the worst line with the wide word (16-bit format: 67.2 dB, 76.9 dB before the word and 64.1 dB with it) | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
 | Use case 2, three lines at 0 and +-45 degrees to 30 cm (depth 3,653) with four beams at spacing 45 and an 80 mm focus | no line reported, OOW_COUNT 0, worst delay 0.053 fine units, every sample bit-exact; SNR 66.2 dB over the whole output, 76.5 dB on the worst line before the output word, 62.2 dB with it (lines at 435 to 857 LSB RMS) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
-| Use case 3, plane and diverging waves | worst delay 0.036 fine units (plane) and 0.035 (diverging); every pulser pin matches the transmit model; SNR over the whole output 73.2 dB (plane) and 76.0 dB (diverging), on the worst line before the output word 67.6 and 78.1 dB | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=usecase_plane`, `usecase_diverging` |
+| Use case 3, plane and diverging waves | worst delay 0.036 fine units (plane) and 0.035 (diverging); every pulser pin matches the transmit model; SNR over the whole output and on the worst line with the wide word 78.8 / 70.6 dB (plane, 5 MHz, trim 1,645), 79.6 / 75.2 dB (plane, 3.5 MHz probe, trim 1,307) and 78.9 / 76.2 dB (diverging, 2.5 MHz, trim 908); 16-bit format 74.9 / 70.6 / 67.2, 76.7 / 75.2 / 72.2 and 75.6 / 76.2 / 73.3 dB (whole / worst line before the word / with it) | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST='usecase_plane*'`, `usecase_diverging` |
 | Use case 3, 16 angles per frame | every sample bit-exact, worst delay 0.036 fine units (plane) and 0.035 (diverging); SNR over the whole output 72.5 dB (plane) and 74.8 dB (diverging), on the worst line before the output word 64.3 and 73.3 dB | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
 | Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame) | next frame | `make test UNIT=tb TEST='stream_swap*'` |
 | Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
@@ -130,6 +141,8 @@ doc/spec/beamform.rst, Test scenes.
 | Beamforming sum against its double-precision model | 81.7 dB on point targets, 81.8 dB on speckle (90.8 and 90.6 dB with every element live) | 70 dB | `make test UNIT=sum` |
 | Demodulator response, 1 to 10 MHz | passband within 0.0028 dB, rejection at least 73.9 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 191.997, 95.999, 47.999 and 23.999 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
+| Output formats through jbf_top | every packet parsed by its own header and equal to the bit-exact model in its own format, with format changes requested before a fire, during a line, in its last samples, before an abort, twice in one frame and during a copy-back (38 packets, 20 16-bit and 18 wide), and with aborts at five points of a line with a change pending; with TREADY low from before a fire, complete 320-sample packets below each format's coverage and a marked truncated packet of 124 samples (16-bit) or 62 samples (wide) above it; samples clamped at exactly -32,768 and 32,767 LSB in both formats | no packet packed in one format and labelled with the other; coverage as doc/interface.rst states | `make test UNIT=tb TEST='stream_format_*'`, `ctl_abort_format`; `make test UNIT=out` (out_fifo_points), `make test UNIT=post` (post_clamp_limits) |
+| Gain trim from the probe's band, and the demodulator clamps | full-scale tones that start abruptly at the band's lowest frequency, with f_lo + fc at 6.1 and 4.5 MHz, at the rule's trims of 1,563 and 1,092: largest ring values 25,146 and 28,305, no clamp and ERR.CLIPPED clear; the lower band's tone at the higher band's trim clamps the ring word (40,515 before the clamp), sets ERR.CLIPPED and the interrupt and marks the open line; a front-end offset of 300, 1,500 or 2,500 LSB with the DC removal off on a tone up to full scale: no clamp, largest 32,532; in double precision, abrupt full-scale tones over four bands peak 1.01 to 1.44 dB below the top of the ring at the rule's trim | about 1 dB below the top; no overload silent | `make test UNIT=tb TEST='headroom_*'`, `model_selftest`; `make test UNIT=demod` (demod_clip_*) |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
 | Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release, checked by the rejoin assertion as well | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
 | Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` (search_timeout) |
