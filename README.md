@@ -125,12 +125,13 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | --- | --- | --- | --- |
 | Use case 1, top level, against the double-precision model, wide format (whole output / worst line and beam; 16-bit format beside: whole / worst line before the word / with it) | 85.0 / 84.3 dB (points, one beam; 16-bit 78.5 / 84.3 / 77.8), 84.7 / 83.4 dB (points, four beams; 78.4 / 83.4 / 76.5), 84.4 / 83.8 dB (speckle, four beams; 80.6 / 83.8 / 80.2), 86.1 / 85.5 dB (short frame, TREADY 60%; 79.2 / 85.5 / 78.0), gain trim 1,645 (5 MHz probe) | 70 dB | `make test UNIT=tb TEST='bmode_*'` |
 | Use case 1, top level, against the bit-exact model | every sample equal, and every beam sample equal to the retire checker's recomputed sum of what was consumed | exact | `make test UNIT=tb` |
-| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60% | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 78.9 dB over the whole output, 82.3 dB on the worst line before the output word, 77.6 dB with it (25 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 1, 64-line frame of continuous input at 46 mm, TREADY 60%, wide format | 64 complete packets, no drop or truncation, 143,360 samples bit-exact; SNR 85.2 dB over the whole output and 84.5 dB on the worst line with the wide word (16-bit format: 79.5 dB, 84.5 dB before the word, 78.5 dB with it) (22 minutes) | no sample dropped; 70 dB | `make test-long UNIT=tb TEST=bmode_frame64`; eight lines in CI: `make test UNIT=tb TEST=stream_bmode_wide_8` |
 | Use case 2, phased array to +-45 degrees, four MLA beams (depth 400) | worst delay 0.037 fine units (0.0003 RF sample), every sample bit-exact; SNR 83.6 dB over the whole output and 82.7 dB on the worst line with the wide word (16-bit format: 69.9 dB, 82.7 dB before the word and 68.4 dB with it), gain trim 908 (2.5 MHz probe) | 1/16 RF sample (8 fine units); 70 dB | `make test UNIT=tb TEST=usecase_sector` |
 | Use case 2 to 30 cm, four MLA beams at spacing 45 (the line pitch of a 128-line 90-degree sector), 80 mm focus, lines at 0 and +-45 degrees | no line reported, no pair lost, worst delay 0.053 fine units (0.0004 RF sample), every sample bit-exact; SNR 80.2 dB over the whole output and 76.9 dB on the worst line with the wide word (16-bit format: 67.2 dB, 76.9 dB before the word and 64.1 dB with it) | no pair lost; 1/16 RF sample; 70 dB | `make test UNIT=tb TEST=mla_sector_30cm` |
-| Use case 2, three lines at 0 and +-45 degrees to 30 cm (depth 3,653) with four beams at spacing 45 and an 80 mm focus | no line reported, OOW_COUNT 0, worst delay 0.053 fine units, every sample bit-exact; SNR 66.2 dB over the whole output, 76.5 dB on the worst line before the output word, 62.2 dB with it (lines at 435 to 857 LSB RMS) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
+| Use case 2, three lines at 0 and +-45 degrees to 30 cm (depth 3,653) with four beams at spacing 45 and an 80 mm focus | no line reported, OOW_COUNT 0, worst delay 0.053 fine units, every sample bit-exact; SNR 79.4 dB over the whole output and 75.5 dB on the worst line with the wide word (16-bit format: 66.2 dB, 75.5 dB before the word, 62.2 dB with it) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST=usecase_sector_30cm` |
 | Use case 3, plane and diverging waves | worst delay 0.036 fine units (plane) and 0.035 (diverging); every pulser pin matches the transmit model; SNR over the whole output and on the worst line with the wide word 78.8 / 70.6 dB (plane, 5 MHz, trim 1,645), 79.6 / 75.2 dB (plane, 3.5 MHz probe, trim 1,307) and 78.9 / 76.2 dB (diverging, 2.5 MHz, trim 908); 16-bit format 74.9 / 70.6 / 67.2, 76.7 / 75.2 / 72.2 and 75.6 / 76.2 / 73.3 dB (whole / worst line before the word / with it) | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST='usecase_plane*'`, `usecase_diverging` |
-| Use case 3, 16 angles per frame | every sample bit-exact, worst delay 0.036 fine units (plane) and 0.035 (diverging); SNR over the whole output 72.5 dB (plane) and 74.8 dB (diverging), on the worst line before the output word 64.3 and 73.3 dB | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
+| Use case 3, 16 angles per frame | every sample bit-exact, worst delay 0.036 fine units (plane) and 0.035 (diverging); SNR over the whole output and on the worst line with the wide word 77.3 / 68.4 dB (plane, missed, see Known issues) and 76.2 / 72.4 dB (diverging); 16-bit format 75.0 / 68.4 / 65.9 and 74.2 / 72.4 / 70.5 dB (whole / worst line before the word / with it) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
+| Use case 3 and a linear array to 30 cm, deep lines | SNR over the whole output and on the worst line with the wide word 78.8 / 77.1 dB (plane, 16 angles, depth 1,000), 75.7 / 73.0 dB (diverging, 16 angles, depth 1,000) and 78.6 / 77.9 dB (linear array ends, depth 3,653); 16-bit format 68.3 / 77.1 / 65.8, 67.6 / 73.0 / 64.6 and 62.2 / 77.9 / 61.4 dB; every sample bit-exact | 70 dB | `make test-long UNIT=tb TEST='usecase_*_deep'`, `lag_linear_ends_30cm` |
 | Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame) | next frame | `make test UNIT=tb TEST='stream_swap*'` |
 | Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
@@ -138,6 +139,7 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
 | System offset calibration at 0, +-20 and +-45 degrees, linear and phased | calibrated minus predicted -11 to +38 fine units through jbf_top, -8 to +37 in the model alone | 51.2 fine units | `make test UNIT=tb TEST='calibrate*'` |
 | Worst delay error against exact geometry, unit sweeps | 0.0008 RF sample from range zero and from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees, 30 cm and 4,095-sample lines | 1/16 RF sample | `make test UNIT=delay` |
+| Error budgets of the scans, point and speckle scenes, stage by stage | every scan reaches 70 dB on its worst line in the bit-exact model: sector 85.2 / 84.9 dB, curved 80.0 / 81.8, plane 75.7 / 77.2, diverging 79.7 / 75.4, wide MLA 70.9 / 78.8, aperture entry 80.5 / 80.1 (points / speckle) | 70 dB | `make test-long UNIT=tb TEST='budget_*'` |
 | Beamforming sum against its double-precision model | 81.7 dB on point targets, 81.8 dB on speckle (90.8 and 90.6 dB with every element live) | 70 dB | `make test UNIT=sum` |
 | Demodulator response, 1 to 10 MHz | passband within 0.0028 dB, rejection at least 73.9 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 191.997, 95.999, 47.999 and 23.999 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
@@ -161,46 +163,46 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 beams) to its own netlist, a few at a time, stitches the netlists under
 jbf_top, and times the whole netlist in OpenSTA with the one SDC, setup at the
 slow corner (WC) and hold at the fast corner (BC), with ideal clocks before
-placement. The figures below come from one full `make synth SYNTH_JOBS=3` of
-this RTL, which took 70 minutes on cores shared with layout and test runs.
-The SDC drops only the paths from each reset to the asynchronous reset pins
-of the front-end FIFOs' reset synchronizers in the other clock domain, and
-every other path from either reset is timed.
+placement. The SDC drops only the paths from each reset to the asynchronous
+reset pins of the front-end FIFOs' reset synchronizers in the other clock
+domain, and every other path from either reset is timed.
+
+The timing rows below come from one full `make synth SYNTH_JOBS=3` of the RTL
+before the wide output format and the demodulator clamp flags (70 minutes on
+shared cores). The five units that this RTL changes (jbf_demod, jbf_out,
+jbf_post, jbf_regs and jbf_seq) were synthesized again alone with `make
+synth-unit`, and the memory, flop and cell rows add their change to the full
+run's figures. The whole netlist of this RTL has not been stitched and timed.
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
-| Storage held in flops | 389,142 bits, no latches | reported |
-| Cells and area | 3,068,233 cells, 451,915 um^2 | reported |
-| Worst setup, clk at 600 MHz (WC) | +318.4 ps, between flops from the half-band valid of jbf_demod into the half-band line of a demodulator lane; +809.3 ps on the front-end FIFOs' read side | no negative slack |
+| Storage held in flops | 391,507 bits, no latches (389,142 in the full run, plus 2,365 from the five units) | reported |
+| Cells and area | 3,080,019 cells, 453,767 um^2 (3,068,233 cells and 451,915 um^2 in the full run) | reported |
+| Worst setup, clk at 600 MHz (WC), full run | +318.4 ps, between flops from the half-band valid of jbf_demod into the half-band line of a demodulator lane; +809.3 ps on the front-end FIFOs' read side | no negative slack |
+| Worst setup, clk at 600 MHz (WC), the five units alone | +229.7 ps jbf_demod (HB2 step control into a half-band line), +459.1 ps jbf_regs, +622.5 ps jbf_seq, +631.0 ps jbf_post, +828.5 ps jbf_out | no negative slack |
 | Worst setup, frame clocks at 37.5 MHz (WC) | +1,382 ps, inside each front-end FIFO from its read-side reset synchronizer | no negative slack |
-| Worst hold (BC) | +20.9 ps, echo read address to the macro | no negative slack |
-| Failing endpoints | none, setup or hold | none |
+| Worst hold (BC) | +20.9 ps in the full run, echo read address to the macro; +30.8 ps or more in the five units alone | no negative slack |
+| Failing endpoints | none, setup or hold, in the full run and in each unit run | none |
 
-The change columns compare each unit with the synthesis of the RTL before
-the large units were split into submodules for layout (see Layout). Each
-kept submodule is mapped on its own, which costs the beamforming lanes and
-the demodulator lanes most of their growth.
+The change columns compare each unit with the full run. The wide output
+format doubles the output FIFO to 64 beats of 64 bits (2,080 flop bits) and
+widens the token queue of jbf_out to 32-bit samples. The clamp flags add 66
+flop bits to jbf_demod.
 
 | Unit | Cells | Area (um^2) | Flop bits | Macro bits | Cells, change | Area, change | Flop bits, change |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| jbf_demod | 717,638 | 117,648 | 177,265 | 0 | +72,328 | +7,214 | 0 |
-| jbf_delay | 728,362 | 90,833 | 74,498 | 0 | +7,624 | +778 | +46 |
-| jbf_sum | 706,016 | 77,677 | 20,386 | 0 | +123,270 | +11,971 | -357 |
+| jbf_demod | 718,827 | 117,886 | 177,331 | 0 | +1,189 | +238 | +66 |
+| jbf_delay | 728,362 | 90,833 | 74,498 | 0 | 0 | 0 | 0 |
+| jbf_sum | 706,016 | 77,677 | 20,386 | 0 | 0 | 0 | 0 |
 | jbf_echo | 88,367 | 55,776 | 13,273 | 1,048,576 | 0 | 0 | 0 |
 | jbf_apod | 321,794 | 39,030 | 29,112 | 0 | 0 | 0 | 0 |
-| jbf_tx | 170,140 | 20,032 | 12,709 | 0 | +2,063 | +195 | 0 |
-| jbf_regs | 121,680 | 19,584 | 22,070 | 65,536 | +11,497 | +1,452 | 0 |
-| jbf_post | 113,371 | 16,056 | 19,050 | 0 | -1,663 | -23 | +360 |
+| jbf_tx | 170,140 | 20,032 | 12,709 | 0 | 0 | 0 | 0 |
+| jbf_regs | 121,714 | 19,589 | 22,074 | 65,536 | +34 | +5 | +4 |
+| jbf_post | 113,758 | 16,111 | 19,158 | 0 | +387 | +55 | +108 |
 | jbf_afe | 84,695 | 12,988 | 17,813 | 0 | 0 | 0 | 0 |
-| jbf_out | 11,861 | 1,762 | 2,475 | 0 | 0 | 0 | 0 |
-| jbf_seq | 4,300 | 528 | 487 | 0 | 0 | 0 | 0 |
-
-jbf_post gains 360 flop bits from one operand register per beam line in
-place of the shared one, and loses more logic than that costs from the
-one-hot operand picks. The worst setup path of jbf_regs, from `apb_paddr` to
-the shadow element registers (+243.1 ps before), now has +473.4 ps in
-`make synth-unit SYNTH_UNIT=jbf_regs`.
+| jbf_out | 22,046 | 3,317 | 4,661 | 0 | +10,185 | +1,555 | +2,186 |
+| jbf_seq | 4,291 | 527 | 488 | 0 | -9 | -1 | +1 |
 
 ## Layout and gate level
 
@@ -306,31 +308,25 @@ Each line is one open item, with its reason. Failing tests listed here are
 also in dv/known_failures.txt, so they run in CI without failing it, and a
 listed test that crashes, times out or never starts still fails.
 
-1. The 16-bit ring sample rounds weak shallow echoes to 67.3 dB on the worst
-   line of the plane-wave scene and 68.8 dB on the plane firing of
-   `random_truncate_2`, so `usecase_plane` (5 lines and beams at 67.6 to
-   69.7 dB before the output word), `usecase_plane_16` (12 of 64 at 64.3 to
-   69.5 dB, long run) and `random_truncate_2` (3 at 67.9 to 69.6 dB) miss 70
-   dB on those lines, with every sample bit-exact. Every other stage of the
-   design costs 80.2 dB or more on the worst line of every scene budget
-   (`make test-long UNIT=tb TEST='scene_budget_*'`). The ring's width is
-   fixed by the requirements, and the echo levels by the test scenes.
-2. The 16-bit output word alone keeps the whole output below 70 dB where the
-   strongest output sits at half of full scale and the other lines are weak:
-   `usecase_sector` 69.9 dB, `mla_sector_30cm` 67.2, `lag_wide_mla` 66.5 and
-   `lag_linear_ends` 68.1 (`make test UNIT=tb`), and the long runs
-   `usecase_sector_30cm` 66.2, `usecase_plane_deep` 67.8,
-   `usecase_diverging_deep` 67.8 and `lag_linear_ends_30cm` 62.2
-   (`make test-long UNIT=tb`). Their lines reach 70.8 dB or more before the
-   word, and the ones the word keeps short lie at 336 to 1,308 LSB RMS.
-3. The wide MLA scan budget (`make test-long UNIT=tb TEST=budget_wide_mla`)
-   misses 70 dB on its point scene (59.7 dB), from the output word of the weak
-   outer beams (60.0 dB) and the ring rounding (72.2 dB). Every stage of the
-   design's own arithmetic costs 84.9 dB or more on every scan budget; the
-   aperture-entry weights (84.9 to 87.2 dB) are held by the 16-bit
-   renormalization gain of jbf_sum, and the rotation phase of the plane and
-   curved scans (85.1 and 86.5 dB) and the 16-bit rotation table (87.3 dB or
-   more) are the next lowest.
+1. The 16-bit ring sample rounds weak echoes below 70 dB on two scenes in the
+   wide format, with every sample bit-exact: `lag_wide_mla` (line 0 beam 0 at
+   69.6 dB, 646 LSB RMS, an outer beam of four at spacing 255 on a 2.5 MHz
+   probe at the rule's trim of 908) and the long run `usecase_plane_16`
+   (line 15 beam 3 at 68.4 dB, 1,217 LSB RMS, trim 1,645). The ring rounding
+   costs 70.1 and 71.4 dB on those lines in their stage budgets
+   (`make test-long UNIT=tb TEST='scene_budget_*'`), and every other stage of
+   the design 83.4 dB or more. `usecase_plane` passes with 0.6 dB to spare.
+   The ring's width is fixed by the requirements, the trim by the rule and
+   the echo levels by the test scenes.
+2. The gain trim rule bounds a full-scale tone whose envelope steps once,
+   with both images, 1 dB below the top of the ring. It does not bound every
+   envelope or an echo outside the band, and the 1 dB leaves room for a
+   front-end offset of about 2,500 LSB on a tone that reaches full scale
+   (`headroom_offset_2500`, largest ring value 32,532). Such an overload is
+   flagged, not prevented.
+3. A demodulator clamp marks the lines that are open when its event reaches
+   jbf_out. A line fired later that reads the clamped samples from the ring
+   carries no Clipped flag. `ERR.CLIPPED` records every clamp.
 4. The sine and cosine of jbf_sincos now take five double CORDIC steps to
    keep 29 cycles of latency, and the apodization lanes an 18 x 20 multiply
    and the sum lanes a 16 x 18 multiply per stage. `make synth` times them
@@ -344,7 +340,11 @@ listed test that crashes, times out or never starts still fails.
    pair (2.9%, aim under 2%), 4.6% on curved arrays and 46% of the lines near
    the lag limit (`make test UNIT=lag`).
 7. `make synth` times the netlist before placement with ideal clocks only,
-   and no test has been run on the synthesized whole design.
+   and no test has been run on the synthesized whole design. The whole
+   netlist of this RTL has not been stitched and timed: jbf_demod, jbf_out,
+   jbf_post, jbf_regs and jbf_seq were synthesized again alone. `make gate`
+   has not been run on this RTL, and its jbf_out bench never selects the
+   wide format.
 8. `make pnr` has finished jbf_seq, jbf_out, jbf_afe, the jbf_echo lane on
    the window pairs before their wider fraction, jbf_recip of the jbf_apod
    lane and jbf_tx_pulse_group of jbf_tx. The jbf_echo lane on this RTL was
@@ -354,7 +354,7 @@ listed test that crashes, times out or never starts still fails.
    jbf_tx, and the jbf_delay, jbf_sum and jbf_demod lanes have not been laid
    out by their submodules yet, and only jbf_tx_pulse_group has been laid out
    to the end on the grid with the sparser rail cuts.
-9. Storage held in flops (389,142 bits in `make synth`) is far above the
+9. Storage held in flops (391,507 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
 10. The ring proofs carry two bits each of I and Q and follow one tracked
