@@ -380,7 +380,7 @@ output of the frame in the model reaches -1 dBFS, so that the rounding of the
 
 The table gives the worst line with one stage in its bit-exact arithmetic and
 every other stage in double precision (``bmode_budget``, measured by ``make
-test COVERAGE=1``). Independent terms add as noise powers. The two indented
+test UNIT=tb``, at the gain trim of the rule and in the wide format). Independent terms add as noise powers. The two indented
 rows split the error of the integer geometry into its weight-averaged mean
 over the aperture of each beam sample and the rest. "Geometry, fraction and
 phase together" takes both delay stages bit-exact at once, and "All but delay
@@ -395,13 +395,13 @@ and phase and the rotation. Exact means an SNR above 200 dB.
      - Points, 4 beams
      - Speckle, 4 beams
    * - Demodulator arithmetic
-     - 99.5 dB
-     - 98.7 dB
-     - 99.6 dB
+     - 100.4 dB
+     - 99.9 dB
+     - 100.2 dB
    * - Ring sample rounding
-     - 82.9 dB
-     - 81.4 dB
-     - 83.6 dB
+     - 87.0 dB
+     - 85.8 dB
+     - 87.9 dB
    * - Integer delay and phase geometry
      - 95.5 dB
      - 93.1 dB
@@ -435,65 +435,75 @@ and phase and the rotation. Exact means an SNR above 200 dB.
      - 98.0 dB
      - 96.9 dB
    * - Interpolated sample width
-     - 166.2 dB
-     - 165.3 dB
-     - 167.2 dB
+     - 170.3 dB
+     - 168.7 dB
+     - 171.5 dB
    * - Pair term and renormalization rounding
      - 107.1 dB
      - 105.4 dB
      - 101.7 dB
    * - Post filter rounding
-     - 120.5 dB
-     - 119.4 dB
-     - 121.9 dB
+     - 124.8 dB
+     - 123.5 dB
+     - 126.0 dB
    * - Output gain rounding
-     - 78.8 dB
-     - 77.7 dB
-     - 82.7 dB
+     - 174.8 dB
+     - 173.8 dB
+     - 179.0 dB
    * - All but delay and rotation
-     - 77.4 dB
-     - 76.3 dB
-     - 80.1 dB
+     - 86.3 dB
+     - 85.4 dB
+     - 87.1 dB
    * - All stages (bit-exact model)
-     - 77.1 dB
-     - 76.0 dB
-     - 79.3 dB
+     - 84.7 dB
+     - 83.7 dB
+     - 84.3 dB
 
-The largest terms are the output gain rounding and the ring sample rounding,
-both set by the 16-bit words. Every stage of the design's own arithmetic
+The largest term is the ring sample rounding, set by the 16-bit ring word
+at the trim of the rule. The wide output word costs nothing measurable, and
+the 16-bit word, which the packets can still carry, costs what the table of
+the scene tests below shows. Every stage of the design's own arithmetic
 costs 90 dB or more, and the integer geometry, shared or per element, stays
 above 92 dB.
 
 Through ``jbf_top`` the block matches the bit-exact model sample for sample.
 The scene tests of use case 1 measure the following (``make test
-UNIT=tb``), and each passes.
+UNIT=tb``, wide format, trim 1,645), and each passes. The 16-bit figures come
+from the bit-exact model of the same frame and are not judged.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Whole output
-     - Worst line and beam, before the output word
-     - Worst line and beam, 16-bit output
+     - Whole output, wide
+     - Worst line and beam, wide
+     - Whole output, 16-bit
+     - Worst line and beam, 16-bit
    * - ``bmode_point_1beam``
+     - 85.0 dB
+     - 84.3 dB
+     - 78.5 dB
      - 77.8 dB
-     - 81.6 dB
-     - 77.1 dB
    * - ``bmode_point_4beam``
-     - 77.6 dB
-     - 80.0 dB
-     - 75.4 dB
+     - 84.7 dB
+     - 83.4 dB
+     - 78.4 dB
+     - 76.5 dB
    * - ``bmode_speckle_4beam``
-     - 79.4 dB
-     - 81.5 dB
-     - 78.9 dB
+     - 84.4 dB
+     - 83.8 dB
+     - 80.6 dB
+     - 80.2 dB
    * - ``bmode_frame_short`` (TREADY at 60%)
-     - 78.9 dB
-     - 83.9 dB
+     - 86.1 dB
+     - 85.5 dB
+     - 79.2 dB
      - 78.0 dB
-
-The 64-line frame (``bmode_frame64``, a long run) was not repeated under this
-rule.
+   * - ``bmode_frame64`` (64 lines, long run)
+     - 85.2 dB
+     - 84.5 dB
+     - 79.5 dB
+     - 78.5 dB
 
 
 Accuracy of the other scans
