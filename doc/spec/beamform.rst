@@ -534,17 +534,15 @@ worst line and beam, in dB, with one stage in its bit-exact arithmetic and
 every other stage in double precision. A run takes 15 s to 3 minutes on an
 idle machine and up to 15 minutes on a loaded one, so the budgets are long
 runs (``make test-long UNIT=tb TEST='budget_*'``, which measured every figure
-below). Each fails while its point or speckle scene is below 70 dB.
-``budget_sector``, ``budget_curved`` and ``budget_aperture_entry`` pass, and
-``budget_plane``, ``budget_diverging`` and ``budget_wide_mla`` fail.
+below, at the gain trim of the rule and with the wide output word). Each
+fails while its point or speckle scene is below 70 dB, and all six pass.
 
 Every stage of the design's own arithmetic costs 84.9 dB or more on every
 scan. The lowest rows are the aperture-entry weights (84.9 to 87.2 dB, held
 by the 16-bit renormalization gain), the rotation phase of the plane and
 curved scans (85.1 and 86.5 dB) and the 16-bit rotation table (87.3 dB or
-more). The two roundings to
-16 bits, of the ring samples and of the output word, are the largest terms
-of every scan. The error of the integer geometry per element lies between
+more). The rounding of the ring samples to 16 bits is the largest term of
+every scan, and the wide output word costs 150 dB or more. The error of the integer geometry per element lies between
 91.3 and 114.1 dB, and its shared part between 87.1 and 95.1 dB.
 
 Phased sector, use case 2 (``budget_sector``):
@@ -557,13 +555,13 @@ Phased sector, use case 2 (``budget_sector``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 101.2 dB
-     - 101.8 dB
-     - 101.0 dB
+     - 99.4 dB
+     - 98.7 dB
+     - 98.7 dB
    * - Ring sample rounding
-     - 88.8 dB
-     - 89.9 dB
-     - 87.2 dB
+     - 87.6 dB
+     - 88.6 dB
+     - 85.8 dB
    * - Window position
      - 95.5 dB
      - 93.9 dB
@@ -589,13 +587,13 @@ Phased sector, use case 2 (``budget_sector``):
      - 104.5 dB
      - 110.1 dB
    * - Post filter rounding
-     - 126.1 dB
-     - 129.4 dB
-     - 125.1 dB
+     - 125.0 dB
+     - 128.2 dB
+     - 124.0 dB
    * - Output rounding
-     - 75.4 dB
-     - 81.2 dB
-     - 68.9 dB
+     - 171.6 dB
+     - 177.6 dB
+     - 164.2 dB
    * -   Delay error shared by the aperture
      - 94.2 dB
      - 93.6 dB
@@ -605,16 +603,15 @@ Phased sector, use case 2 (``budget_sector``):
      - 105.6 dB
      - 114.1 dB
    * - All stages but the output rounding
-     - 85.9 dB
-     - 85.5 dB
-     - 85.3 dB
+     - 85.2 dB
+     - 84.9 dB
+     - 84.5 dB
    * - All stages (bit-exact model)
-     - 75.1 dB
-     - 79.8 dB
-     - 68.8 dB
+     - 85.2 dB
+     - 84.9 dB
+     - 84.5 dB
 
-The output rounding is the largest term, followed by the ring sample
-rounding.
+The ring sample rounding is the largest term.
 
 Plane waves on the linear array, use case 3 (``budget_plane``):
 
@@ -626,13 +623,13 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 92.1 dB
-     - 94.4 dB
-     - 96.3 dB
+     - 93.1 dB
+     - 95.7 dB
+     - 97.7 dB
    * - Ring sample rounding
-     - 72.8 dB
-     - 75.1 dB
-     - 78.1 dB
+     - 77.5 dB
+     - 79.2 dB
+     - 81.9 dB
    * - Window position
      - 91.5 dB
      - 90.5 dB
@@ -654,17 +651,17 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - 89.1 dB
      - 96.2 dB
    * - Pair term and renormalization rounding
-     - 92.0 dB
+     - 92.1 dB
      - 89.3 dB
      - 96.5 dB
    * - Post filter rounding
-     - 101.7 dB
-     - 104.1 dB
-     - 106.8 dB
+     - 106.3 dB
+     - 107.9 dB
+     - 110.9 dB
    * - Output rounding
-     - 77.6 dB
-     - 79.9 dB
-     - 63.9 dB
+     - 175.5 dB
+     - 176.7 dB
+     - 159.2 dB
    * -   Delay error shared by the aperture
      - 90.3 dB
      - 90.1 dB
@@ -674,17 +671,16 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - 91.3 dB
      - 97.5 dB
    * - All stages but the output rounding
-     - 72.4 dB
-     - 74.1 dB
-     - 77.5 dB
+     - 75.7 dB
+     - 77.2 dB
+     - 80.5 dB
    * - All stages (bit-exact model)
-     - 71.7 dB
-     - 73.4 dB
-     - 63.8 dB
+     - 75.7 dB
+     - 77.2 dB
+     - 80.5 dB
 
-The ring sample rounding is the largest term of the point and speckle
-scenes, whose shallow echoes lie far below the front end's full scale, and
-the output rounding sets the test scene.
+The ring sample rounding is the largest term, because the shallow echoes lie
+far below the front end's full scale.
 
 Diverging waves on the phased array, use case 3 (``budget_diverging``):
 
@@ -696,13 +692,13 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 98.8 dB
-     - 94.9 dB
-     - 98.9 dB
+     - 93.9 dB
+     - 89.4 dB
+     - 95.8 dB
    * - Ring sample rounding
-     - 81.7 dB
-     - 76.8 dB
-     - 82.2 dB
+     - 80.5 dB
+     - 76.2 dB
+     - 81.0 dB
    * - Window position
      - 93.4 dB
      - 90.5 dB
@@ -725,16 +721,16 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - 94.6 dB
    * - Pair term and renormalization rounding
      - 97.0 dB
-     - 92.3 dB
+     - 92.2 dB
      - 95.2 dB
    * - Post filter rounding
-     - 118.3 dB
-     - 112.7 dB
-     - 118.2 dB
+     - 117.3 dB
+     - 111.6 dB
+     - 117.2 dB
    * - Output rounding
-     - 80.4 dB
-     - 80.5 dB
-     - 68.9 dB
+     - 176.4 dB
+     - 176.6 dB
+     - 163.3 dB
    * -   Delay error shared by the aperture
      - 93.4 dB
      - 91.8 dB
@@ -744,15 +740,15 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - 93.4 dB
      - 96.2 dB
    * - All stages but the output rounding
-     - 80.7 dB
-     - 75.8 dB
-     - 80.2 dB
+     - 79.7 dB
+     - 75.4 dB
+     - 79.5 dB
    * - All stages (bit-exact model)
-     - 77.8 dB
-     - 74.8 dB
-     - 68.6 dB
+     - 79.7 dB
+     - 75.4 dB
+     - 79.5 dB
 
-The ring sample rounding and the output rounding are the largest terms.
+The ring sample rounding is the largest term.
 
 Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
 (``budget_wide_mla``):
@@ -765,13 +761,13 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 91.2 dB
-     - 98.1 dB
-     - 93.2 dB
+     - 87.9 dB
+     - 91.1 dB
+     - 89.5 dB
    * - Ring sample rounding
-     - 72.2 dB
-     - 81.1 dB
-     - 74.0 dB
+     - 70.9 dB
+     - 80.1 dB
+     - 72.8 dB
    * - Window position
      - 91.9 dB
      - 92.5 dB
@@ -797,13 +793,13 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - 98.9 dB
      - 100.0 dB
    * - Post filter rounding
-     - 114.3 dB
-     - 123.5 dB
-     - 116.5 dB
+     - 113.2 dB
+     - 122.5 dB
+     - 115.5 dB
    * - Output rounding
-     - 60.0 dB
-     - 74.6 dB
-     - 60.6 dB
+     - 155.6 dB
+     - 170.8 dB
+     - 155.7 dB
    * -   Delay error shared by the aperture
      - 91.4 dB
      - 92.5 dB
@@ -813,16 +809,15 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - 97.0 dB
      - 97.7 dB
    * - All stages but the output rounding
-     - 71.9 dB
-     - 79.8 dB
-     - 73.7 dB
+     - 70.9 dB
+     - 78.8 dB
+     - 72.5 dB
    * - All stages (bit-exact model)
-     - 59.7 dB
-     - 73.4 dB
-     - 60.4 dB
+     - 70.9 dB
+     - 78.8 dB
+     - 72.5 dB
 
-The output rounding of the weak outer beams is the largest term of the point
-and test scenes, and the ring sample rounding follows.
+The ring sample rounding of the weak outer beams is the largest term.
 
 Elements entering a Hann aperture at F/1.5 with a dead element, two beams
 (``budget_aperture_entry``, the test scene with its 600 LSB tone):
@@ -835,13 +830,13 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 99.8 dB
-     - 100.0 dB
-     - 97.8 dB
+     - 100.3 dB
+     - 100.7 dB
+     - 98.6 dB
    * - Ring sample rounding
-     - 83.3 dB
+     - 87.3 dB
+     - 89.8 dB
      - 85.7 dB
-     - 81.4 dB
    * - Window position
      - 97.6 dB
      - 96.6 dB
@@ -865,15 +860,15 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
    * - Pair term and renormalization rounding
      - 105.5 dB
      - 102.0 dB
-     - 102.8 dB
+     - 102.9 dB
    * - Post filter rounding
-     - 116.5 dB
-     - 119.0 dB
-     - 114.5 dB
+     - 120.8 dB
+     - 123.1 dB
+     - 118.9 dB
    * - Output rounding
-     - 80.1 dB
-     - 81.9 dB
-     - 64.6 dB
+     - 175.9 dB
+     - 178.0 dB
+     - 161.0 dB
    * -   Delay error shared by the aperture
      - 93.1 dB
      - 92.9 dB
@@ -883,16 +878,16 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
      - 107.4 dB
      - 109.2 dB
    * - All stages but the output rounding
-     - 78.8 dB
-     - 79.6 dB
-     - 78.4 dB
+     - 80.5 dB
+     - 80.1 dB
+     - 79.2 dB
    * - All stages (bit-exact model)
-     - 76.2 dB
-     - 77.4 dB
-     - 64.4 dB
+     - 80.5 dB
+     - 80.1 dB
+     - 79.2 dB
 
-The output rounding is the largest term, and the 16-bit renormalization gain
-sets the weights row.
+The ring sample rounding is the largest term, and the 16-bit renormalization
+gain sets the weights row.
 
 Curved array at 60 mm radius (``budget_curved``):
 
@@ -904,13 +899,13 @@ Curved array at 60 mm radius (``budget_curved``):
      - Speckle
      - Test scene, frame
    * - Demodulator arithmetic
-     - 96.5 dB
-     - 98.8 dB
+     - 96.2 dB
+     - 98.6 dB
      - 92.0 dB
    * - Ring sample rounding
-     - 79.2 dB
-     - 82.2 dB
-     - 72.9 dB
+     - 80.6 dB
+     - 84.7 dB
+     - 75.0 dB
    * - Window position
      - 97.4 dB
      - 98.0 dB
@@ -933,16 +928,16 @@ Curved array at 60 mm radius (``budget_curved``):
      - 100.0 dB
    * - Pair term and renormalization rounding
      - 100.0 dB
-     - 99.3 dB
-     - 103.4 dB
+     - 99.2 dB
+     - 103.5 dB
    * - Post filter rounding
-     - 109.5 dB
-     - 113.4 dB
-     - 103.7 dB
+     - 111.4 dB
+     - 115.2 dB
+     - 105.8 dB
    * - Output rounding
-     - 74.6 dB
-     - 80.9 dB
-     - 58.4 dB
+     - 170.8 dB
+     - 177.4 dB
+     - 153.6 dB
    * -   Delay error shared by the aperture
      - 88.5 dB
      - 87.1 dB
@@ -952,16 +947,15 @@ Curved array at 60 mm radius (``budget_curved``):
      - 99.8 dB
      - 108.3 dB
    * - All stages but the output rounding
-     - 77.8 dB
-     - 80.5 dB
-     - 72.6 dB
+     - 80.0 dB
+     - 81.8 dB
+     - 74.8 dB
    * - All stages (bit-exact model)
-     - 73.0 dB
-     - 77.8 dB
-     - 58.3 dB
+     - 80.0 dB
+     - 81.8 dB
+     - 74.8 dB
 
-The output rounding and the ring sample rounding are the largest terms, and
-the output rounding sets the test scene.
+The ring sample rounding is the largest term.
 
 Shared delay error
 ~~~~~~~~~~~~~~~~~~
@@ -1122,127 +1116,175 @@ each line and beam is judged on its own echo:
 Dominant terms
 ~~~~~~~~~~~~~~
 
-Every stage of the design's own arithmetic costs 80 dB or more on the worst
-line of every scene budget (``make test-long UNIT=tb TEST='scene_budget_*'``,
-80.2 dB at the least, the rotation phase of ``random_seed_1``) and 84.9 dB or
-more on every scan budget. What is left is set by the two 16-bit words:
-
-* The ring's rounding of weak echoes, 67.3 dB on the worst line of the
-  plane-wave scene and 68.8 dB on the plane firing of ``random_truncate_2``,
-  whose shallow echoes lie far below the front end's full scale. It is the
-  largest term of every scene budget.
-* The rounding of the output word on weak lines. At the output gain of the
-  test scenes a line at 1,000 LSB RMS allows 67.8 dB, so the lines of 559 to
-  1,206 LSB RMS of the sector, wide MLA and linear-ends scenes hold their
-  whole output below 70 dB although their arithmetic reaches 70.8 dB or more
-  before the word.
+Every stage of the design's own arithmetic cost 80.2 dB or more on the worst
+line of every scene budget at unity trim and in the 16-bit format (``make
+test-long UNIT=tb TEST='scene_budget_*'``), and it costs 84.9 dB or more on
+every scan budget at the rule's trim. Of the scene budgets, only those of the
+plane-wave and ``lag_wide_mla`` scenes were run again at the rule's trim and
+in the wide format, where every such stage costs 83.4 dB or more. What is
+left is the ring's
+rounding of weak echoes to 16 bits, which is the largest term of every scene
+budget: 71.4 dB on the worst line of the plane-wave scene at a trim of
+1,645, and 70.1 dB on the weakest outer beam of ``lag_wide_mla`` at a trim of
+908. The wide output word costs 150 dB or more. In the 16-bit format the
+output word of weak lines costs more than the ring: at the output gain of the
+test scenes a line at 1,000 LSB RMS allows 67.8 dB.
 
 The scene tests are measured through ``jbf_top`` by ``make test UNIT=tb
-TEST=<test>``. The table gives the figures of the rule above.
+TEST=<test>`` in the wide format, at the gain trim that the rule gives for the
+probe's band. The 16-bit figures come from the bit-exact model of the same
+frame and are not judged.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Trim
      - Whole output
-     - Worst line and beam, before the output word
-     - Worst line and beam, 16-bit output
+     - Worst line and beam
+     - Whole output, 16-bit
+     - Worst line and beam, 16-bit
      - Verdict
    * - ``usecase_sector``
-     - 69.9 dB
+     - 908
      - 83.6 dB
+     - 82.7 dB
+     - 69.9 dB
      - 68.4 dB
-     - Fails on the whole output only
+     - Passes
    * - ``usecase_curved``
-     - 71.4 dB
-     - 77.3 dB
-     - 70.0 dB
+     - 1,307
+     - 80.4 dB
+     - 79.0 dB
+     - 71.7 dB
+     - 70.6 dB
      - Passes
    * - ``usecase_plane``
-     - 73.2 dB
-     - 67.6 dB
-     - 65.4 dB
-     - Fails on five lines and beams
+     - 1,645
+     - 78.8 dB
+     - 70.6 dB
+     - 74.9 dB
+     - 67.2 dB
+     - Passes
+   * - ``usecase_plane_3m5``
+     - 1,307
+     - 79.6 dB
+     - 75.2 dB
+     - 76.7 dB
+     - 72.2 dB
+     - Passes
    * - ``usecase_diverging``
-     - 76.0 dB
-     - 78.1 dB
-     - 74.4 dB
+     - 908
+     - 78.9 dB
+     - 76.2 dB
+     - 75.6 dB
+     - 73.3 dB
      - Passes
    * - ``mla_sector_30cm``
+     - 908
+     - 80.2 dB
+     - 76.9 dB
      - 67.2 dB
-     - 77.9 dB
      - 64.1 dB
-     - Fails on the whole output only
+     - Passes
    * - ``lag_wide_mla``
-     - 66.5 dB
-     - 70.8 dB
-     - 63.4 dB
-     - Fails on the whole output only
+     - 908
+     - 72.6 dB
+     - 69.6 dB
+     - 66.3 dB
+     - 63.1 dB
+     - Fails on one line and beam
    * - ``lag_linear_ends``
-     - 68.1 dB
-     - 77.3 dB
+     - 1,645
+     - 79.7 dB
+     - 78.8 dB
+     - 68.2 dB
      - 64.9 dB
-     - Fails on the whole output only
+     - Passes
    * - ``aperture_entry``
-     - 74.2 dB
-     - 77.9 dB
-     - 72.4 dB
+     - 1,645
+     - 80.2 dB
+     - 79.7 dB
+     - 74.7 dB
+     - 73.0 dB
      - Passes
    * - ``random_seed_1``
-     - 76.5 dB
-     - 74.5 dB
-     - 73.7 dB
+     - 1,658
+     - 79.8 dB
+     - 76.4 dB
+     - 77.8 dB
+     - 74.6 dB
      - Passes
    * - ``random_seed_2``
+     - 1,102
+     - 81.8 dB
+     - 80.4 dB
      - 79.4 dB
-     - 79.5 dB
-     - 76.6 dB
+     - 76.8 dB
      - Passes
    * - ``random_seed_3``
-     - 76.2 dB
-     - 79.1 dB
-     - 70.2 dB
+     - 1,229
+     - 83.1 dB
+     - 78.9 dB
+     - 76.7 dB
+     - 71.1 dB
      - Passes
    * - ``random_seed_4``
-     - 80.4 dB
-     - 80.6 dB
-     - 71.4 dB
+     - 1,192
+     - 87.8 dB
+     - 82.1 dB
+     - 80.7 dB
+     - 70.8 dB
      - Passes
    * - ``random_map_dead``
-     - 76.1 dB
-     - 72.3 dB
-     - 70.1 dB
+     - 1,208
+     - 77.0 dB
+     - 73.5 dB
+     - 75.7 dB
+     - 70.8 dB
      - Passes
    * - ``random_window_rect``
-     - 76.2 dB
-     - 75.5 dB
-     - 72.7 dB
+     - 1,149
+     - 79.7 dB
+     - 77.4 dB
+     - 76.8 dB
+     - 73.4 dB
      - Passes
    * - ``random_window_hann``
-     - 75.5 dB
-     - 74.6 dB
-     - 68.7 dB
+     - 1,654
+     - 79.2 dB
+     - 78.3 dB
+     - 76.2 dB
+     - 70.2 dB
      - Passes
    * - ``random_window_tukey``
-     - 77.9 dB
-     - 74.0 dB
-     - 70.3 dB
+     - 1,661
+     - 83.9 dB
+     - 80.7 dB
+     - 79.5 dB
+     - 73.8 dB
      - Passes
    * - ``random_directivity``
-     - 76.4 dB
-     - 78.8 dB
-     - 75.7 dB
+     - 1,644
+     - 82.5 dB
+     - 82.0 dB
+     - 77.9 dB
+     - 77.5 dB
      - Passes
    * - ``random_truncate_1``
-     - 75.5 dB
-     - 70.8 dB
-     - 67.9 dB
+     - 1,652
+     - 79.8 dB
+     - 76.7 dB
+     - 77.7 dB
+     - 69.9 dB
      - Passes
    * - ``random_truncate_2``
-     - 72.9 dB
-     - 67.9 dB
-     - 62.2 dB
-     - Fails on three lines and beams
+     - 1,655
+     - 79.7 dB
+     - 72.2 dB
+     - 73.7 dB
+     - 62.5 dB
+     - Passes
 
 ``random_truncate_1`` stalls the sink for 12,000 cycles, which truncates one
 packet. The long runs of the same scenes are listed in the README with their
