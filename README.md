@@ -132,7 +132,7 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Use case 3, plane and diverging waves | worst delay 0.036 fine units (plane) and 0.035 (diverging); every pulser pin matches the transmit model; SNR over the whole output and on the worst line with the wide word 78.8 / 70.6 dB (plane, 5 MHz, trim 1,645), 79.6 / 75.2 dB (plane, 3.5 MHz probe, trim 1,307) and 78.9 / 76.2 dB (diverging, 2.5 MHz, trim 908); 16-bit format 74.9 / 70.6 / 67.2, 76.7 / 75.2 / 72.2 and 75.6 / 76.2 / 73.3 dB (whole / worst line before the word / with it) | 1/16 RF sample; 70 dB | `make test UNIT=tb TEST='usecase_plane*'`, `usecase_diverging` |
 | Use case 3, 16 angles per frame | every sample bit-exact, worst delay 0.036 fine units (plane) and 0.035 (diverging); SNR over the whole output and on the worst line with the wide word 77.3 / 68.4 dB (plane, missed, see Known issues) and 76.2 / 72.4 dB (diverging); 16-bit format 75.0 / 68.4 / 65.9 and 74.2 / 72.4 / 70.5 dB (whole / worst line before the word / with it) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
 | Use case 3 and a linear array to 30 cm, deep lines | SNR over the whole output and on the worst line with the wide word 78.8 / 77.1 dB (plane, 16 angles, depth 1,000), 75.7 / 73.0 dB (diverging, 16 angles, depth 1,000) and 78.6 / 77.9 dB (linear array ends, depth 3,653); 16-bit format 68.3 / 77.1 / 65.8, 67.6 / 73.0 / 64.6 and 62.2 / 77.9 / 61.4 dB; every sample bit-exact | 70 dB | `make test-long UNIT=tb TEST='usecase_*_deep'`, `lag_linear_ends_30cm` |
-| Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame) | next frame | `make test UNIT=tb TEST='stream_swap*'` |
+| Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame); a request made before the first firing of a swapped-in frame waits for that frame's end | next frame | `make test UNIT=tb TEST='stream_swap*'`, `stream_format_copyback` |
 | Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
 | Read lag against the weighted aperture, 10,000 random legal lines, and 2,500 lines near the lag limit | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 2,760 of the 10,000 lines reported as not fitting, 2,541 of which lose pairs; 219 of the 7,459 lines that lose no pair are still reported (2.9%); all 1,174 lines whose lag is clipped at 4,095 reported | no weighted pair lost unreported; aim under 2% of the lines that lose no pair | `make test UNIT=lag` |
