@@ -149,13 +149,13 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release, checked by the rejoin assertion as well | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
 | Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` (search_timeout) |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
-| Coverage of the RTL over the whole suite | 98.7% of lines, 98.1% of branches, 56 of 56 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
+| Coverage of the RTL over the whole suite | 98.7% of lines, 98.1% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
 | Mutants (deliberate test bugs) | 31 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite; demodulator write timing proved unbounded | proof | `make formal-ci` |
-| CI run on eight cores | passed in 20 minutes on a clean clone with an empty HOME, on eight cores shared with a synthesis run and two layout runs (processor time not measured); 305 tests pass and 6 listed failures fail as expected, 31 mutants caught and one proved equivalent, every proof passes | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | not measured on this build; an earlier build, before the wider demodulator, geometry and interpolation, passed in 56 minutes on two cores with 292 tests against 305 now | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on eight cores | not measured on this build; the previous build passed in 20 minutes on eight shared cores | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
+| CI run on two cores | passed in 65 minutes (3,911 s) on a clean clone with an empty HOME, on cores 0 and 1 while layout runs used the other six; 349 tests pass and 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, every proof passes | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
