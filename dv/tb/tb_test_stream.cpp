@@ -1073,6 +1073,23 @@ void test_stream_format_backpressure(Env& env, const Args& args) {
              err);
 }
 
+// Swap a list in through the shadow registers and wait for the swap
+void swap_in(ScanCheck& scan, const jbf::Config& config) {
+  scan.load_shadow(config);
+  scan.env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+  wait_swap_done(scan);
+}
+
+// Clear ERR, scan one frame of the active list and return ERR after it
+uint32_t run_single_frame(Env& env, ScanCheck& scan, const jbf::Config& config) {
+  env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+  size_t first = env.parser.packets.size();
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  scan.wait_packets(first + config.firing_count, 400000);
+  scan.wait_idle(200000);
+  return env.read(JBF_ERR);
+}
+
 // Output gain high enough to clamp in each format
 void test_stream_format_saturation(Env& env, const Args& args) {
   jbf::Config narrow = control_list(3, 40, 0);
@@ -1104,17 +1121,9 @@ void test_stream_format_saturation(Env& env, const Args& args) {
 
   for (int format = 0; format < 2; format++) {
     const jbf::Config& config = scan.lists[format];
-    if (format == 1) {
-      scan.load_shadow(wide);
-      env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
-      wait_swap_done(scan);
-    }
-    env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+    if (format == 1) swap_in(scan, wide);
     size_t first = env.parser.packets.size();
-    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
-    scan.wait_packets(first + config.firing_count, 400000);
-    scan.wait_idle(200000);
-    uint32_t err = env.read(JBF_ERR);
+    uint32_t err = run_single_frame(env, scan, config);
     FormatCount count = count_format(env, first, env.parser.packets.size(), config.out_wide);
     std::printf("stream_format_saturation: %zu firings with late echoes, largest lost %.0f LSB\n", scan.late_echoes,
                 scan.late_peak);
@@ -1166,17 +1175,9 @@ void test_stream_clipped(Env& env, const Args& args) {
 
   for (int format = 0; format < 2; format++) {
     const jbf::Config& config = scan.lists[format];
-    if (format == 1) {
-      scan.load_shadow(wide);
-      env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
-      wait_swap_done(scan);
-    }
-    env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+    if (format == 1) swap_in(scan, wide);
     size_t first = env.parser.packets.size();
-    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
-    scan.wait_packets(first + config.firing_count, 400000);
-    scan.wait_idle(200000);
-    uint32_t err = env.read(JBF_ERR);
+    uint32_t err = run_single_frame(env, scan, config);
     size_t marked = 0;
     for (size_t k = first; k < env.parser.packets.size(); k++) marked += env.parser.packets[k].trailer.clipped;
     std::printf("stream_clipped: %s format: %zu of %zu packets marked clipped, ERR 0x%03X\n",
