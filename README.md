@@ -246,16 +246,24 @@ channels.
 | jbf_out, 317 pins | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
 | jbf_afe, 1,631 pins | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
 | jbf_echo, one lane, 427 pins, before the wider window pairs | finished | +603.5 ps | +14.0 ps | 7,438 um^2, 42% | 0, no unrouted net | 58 minutes |
-| jbf_echo, one lane, 437 pins, this RTL | fourth detailed routing pass (65 violations), stopped | | | 6,979 um^2 of cells | 106 after the third pass | 17 minutes to global route, 88 minutes of detailed routing |
+| jbf_echo, one lane, 437 pins, this RTL, platform grid (first attempt) | fourth detailed routing pass (65 violations), stopped | | | 6,979 um^2 of cells | 106 after the third pass | 17 minutes to global route, 88 minutes of detailed routing |
+| jbf_echo, one lane, 437 pins, this RTL, sparser rail cuts (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
 | jbf_apod, one lane, by submodules: jbf_recip (apod.recip), 42 pins | finished | +355.0 ps | +46.6 ps | 1,598 um^2, 40% | 0, no unrouted net | 1 h 46 min |
-| jbf_apod: jbf_apod_lane, 660 pins | detailed routing, stopped during pin access | | | 35,785 cells | | |
+| jbf_apod: jbf_apod_lane, 660 pins, platform grid (first attempt) | detailed routing, stopped during pin access | | | 35,785 cells | | |
+| jbf_apod: jbf_apod_lane, 660 pins, sparser rail cuts (second attempt) | finished | +301.8 ps | +36.5 ps | 4,645 um^2, 42% | 0, no unrouted net | 1 h 48 min, 6.8 GB peak |
 | jbf_apod, parent with both macros (17,016 cells, 7,528 pins) | power grid check failed on a trial with early abstracts | | | | | |
 | jbf_post, 280 pins, whole | global route (99,711 instances); detailed routing killed for memory at 22.3 GB, 20% into the first pass, on the second attempt | +194.4 ps after global route | | 15,233 um^2, 38% | | 2 h 54 min to the kill |
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
 | jbf_demod, one lane, whole | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
 | jbf_tx, by submodules: jbf_tx_pulse_group (of four in jbf_tx_pulse), 692 pins, 16,828 instances, sparser rail cuts | finished | +451.7 ps | +32.4 ps | 1,755 um^2, 44% | 0, no unrouted net | 60 minutes, 3.3 GB in detailed routing |
-| jbf_regs, the rest of jbf_tx | stopped in synthesis on an earlier run | | | | | |
-| jbf_delay, one lane | not started | | | | | |
+| jbf_tx: jbf_tx_order (of jbf_tx_prep), 2,385 pins, sparser rail cuts | finished | +321.1 ps | +36.4 ps | 3,111 um^2, 41% | 0, no unrouted net | 1 h 57 min, 4.6 GB peak |
+| jbf_tx: jbf_tx_mul (of jbf_tx_prep), 105 pins, sparser rail cuts | finished | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
+| jbf_tx and jbf_delay: jbf_sincos, 74 pins, sparser rail cuts | first detailed routing pass at 50% (825 violations, 4.8 GB), stopped to keep three layouts under 18 GB | | | | | 46 minutes |
+| jbf_regs, jbf_tx_prep's own logic | stopped in synthesis on an earlier run (jbf_regs); jbf_tx_prep as a parent not laid out | | | | | |
+| jbf_delay, one lane, by submodules: jbf_delay_load, 8,273 pins, 265 um pin-bound die, sparser rail cuts (first attempt) | second detailed routing pass at 90% (568 violations), stopped there | | | | | 2 h 57 min, 10.8 GB |
+| jbf_delay: the other submodules; jbf_sum, jbf_demod and jbf_post by submodules | not started | | | | | |
+
+The rows marked sparser rail cuts of the jbf_echo lane, jbf_tx_order, jbf_tx_mul, jbf_sincos, jbf_apod_lane and jbf_delay_load come from `make pnr-unit PNR_UNIT=echo PNR_CORES=2` and `make pnr-macro PNR_UNIT=<submodule> PNR_CORES=2` on this RTL, three at a time on six cores shared with tests and synthesis, read by `python3 syn/pnr_report.py`. The two unfinished rows give the flow's own report at the stage each reached when it was stopped.
 
 The jbf_tx_pulse_group row comes from `make pnr-macro
 PNR_UNIT=tx_pulse_group PNR_CORES=2` on this RTL and the grid with the
@@ -345,15 +353,16 @@ listed test that crashes, times out or never starts still fails.
    jbf_post, jbf_regs and jbf_seq were synthesized again alone. `make gate`
    has not been run on this RTL, and its jbf_out bench never selects the
    wide format.
-8. `make pnr` has finished jbf_seq, jbf_out, jbf_afe, the jbf_echo lane on
-   the window pairs before their wider fraction, jbf_recip of the jbf_apod
-   lane and jbf_tx_pulse_group of jbf_tx. The jbf_echo lane on this RTL was
-   stopped in its fourth detailed routing pass (65 violations, 7.1 GB), and
-   jbf_apod_lane during the pin access of detailed routing. jbf_post laid out
-   whole was killed for memory on its second attempt. jbf_regs, the rest of
-   jbf_tx, and the jbf_delay, jbf_sum and jbf_demod lanes have not been laid
-   out by their submodules yet, and only jbf_tx_pulse_group has been laid out
-   to the end on the grid with the sparser rail cuts.
+8. `make pnr` has finished jbf_seq, jbf_out and jbf_afe, the jbf_echo lane
+   on this RTL and jbf_apod_lane (both on their second attempt, on the sparser
+   rail cuts), jbf_recip of the jbf_apod lane, and jbf_tx_pulse_group,
+   jbf_tx_order and jbf_tx_mul of jbf_tx. jbf_delay_load was stopped in its
+   second detailed routing pass (568 violations at 90%, 10.8 GB) on its first
+   attempt, and jbf_sincos in its first pass to keep three layouts under
+   18 GB. jbf_post laid out whole was killed for memory on its second attempt.
+   jbf_regs, the other submodules of jbf_delay and those of jbf_sum,
+   jbf_demod and jbf_post have not been laid out yet. The jbf_seq and jbf_out
+   rows are of the RTL before the wide output format, which changed both.
 9. Storage held in flops (391,507 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
