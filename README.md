@@ -211,7 +211,10 @@ one config.mk and one SDC: the shared units whole and the per-lane units as
 one-lane slices. Each unit takes only the configuration fields it reads, and
 each die is sized for the larger of its cells (40% utilization) and its pins.
 `syn/pnr_report.py` reads every block's reports and fails on a missing one.
-Assembling the top level from block abstracts is not set up.
+Assembling the top level from block abstracts is not set up, and a block laid
+out by its submodules counts as done when each submodule has a routed, timed
+row. Assembling a parent with its children as macros is not required, and
+the block power grid of such a parent is left as it is (Known issues).
 
 Blocks too large for one layout are laid out by their submodules.
 `PNR_MACROS_<block>` in the Makefile lists the children that a block places
