@@ -115,13 +115,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "== elab $* clean"
 
 # Run the suite. COVERAGE=1 builds with line, branch and cover-point coverage
-# in build/coverage and drops the counts of earlier runs first.
+# in build/coverage and drops the counts and logs of earlier runs first, so
+# that the report names only the runs of this pass.
 COVERAGE ?= 0
 COVERAGE_BUILD := $(BUILD)/coverage
 test:
 ifeq ($(COVERAGE),1)
 	@mkdir -p $(COVERAGE_BUILD)
 	find $(COVERAGE_BUILD) -name '*.dat' ! -name '*__verFiles.dat' -delete
+	find $(COVERAGE_BUILD) -name '*.log' ! -name build.log -delete
 	python3 dv/run_tests.py --coverage --build $(COVERAGE_BUILD) $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')
 else
 	python3 dv/run_tests.py $(RUN_OPTIONS) $(if $(TEST),--test '$(TEST)')

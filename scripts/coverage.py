@@ -12,6 +12,13 @@ KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
+# Test directories whose runs simulate no RTL, each with its reason. Their runs
+# write no counts and are named as such, and every other run must write its own.
+NO_RTL = {
+    "unit/lag": "the read-lag sweep compares the model's bound with exact geometry and never "
+                "constructs its top, which instantiates no design module",
+}
+
 
 def read_points(build):
     """Sum the counts of every coverage point over all runs under build."""
@@ -30,14 +37,45 @@ def read_points(build):
     return counts, len(files)
 
 
-def runs_without_counts(build):
-    """Return {test directory: runs} for the test runs that left no counts behind."""
+def account_runs(build):
+    """Sort the test runs under build by whether they left counts behind.
+
+    Return ({directory: runs without counts}, {directory: runs of a NO_RTL
+    directory}, {directory: runs of a NO_RTL directory that wrote counts}).
+    """
     missing = defaultdict(int)
+    model_only = defaultdict(int)
+    contradicted = defaultdict(int)
     for log in sorted(build.rglob("*.log")):
-        if log.name == "build.log" or log.with_suffix(".dat").exists():
+        if log.name == "build.log":
             continue
-        missing[log.parent.relative_to(build).as_posix()] += 1
-    return missing
+
+        # Skip a log older than its directory's build, because it is from an earlier pass
+        build_log = log.parent / "build.log"
+        if build_log.exists() and log.stat().st_mtime < build_log.stat().st_mtime:
+            continue
+
+        directory = log.parent.relative_to(build).as_posix()
+        wrote = log.with_suffix(".dat").exists()
+        if directory in NO_RTL:
+            (contradicted if wrote else model_only)[directory] += 1
+        elif not wrote:
+            missing[directory] += 1
+    return missing, model_only, contradicted
+
+
+def report_runs(build):
+    """Name the runs that wrote no counts. Return True if one of them should have."""
+    missing, model_only, contradicted = account_runs(build)
+    for directory, runs in sorted(model_only.items()):
+        print(f"note: {runs} runs of {directory} simulate no RTL and write no counts, "
+              f"because {NO_RTL[directory]}")
+    for directory, runs in sorted(contradicted.items()):
+        print(f"error: {runs} runs of {directory} wrote counts, but NO_RTL says it simulates no RTL")
+    # Name the directories whose runs wrote no counts, because their lines are then missing
+    for directory, runs in sorted(missing.items()):
+        print(f"error: {runs} runs of {directory} wrote no coverage counts and are not counted")
+    return bool(missing or contradicted)
 
 
 def read_exclusions():
@@ -75,6 +113,8 @@ def design_file(path):
 def main():
     build = Path(sys.argv[1]) if len(sys.argv) > 1 else ROOT / "build" / "coverage"
     counts, runs = read_points(build)
+    print(f"coverage from {runs} runs")
+    incomplete = report_runs(build)
     if not counts:
         print(f"error: no coverage data under {build}")
         return 1
@@ -104,10 +144,6 @@ def main():
         if count == 0:
             missed.append(f"{kind} {name}:{line} ({comment})")
 
-    print(f"coverage from {runs} runs")
-    # Name the directories whose runs wrote no counts, because their lines are then missing
-    for directory, missing in sorted(runs_without_counts(build).items()):
-        print(f"warning: {missing} runs of {directory} wrote no coverage counts and are not counted")
     print(f"{'file':32} {'lines':>16} {'branches':>16}")
     for name, data in sorted(per_file.items()):
         cells = [f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-" for total, hit in
@@ -121,7 +157,9 @@ def main():
     print(f"points never reached: {len(missed)}, listed in {report}")
 
     known = KNOWN_FAILURES.read_text() if KNOWN_FAILURES.exists() else ""
-    failed = False
+    failed = incomplete
+    if incomplete:
+        print("FAIL   coverage/runs: a run that simulates RTL wrote no counts, or a NO_RTL entry is wrong")
     for kind, label in (("line", "lines"), ("branch", "branches"), ("cover", "cover points")):
         total, hit = totals[kind]
         if total == 0:
