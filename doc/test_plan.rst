@@ -155,7 +155,11 @@ Test names are the directory and the name in its list, for example
        (every packet parsed by its own header and compared in its own
        format), stream_format_backpressure (TREADY low just under and just
        over the coverage of each format), stream_format_saturation,
-       stream_clipped, stream_bmode_wide_8 (eight lines of use case 1, TREADY
+       stream_clipped (a tone at a trim past the rule's limit and at the
+       rule's trim for its band, each in both formats: ``ERR.CLIPPED`` and
+       the Clipped flags must follow the model's clamp count over the
+       frame's own rounds, which must be nonzero at the first trim and zero
+       at the rule's), stream_bmode_wide_8 (eight lines of use case 1, TREADY
        at 60%); ``unit/out`` out_wide_basic, out_wide_stall, out_fifo_points
        (the truncation point of each format), out_event_timing, out_clip_flags,
        out_format_mixed_1 and out_format_mixed_2; ``unit/post``

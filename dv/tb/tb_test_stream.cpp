@@ -6,6 +6,7 @@
 
 #include "../../sw/jbf_regs.h"
 #include "../model/jbf_stages.h"
+#include "../model/jbf_trim.h"
 #include "tb_program.h"
 #include "tb_scenario.h"
 #include "tb_scan.h"
@@ -1154,8 +1155,84 @@ void test_stream_format_saturation(Env& env, const Args& args) {
   finish(scan);
 }
 
-// A gain trim past the rule's limit clamps the ring word on every channel while lines are open, so
-// every packet carries the Clipped flag in either format
+namespace {
+
+// Packets, Clipped marks and ERR of one single frame, and the model's demodulator clamps over its rounds
+struct ClipCount {
+  size_t packets = 0;
+  size_t marked = 0;
+  uint32_t err = 0;
+  int64_t first_round = 0;
+  int64_t last_round = 0;
+  uint64_t clamps = 0;
+};
+
+ClipCount clip_frame(Env& env, ScanCheck& scan, const jbf::Config& config) {
+  const Bench& bench = scan.bench;
+  const int64_t cleared = int64_t(env.cycle_count) + 8;
+  const size_t first = env.parser.packets.size();
+  ClipCount count;
+  count.err = run_single_frame(env, scan, config);
+  const int64_t read = int64_t(env.cycle_count);
+  scan.settle();
+  for (size_t k = first; k < env.parser.packets.size(); k++) {
+    count.packets++;
+    count.marked += env.parser.packets[k].trailer.clipped;
+  }
+
+  // Rounds whose clamp events reach ERR between its clear and its read, with 256 cycles for the ring write and
+  // the event's delay. The idle wait puts every line of the frame inside them.
+  count.first_round = (cleared - bench.round0_cycle) / 64 + 1;
+  count.last_round = (read - bench.round0_cycle - 256) / 64;
+
+  // Count with the model's demodulator at the frame's trim, not with the scoreboard's model. That one runs only
+  // as packets are judged, at the trim of the judged line, and counts from the acquisition. A trim in force
+  // before the window does not matter, because a sample reaches the ring only through the last 71 frames.
+  jbf::Demodulator demodulator;
+  demodulator.reset(bench.model.acquired_frame());
+  demodulator.run_to_round(config, scan.bench.frames, count.first_round - 1);
+  const uint64_t before = demodulator.clamps();
+  demodulator.run_to_round(config, scan.bench.frames, count.last_round);
+  count.clamps = demodulator.clamps() - before;
+  return count;
+}
+
+// Frames of one trim in both formats, judged against the model's clamps
+void check_clipped(Env& env, ScanCheck& scan, int list, bool clamps_expected) {
+  for (int format = 0; format < 2; format++) {
+    const jbf::Config& config = scan.lists[list + format];
+    if (format == 1) swap_in(scan, config);
+    ClipCount count = clip_frame(env, scan, config);
+    const bool clamped = count.clamps > 0;
+    std::printf("stream_clipped: %s format at gain trim 0x%04X: %llu values clamped in the model in rounds %lld to "
+                "%lld, %zu of %zu packets marked clipped, ERR 0x%03X\n",
+                format_name(config.out_wide), config.gain_trim[0], static_cast<unsigned long long>(count.clamps),
+                static_cast<long long>(count.first_round), static_cast<long long>(count.last_round), count.marked,
+                count.packets, count.err);
+    env.expect(clamped == clamps_expected, "%llu values clamped in the model in the %s frame at gain trim 0x%04X",
+               static_cast<unsigned long long>(count.clamps), format_name(config.out_wide), config.gain_trim[0]);
+    env.expect(count.packets == config.firing_count, "%zu packets in the %s frame, expected %u", count.packets,
+               format_name(config.out_wide), config.firing_count);
+    for (size_t k = scan.records.size() - count.packets; k < scan.records.size(); k++) {
+      const PacketRecord& record = scan.records[k];
+      env.expect(record.fire_round > count.first_round &&
+                     scan.line_end_cycle(record) < scan.bench.round0_cycle + 64 * count.last_round,
+                 "line %u.%u falls outside rounds %lld to %lld", record.frame, record.firing,
+                 static_cast<long long>(count.first_round), static_cast<long long>(count.last_round));
+    }
+    env.expect(((count.err & JBF_ERR_CLIPPED_MASK) != 0) == clamped, "ERR.CLIPPED %d after a %s frame in which the "
+               "model clamped %llu values", (count.err & JBF_ERR_CLIPPED_MASK) != 0, format_name(config.out_wide),
+               static_cast<unsigned long long>(count.clamps));
+    const size_t marks = clamped ? config.firing_count : 0;
+    env.expect(count.marked == marks, "%zu of %zu packets marked clipped in the %s frame, expected %zu", count.marked,
+               count.packets, format_name(config.out_wide), marks);
+  }
+}
+
+}  // namespace
+
+// A gain trim past the rule's limit clamps the ring word on every channel while lines are open, so every packet
+// carries the Clipped flag in either format. The same tone at the rule's trim stays below the limit.
 void test_stream_clipped(Env& env, const Args& args) {
   jbf::Config narrow = control_list(3, 40, 0);
   const uint16_t trim = uint16_t(args.number("trim", 0x0C00));
@@ -1167,24 +1244,40 @@ void test_stream_clipped(Env& env, const Args& args) {
   const double tone = double(args.number("tone", 6000));
   scan.start(narrow, tone, 200);
 
-  // The tone's image in the passband reaches 2 A g in the ring (Demodulation, Scaling and headroom)
-  const double ring = 2.0 * tone * trim / 1024.0;
-  std::printf("stream_clipped: gain trim 0x%04X, tone %.0f LSB, %.0f ring LSB against a limit of 32767\n", trim,
-              tone, ring);
-  env.expect(ring > 32767.0 * 1.05, "the tone does not reach the ring's limit");
+  // Take the rule's trim for a band that holds only the tone
+  const double tone_mhz = env.frontends.tone_cycles_per_frame * jbf::kRfRate * 1e-6;
+  const double carrier_mhz = narrow.nco_step * jbf::kRfRate * 1e-6 / 65536.0;
+  const double peak = jbf::band_peak(tone_mhz, tone_mhz, carrier_mhz);
+  const uint16_t rule = uint16_t(jbf::gain_trim_for_band(tone_mhz, tone_mhz, carrier_mhz));
+  jbf::Config rule_narrow = narrow;
+  rule_narrow.gain_trim.fill(rule);
+  jbf::Config rule_wide = rule_narrow;
+  rule_wide.out_wide = true;
 
-  for (int format = 0; format < 2; format++) {
-    const jbf::Config& config = scan.lists[format];
-    if (format == 1) swap_in(scan, wide);
-    size_t first = env.parser.packets.size();
-    uint32_t err = run_single_frame(env, scan, config);
-    size_t marked = 0;
-    for (size_t k = first; k < env.parser.packets.size(); k++) marked += env.parser.packets[k].trailer.clipped;
-    std::printf("stream_clipped: %s format: %zu of %zu packets marked clipped, ERR 0x%03X\n",
-                format_name(config.out_wide), marked, env.parser.packets.size() - first, err);
-    env.expect((err & JBF_ERR_CLIPPED_MASK) != 0, "ERR.CLIPPED clear after a frame with the ring clamped");
-    env.expect(marked == config.firing_count, "%zu of %u packets marked clipped", marked, config.firing_count);
-  }
+  // The tone's images reach 2 A g P in the ring (Demodulation, Scaling and headroom)
+  auto ring = [&](uint16_t gain) { return 2.0 * tone * gain / 1024.0 * peak; };
+  std::printf("stream_clipped: tone %.0f LSB at %.4f MHz, carrier %.4f MHz, P %.4f; gain trim 0x%04X gives %.0f "
+              "ring LSB, the rule's 0x%04X gives %.0f, against a limit of 32767\n",
+              tone, tone_mhz, carrier_mhz, peak, trim, ring(trim), rule, ring(rule));
+  env.expect(ring(trim) > 32767.0 * 1.05, "the tone does not reach the ring's limit at gain trim 0x%04X", trim);
+  env.expect(ring(rule) < 32767.0 && rule < trim, "the tone reaches the ring's limit at the rule's trim 0x%04X", rule);
+
+  // Clamp at the given trim
+  check_clipped(env, scan, 0, true);
+
+  // Judge the later frames by the rule's lists only, so that the scoreboard's model runs them at the rule's trim
+  const size_t next = scan.records.empty() ? 0 : scan.records.back().frame + 1;
+  scan.lists.push_back(rule_narrow);
+  scan.lists.push_back(rule_wide);
+  scan.allowed.assign(next, 0x3u);
+  scan.allowed.resize(next + 16, 0xCu);
+  swap_in(scan, rule_narrow);
+
+  // The old trim's samples take 71 frames to leave HB1 and HB2 and still clamp there, so wait before ERR is
+  // cleared. The scoreboard's model runs every frame since the last line at the rule's trim, and no line reads a
+  // ring sample that these frames reach.
+  env.cycle(64 * 32);
+  check_clipped(env, scan, 2, false);
   finish(scan);
 }
 
