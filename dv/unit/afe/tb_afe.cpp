@@ -435,6 +435,26 @@ int total(const std::array<int, kLanes> &counts, uint8_t lanes = kAllLanes) {
 
 std::string expect(bool ok, const std::string &why) { return ok ? "" : why; }
 
+std::string all_lanes_up(Tb &tb) {
+  return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+}
+
+// Skew every lane by up to the largest skew
+void random_skews(Tb &tb) {
+  for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
+}
+
+// Put a lane two frames late and at the end of its frame, or on time and at the start
+void place_lane(Tb &tb, int lane, bool late) {
+  tb.skew[lane] = late ? 2 : 0;
+  tb.phase[lane] = late ? kFramePs - kCorePs / 4 - 37 * lane : kCorePs / 4 + 41 * lane;
+}
+
+// Rising edge of a lane's frame clock, the given number of edges after a time
+int64_t frame_edge_after(const Tb &tb, int lane, int64_t time, int edges) {
+  return tb.phase[lane] + ((time - tb.phase[lane]) / kFramePs + edges) * kFramePs;
+}
+
 std::string clean_run(Tb &tb, uint8_t lanes = kAllLanes) {
   if (tb.seen_acquired == 0) return "never acquired";
   if (total(tb.seen_slip, lanes) || total(tb.seen_missing, lanes) || total(tb.seen_lost, lanes) ||
@@ -465,9 +485,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   Scenario acquire;
   acquire.name = "acquire";
   acquire.cycles = 9000;
-  acquire.setup = [](Tb &tb) {
-    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
-  };
+  acquire.setup = random_skews;
   acquire.on_cycle = [](Tb &tb, int64_t cycle) {
     if (cycle == 3500 || cycle == 6203) tb.in.reacquire = true;
   };
@@ -475,7 +493,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     std::string why = clean_run(tb);
     if (!why.empty()) return why;
     if (tb.seen_acquired != 3) return std::string("expected three acquisitions");
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(acquire);
 
@@ -498,11 +516,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     skew.name = early_first ? "skew_max_low" : "skew_max_high";
     skew.cycles = 8000;
     skew.setup = [early_first](Tb &tb) {
-      for (int i = 0; i < kLanes; i++) {
-        bool late = (i < 4) == bool(early_first);
-        tb.skew[i] = late ? 2 : 0;
-        tb.phase[i] = late ? kFramePs - kCorePs / 4 - 37 * i : kCorePs / 4 + 41 * i;
-      }
+      for (int i = 0; i < kLanes; i++) place_lane(tb, i, (i < 4) == bool(early_first));
     };
     skew.check = [](Tb &tb) {
       std::string why = clean_run(tb);
@@ -518,11 +532,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   skew_reacquire.cycles = 12000;
   skew_reacquire.setup = [](Tb &tb) {
     bool early_low = tb.rng() % 2;
-    for (int i = 0; i < kLanes; i++) {
-      bool late = (i < kLanes / 2) != early_low;
-      tb.skew[i] = late ? 2 : 0;
-      tb.phase[i] = late ? kFramePs - kCorePs / 4 - 37 * i : kCorePs / 4 + 41 * i;
-    }
+    for (int i = 0; i < kLanes; i++) place_lane(tb, i, (i < kLanes / 2) != early_low);
   };
   skew_reacquire.on_cycle = [](Tb &tb, int64_t cycle) {
     if (cycle >= 1000 && cycle < 11000 && cycle % 997 == 0) tb.in.reacquire = true;
@@ -531,7 +541,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     std::string why = clean_run(tb);
     if (!why.empty()) return why;
     if (tb.seen_acquired != 11) return std::string("expected eleven acquisitions");
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(skew_reacquire);
 
@@ -553,7 +563,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     if (tb.seen_missing[5] != 1 || total(tb.seen_missing) != 1) {
       return std::string("expected one missing frame");
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(slip);
 
@@ -579,9 +589,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   Scenario lost;
   lost.name = "lost";
   lost.cycles = 9000;
-  lost.setup = [](Tb &tb) {
-    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
-  };
+  lost.setup = random_skews;
   lost.on_frame = [](Tb &, int lane, int64_t n, FrameStim &stim) {
     if (lane == 3 && n >= 150 && n < 170) stim.index = uint8_t(stim.index + 100);
     if (lane == 6 && n >= 260 && n < 270) stim.index = uint8_t(stim.index - 40);
@@ -625,7 +633,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     if (total(tb.seen_slip, 0x30) == 0 || total(tb.seen_missing, 0x03) == 0) {
       return std::string("jumps inside the window raised no slip or missing");
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(window);
 
@@ -667,7 +675,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
       return "the stuck lane marked " + std::to_string(tb.seen_mark[lane]) + " times, expected " +
              std::to_string(marking);
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(stuck);
 
@@ -679,9 +687,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   Scenario search;
   search.name = "search_timeout";
   search.cycles = 9000;
-  search.setup = [](Tb &tb) {
-    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
-  };
+  search.setup = random_skews;
   search.on_frame = [](Tb &, int lane, int64_t n, FrameStim &stim) {
     int wrong = kLanes > 2 ? 0 : kLanes - 1;
     if (lane == wrong && n < 300) stim.index = uint8_t(stim.index + 20);
@@ -717,7 +723,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
         return std::string("a frame refused after the acquisition");
       }
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(search);
 
@@ -779,7 +785,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     if (tb.seen_overflow[1] != tb.model.stats.refused[1]) {
       return std::string("overflow events do not match refused frames");
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(overflow);
 
@@ -877,9 +883,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   Scenario reacquire;
   reacquire.name = "reacquire";
   reacquire.cycles = 12000;
-  reacquire.setup = [](Tb &tb) {
-    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
-  };
+  reacquire.setup = random_skews;
   reacquire.on_cycle = [](Tb &tb, int64_t cycle) {
     // During the run, the wait, the search, the start and one slot apart
     static const int64_t at[] = {2500, 2503, 2540, 4001, 6007, 6008, 8013, 10000};
@@ -893,7 +897,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     std::string why = clean_run(tb);
     if (!why.empty()) return why;
     if (tb.seen_acquired < 5) return std::string("too few acquisitions");
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(reacquire);
 
@@ -917,7 +921,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     std::string why = clean_run(tb);
     if (!why.empty()) return why;
     if (tb.seen_acquired != 3) return std::string("expected an acquisition after each reset");
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(core_reset);
 
@@ -928,13 +932,13 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   fe_reset.setup = [](Tb &tb) {
     int64_t at = 3000 * kCorePs + 400;
     tb.async_resets.push_back({at, 2, false});
-    int64_t edge = tb.phase[2] + ((at - tb.phase[2]) / kFramePs + 4) * kFramePs;
+    int64_t edge = frame_edge_after(tb, 2, at, 4);
     tb.async_resets.push_back({edge - 150, 2, true});
     // Every front end at once, short pulse
     int64_t all = 6500 * kCorePs + 300;
     for (int i = 0; i < kLanes; i++) {
       tb.async_resets.push_back({all + 11 * i, i, false});
-      int64_t release = tb.phase[i] + ((all - tb.phase[i]) / kFramePs + 2) * kFramePs - 90;
+      int64_t release = frame_edge_after(tb, i, all, 2) - 90;
       tb.async_resets.push_back({release, i, true});
     }
   };
@@ -945,7 +949,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     if (total(tb.seen_overflow) + total(tb.seen_slip) != 0) {
       return std::string("unexpected overflow or slip");
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(fe_reset);
 
@@ -957,14 +961,14 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   first.clock_stop_from = 3000 * kCorePs + kCorePs / 2 + 1;
   first.clock_stop_to = first.clock_stop_from + 12 * kFramePs;
   first.setup = [](Tb &tb) {
-    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
+    random_skews(tb);
     // Core reset asserted and released while its clock is stopped
     tb.async_resets.push_back({3000 * kCorePs + kCorePs / 2 + 300, -1, false});
     tb.async_resets.push_back({3000 * kCorePs + kCorePs / 2 + 2 * kFramePs, -1, true});
     // Each front end released 60 ps before one of its frame edges
     for (int i = 0; i < kLanes; i++) {
       int64_t at = (6000 + 97 * i) * kCorePs + 200;
-      int64_t edge = tb.phase[i] + ((at - tb.phase[i]) / kFramePs + 3) * kFramePs;
+      int64_t edge = frame_edge_after(tb, i, at, 3);
       tb.async_resets.push_back({at, i, false});
       tb.async_resets.push_back({edge - 60, i, true});
     }
@@ -977,7 +981,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     if (total(tb.seen_overflow) + total(tb.seen_slip) != 0) {
       return std::string("unexpected overflow or slip");
     }
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(first);
 
@@ -991,7 +995,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   all_lost.check = [](Tb &tb) {
     if (total(tb.seen_lost) != kLanes) return std::string("expected every lane lost once");
     if (tb.seen_acquired != 2) return std::string("expected a re-acquisition");
-    return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
+    return all_lanes_up(tb);
   };
   list.push_back(all_lost);
 
@@ -1000,9 +1004,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
   random.name = "random";
   random.cycles = 20000;
   random.watchdog = 6000;
-  random.setup = [](Tb &tb) {
-    for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
-  };
+  random.setup = random_skews;
   random.on_frame = [](Tb &tb, int, int64_t n, FrameStim &stim) {
     if (n < 120) return;
     uint32_t r = tb.rng() % 1000;

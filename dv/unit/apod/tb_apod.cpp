@@ -15,24 +15,20 @@
 #include "Vtb_apod.h"
 #include "verilated.h"
 
+#include "../common/build_size.h"
+#include "../common/clocked_harness.h"
 #include "../common/unit_bench.h"
 
 namespace {
 
 using unit_bench::floor_shift;
 using unit_bench::get_bits;
+using unit_bench::kBeams;
+using unit_bench::kChannels;
+using unit_bench::kLanes;
 using unit_bench::put_bits;
 using unit_bench::Recip;
 
-// Build size, overridden with -D for the reduced builds
-#ifndef JBF_LANES
-#define JBF_LANES 8
-#define JBF_CHANNELS 16
-#define JBF_BEAMS 4
-#endif
-constexpr int kLanes = JBF_LANES;
-constexpr int kChannels = JBF_CHANNELS;
-constexpr int kBeams = JBF_BEAMS;
 constexpr int kRoundCycles = 4 * kChannels;
 constexpr int kElements = 128;
 constexpr int kLatency = 15;
@@ -279,12 +275,10 @@ struct Options {
   uint64_t seed = 1;
 };
 
-class Harness {
+class Harness : public unit_bench::ClockedHarness<Vtb_apod> {
  public:
   explicit Harness(const Options& options)
-      : options_(options), rng_(options.seed), top_(new Vtb_apod) {}
-
-  ~Harness() { top_->final(); }
+      : ClockedHarness(kWatchdogCycles), options_(options), rng_(options.seed) {}
 
   bool run() {
     if (!check_references()) return false;
@@ -303,8 +297,6 @@ class Harness {
     }
     return failures_ == 0 && check_coverage();
   }
-
-  std::string reason() const { return reason_; }
 
   // Bounds that the Apodization section states for the reciprocal and the window table
   bool check_references() {
@@ -326,8 +318,8 @@ class Harness {
     std::printf("references: 20-bit reciprocal relative error %.3g (bound 5.8e-06)%s, window %.3g of full scale "
                 "(bound 3.4e-05)\n",
                 worst_recip, above ? ", above the exact value" : "", worst_window);
-    if (worst_recip >= 5.8e-6 || above) return fail_coverage("20-bit reciprocal outside its stated bound");
-    if (worst_window >= 3.4e-5) return fail_coverage("window interpolation outside its stated bound");
+    if (worst_recip >= 5.8e-6 || above) return fail_now("20-bit reciprocal outside its stated bound");
+    if (worst_window >= 3.4e-5) return fail_now("window interpolation outside its stated bound");
     return true;
   }
 
@@ -424,50 +416,12 @@ class Harness {
     }
   }
 
-  void reset() {
-    top_->clk = 0;
-    top_->rst_n = 0;
-    clear_inputs();
-    for (int i = 0; i < 4; i++) tick();
-    top_->rst_n = 1;
-    tick();
-  }
-
-  void clear_inputs() {
+  void clear_inputs() override {
     for (int lane = 0; lane < kLanes; lane++) pack_pair(&top_->pair_in[0], lane * kPairW, Pair());
     put_bits(&top_->beam_in[0], kBeamGeomW - 1, 1, 0);
   }
 
-  void idle_cycles(int count) {
-    for (int i = 0; i < count; i++) {
-      clear_inputs();
-      step();
-    }
-  }
-
-  // One clock with output checking
-  void step() {
-    tick();
-    check_outputs();
-  }
-
-  void tick() {
-    top_->clk = 0;
-    top_->eval();
-    top_->clk = 1;
-    top_->eval();
-    cycle_++;
-    if (cycle_ > kWatchdogCycles) {
-      fail("watchdog expired");
-    }
-  }
-
-  void fail(const std::string& why) {
-    if (failures_ == 0) reason_ = why;
-    failures_++;
-  }
-
-  void check_outputs() {
+  void check_outputs() override {
     auto found = expected_.find(cycle_);
     for (int lane = 0; lane < kLanes; lane++) {
       int lsb = lane * kWeightedW;
@@ -704,40 +658,31 @@ class Harness {
                 "%ld in aperture with an element fraction of -32 or 31, %ld with a centre fraction of +-32\n",
                 edges_forced_, on_edge_, past_edge_, extreme_element_, extreme_center_);
     const std::string& test = options_.test;
-    if (entered_ == 0) return fail_coverage("no element entered the aperture mid-line");
+    if (entered_ == 0) return fail_now("no element entered the aperture mid-line");
     if ((test == "random" || test == "edge") && (on_edge_ == 0 || past_edge_ == 0)) {
-      return fail_coverage("no pair on the lateral edge of the aperture or one step past it");
+      return fail_now("no pair on the lateral edge of the aperture or one step past it");
     }
     if (test != "wide" && extreme_element_ == 0) {
-      return fail_coverage("no element with an extreme fraction inside the aperture");
+      return fail_now("no element with an extreme fraction inside the aperture");
     }
     if (test == "random" && extreme_center_ == 0) {
-      return fail_coverage("no centre fraction of +-32 with a pair inside the aperture");
+      return fail_now("no centre fraction of +-32 with a pair inside the aperture");
     }
-    if (dead_in_aperture_ == 0) return fail_coverage("no dead element inside the aperture");
+    if (dead_in_aperture_ == 0) return fail_now("no dead element inside the aperture");
     if ((test == "curved" || test == "random") && directivity_cut_ == 0) {
-      return fail_coverage("directivity never excluded an element");
+      return fail_now("directivity never excluded an element");
     }
     if (test == "random" && (in_aperture_[kRect] == 0 || tapered_[kHann] == 0 || tapered_[kTukey] == 0 ||
                              in_aperture_[kWindowReserved] == 0)) {
-      return fail_coverage("not every window was exercised");
+      return fail_now("not every window was exercised");
     }
-    if (checked_ == 0) return fail_coverage("no pair checked");
+    if (checked_ == 0) return fail_now("no pair checked");
     return true;
-  }
-
-  bool fail_coverage(const std::string& why) {
-    reason_ = why;
-    return false;
   }
 
   Options options_;
   std::mt19937_64 rng_;
-  std::unique_ptr<Vtb_apod> top_;
-  long cycle_ = 0;
   long checked_ = 0;
-  int failures_ = 0;
-  std::string reason_;
   std::map<long, std::vector<Expected>> expected_;
   long entered_ = 0;
   long dead_in_aperture_ = 0;
@@ -764,10 +709,5 @@ int main(int argc, char** argv) {
   std::printf("%s: seed %llu\n", name.c_str(), static_cast<unsigned long long>(options.seed));
   Harness harness(options);
   bool ok = harness.run();
-  if (ok) {
-    std::printf("PASS %s\n", name.c_str());
-    return 0;
-  }
-  std::printf("FAIL %s: %s\n", name.c_str(), harness.reason().c_str());
-  return 1;
+  return unit_bench::report_verdict(name, ok, harness.reason());
 }

@@ -3,8 +3,10 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <random>
 #include <string>
 
 #include "verilated.h"
@@ -87,6 +89,16 @@ inline TestArgs read_test_args(VerilatedContext* context, const std::string& uni
   args.test = plusarg(context, "test", default_test);
   args.seed = std::strtoull(plusarg(context, "seed", "1").c_str(), nullptr, 0);
   args.name = plusarg(context, "name", unit + "_" + args.test);
+  return args;
+}
+
+// Read the run's plusargs, seed the generator from +seed and report the test
+inline TestArgs start_test(VerilatedContext* context, const std::string& unit,
+                           const std::string& default_test, std::mt19937& rng) {
+  TestArgs args = read_test_args(context, unit, default_test);
+  uint32_t seed = static_cast<uint32_t>(args.seed);
+  rng.seed(seed);
+  std::printf("test %s seed %u\n", args.name.c_str(), seed);
   return args;
 }
 

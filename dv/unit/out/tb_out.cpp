@@ -121,6 +121,14 @@ struct Profile {
   std::string directed;     // fixed scenario instead of random lines
 };
 
+// Add the 32-bit format to half the lines, clamp pulses, and a POST.WIDE that moves between fires
+Profile with_mixed_formats(Profile p) {
+  p.wide_percent = 50;
+  p.clip = true;
+  p.toggle_cfg = true;
+  return p;
+}
+
 Profile profile_for(const std::string& test) {
   Profile p;
   if (test == "basic") {
@@ -183,35 +191,15 @@ Profile profile_for(const std::string& test) {
     p.ready_mode = 2;
     p.dense = true;
   } else if (test == "wide_basic") {
-    p.lines = 24;
-    p.max_depth = 60;
+    p = profile_for("basic");
     p.wide_percent = 100;
   } else if (test == "wide_stall") {
-    p.lines = 150;
-    p.max_depth = 120;
-    p.ready_mode = 2;
-    p.dense = true;
+    p = profile_for("stall");
     p.wide_percent = 100;
   } else if (test == "format_mixed") {
-    p.lines = 300;
-    p.max_depth = 100;
-    p.abort_percent = 20;
-    p.orphan_percent = 10;
-    p.short_percent = 15;
-    p.event_per_mille = 2;
-    p.ready_mode = 2;
-    p.dense = true;
-    p.wide_percent = 50;
-    p.clip = true;
-    p.toggle_cfg = true;
+    p = with_mixed_formats(profile_for("mixed"));
   } else if (test == "clip_flags") {
-    p.lines = 150;
-    p.event_per_mille = 4;
-    p.sat_percent = 3;
-    p.ready_mode = 1;
-    p.wide_percent = 50;
-    p.clip = true;
-    p.toggle_cfg = true;
+    p = with_mixed_formats(profile_for("flags"));
   } else if (test == "fifo_points") {
     p.ready_mode = 4;
     p.sat_percent = 0;

@@ -68,26 +68,14 @@ module tb_out
     // 5 silent, 6 overflow of a lane that is down
     afe_event = '0;
     unique case (lane_event)
-      3'd1: begin
-        afe_event.slip[lane_index] = 1'b1;
-        afe_event.mark[lane_index] = 1'b1;
-      end
-      3'd2: begin
-        afe_event.missing[lane_index] = 1'b1;
-        afe_event.mark[lane_index] = 1'b1;
-      end
-      3'd3: begin
-        afe_event.lost[lane_index] = 1'b1;
-        afe_event.mark[lane_index] = 1'b1;
-      end
-      3'd4: begin
-        afe_event.overflow[lane_index] = 1'b1;
-        afe_event.mark[lane_index] = 1'b1;
-      end
+      3'd1: afe_event.slip[lane_index] = 1'b1;
+      3'd2: afe_event.missing[lane_index] = 1'b1;
+      3'd3: afe_event.lost[lane_index] = 1'b1;
+      3'd4, 3'd6: afe_event.overflow[lane_index] = 1'b1;
       3'd5: afe_event.silent[lane_index] = 1'b1;
-      3'd6: afe_event.overflow[lane_index] = 1'b1;
       default: ;
     endcase
+    afe_event.mark[lane_index] = lane_event inside {3'd1, 3'd2, 3'd3, 3'd4};
     afe_event.acquired = acquired_event;
     oow = '0;
     oow[oow_lane] = oow_event;

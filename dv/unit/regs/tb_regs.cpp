@@ -68,19 +68,6 @@ void tick() {
   }
 }
 
-// Bit access into wide packed ports
-template <typename Wide>
-uint64_t get_bits(const Wide& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    if ((wide[bit / 32] >> (bit % 32)) & 1u) {
-      value |= 1ull << i;
-    }
-  }
-  return value;
-}
-
 // Layout of cfg_t, most significant field first
 struct CfgLayout {
   std::map<std::string, int> lsb;
@@ -113,7 +100,7 @@ const CfgLayout layout;
 
 uint64_t cfg_field(const std::string& name, int index = 0, int element_width = -1) {
   int w = element_width < 0 ? layout.width.at(name) : element_width;
-  return get_bits(dut->regs_all_cfg_q, layout.lsb.at(name) + index * w, w);
+  return unit_bench::get_bits(dut->regs_all_cfg_q.data(), layout.lsb.at(name) + index * w, w);
 }
 
 // APB master
@@ -415,8 +402,9 @@ void test_access() {
     check(cfg_field("scan", s, 64) == (word0 | (word1 << 32)), "scan entry not copied");
   }
   for (uint32_t p = 0; p < JBF_PATTERN_COUNT; p++) {
-    uint64_t pattern = get_bits(dut->regs_all_cfg_q, layout.lsb.at("pattern") + p * 96, 32);
-    uint64_t levels = get_bits(dut->regs_all_cfg_q, layout.lsb.at("pattern") + p * 96 + 32, 64);
+    int lsb = layout.lsb.at("pattern") + p * 96;
+    uint64_t pattern = unit_bench::get_bits(dut->regs_all_cfg_q.data(), lsb, 32);
+    uint64_t levels = unit_bench::get_bits(dut->regs_all_cfg_q.data(), lsb + 32, 64);
     uint64_t expect_levels =
         expect[JBF_PATTERN_LO(p)] | (static_cast<uint64_t>(expect[JBF_PATTERN_HI(p)]) << 32);
     check(levels == expect_levels, "pattern levels not copied");
@@ -997,12 +985,9 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   dut = std::make_unique<Vjbf_regs>(context.get());
 
-  unit_bench::TestArgs args = unit_bench::read_test_args(context.get(), "regs", "reset");
+  unit_bench::TestArgs args = unit_bench::start_test(context.get(), "regs", "reset", rng);
   const std::string& test = args.test;
-  uint32_t seed = static_cast<uint32_t>(args.seed);
-  rng.seed(seed);
   test_name = args.name;
-  std::printf("test %s seed %u\n", test_name.c_str(), seed);
 
   reset();
   if (test == "reset") {

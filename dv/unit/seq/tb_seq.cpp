@@ -73,26 +73,15 @@ struct Line {
 };
 
 template <typename Wide>
-uint64_t bits(const Wide& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    if ((wide[bit / 32] >> (bit % 32)) & 1u) {
-      value |= 1ull << i;
-    }
-  }
-  return value;
-}
-
-template <typename Wide>
 Line decode_line(const Wide& wide) {
+  const uint32_t* words = wide.data();
   Line line;
-  line.scan = bits(wide, 0, 64);
-  line.firing = static_cast<uint32_t>(bits(wide, 64, 32));
-  line.fire_round = static_cast<uint32_t>(bits(wide, 96, 16));
-  line.first_beam = static_cast<uint32_t>(bits(wide, 112, 12));
-  line.index = static_cast<uint32_t>(bits(wide, 124, 10));
-  line.frame = static_cast<uint32_t>(bits(wide, 134, 16));
+  line.scan = unit_bench::get_bits(words, 0, 64);
+  line.firing = static_cast<uint32_t>(unit_bench::get_bits(words, 64, 32));
+  line.fire_round = static_cast<uint32_t>(unit_bench::get_bits(words, 96, 16));
+  line.first_beam = static_cast<uint32_t>(unit_bench::get_bits(words, 112, 12));
+  line.index = static_cast<uint32_t>(unit_bench::get_bits(words, 124, 10));
+  line.frame = static_cast<uint32_t>(unit_bench::get_bits(words, 134, 16));
   return line;
 }
 
@@ -539,6 +528,20 @@ void set_ctrl(uint32_t value) {
   write_reg(JBF_CTRL, value);
 }
 
+// Entries with one field replaced
+uint64_t with_depth(uint64_t scan, uint32_t depth) {
+  return (scan & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) | JBF_FIELD(JBF_SCAN_DEPTH, depth);
+}
+
+uint64_t with_pri(uint64_t scan, uint32_t pri) {
+  return (scan & ~(static_cast<uint64_t>(JBF_SCAN_PRI_MASK) << 32)) |
+         (static_cast<uint64_t>(JBF_FIELD(JBF_SCAN_PRI, pri)) << 32);
+}
+
+uint32_t with_scan_index(uint32_t firing, uint32_t index) {
+  return (firing & ~JBF_FIRING_SCAN_INDEX_MASK) | JBF_FIELD(JBF_FIRING_SCAN_INDEX, index);
+}
+
 // Random list with valid entries
 List make_list(int id, uint32_t count, uint32_t max_depth, uint32_t max_pri) {
   List list;
@@ -617,6 +620,22 @@ void wait_fires(uint64_t count, uint64_t limit = 400000) {
   run_until([&] { return model.fires >= target; }, limit, "fires");
 }
 
+// Id of the list that is not active
+int other_list_id() { return model.active.id == 1 ? 2 : 1; }
+
+// Wait for the scan to stop at a frame boundary with every fired line out
+void wait_idle(uint64_t limit) {
+  run_until([] { return model.next == 0 && !model.in_flight && model.outstanding == 0; }, limit,
+            "idle");
+}
+
+// Request a swap and wait until it is applied
+void swap_and_wait(uint64_t limit, const std::string& what) {
+  uint64_t applies = model.applies;
+  command(JBF_CMD_SWAP_MASK);
+  run_until([&] { return model.applies > applies; }, limit, what);
+}
+
 void report(const char* what) {
   std::printf("%s: %llu fires, frame %u, %llu swaps, %llu aborts\n", what,
               static_cast<unsigned long long>(model.fires), model.frame,
@@ -648,8 +667,7 @@ void test_swap() {
   start_list(lists[0]);
   set_ctrl(JBF_CTRL_RUN_MASK);
   for (int round = 0; round < 24; round++) {
-    int id = model.active.id == 1 ? 2 : 1;
-    List next = make_list(id, random_range(1, 6), 3, 4);
+    List next = make_list(other_list_id(), random_range(1, 6), 3, 4);
     load_shadow(next);
     // Wait a random number of cycles to hit a random phase
     run_cycles(rng() % 900);
@@ -668,9 +686,8 @@ void test_swap() {
   }
   // Swap while idle applies at once
   set_ctrl(0);
-  run_until([] { return model.next == 0 && !model.in_flight && model.outstanding == 0; }, 200000,
-            "idle");
-  load_shadow(make_list(model.active.id == 1 ? 2 : 1, 2, 2, 2));
+  wait_idle(200000);
+  load_shadow(make_list(other_list_id(), 2, 2, 2));
   uint64_t applies = model.applies;
   command(JBF_CMD_SWAP_MASK);
   run_cycles(10);
@@ -689,10 +706,8 @@ void test_swap_freeze() {
     run_until([] { return model.prep_valid && model.ready_at < cycle_count && !model.in_flight &&
                           model.outstanding == 0; },
               200000, "entry 0 prefetched");
-    load_shadow(make_list(model.active.id == 1 ? 2 : 1, random_range(1, 4), 2, 2));
-    uint64_t applies = model.applies;
-    command(JBF_CMD_SWAP_MASK);
-    run_until([&] { return model.applies > applies; }, 20000, "the swap while frozen");
+    load_shadow(make_list(other_list_id(), random_range(1, 4), 2, 2));
+    swap_and_wait(20000, "the swap while frozen");
     run_cycles(rng() % 500);
     set_ctrl(JBF_CTRL_RUN_MASK);
     wait_fires(1);
@@ -710,10 +725,8 @@ void test_swap_drop() {
     run_until([] { return model.next == model.active.count - 1 && !model.in_flight; }, 200000,
               "the last entry");
     knobs.hold_out_until = cycle_count + 3000;
-    load_shadow(make_list(model.active.id == 1 ? 2 : 1, random_range(2, 4), 2, 2));
-    uint64_t applies = model.applies;
-    command(JBF_CMD_SWAP_MASK);
-    run_until([&] { return model.applies > applies; }, 50000, "the swap after the drop");
+    load_shadow(make_list(other_list_id(), random_range(2, 4), 2, 2));
+    swap_and_wait(50000, "the swap after the drop");
     check(cycle_count >= knobs.hold_out_until, "swap before the output consumed the last line");
     knobs.hold_out_until = 0;
     wait_fires(2);
@@ -724,23 +737,16 @@ void test_swap_drop() {
 // PRI shorter and longer than the line
 void test_stretch() {
   List a = make_list(1, 4, 1, 1);
-  for (auto& scan : a.scan) {
-    scan = (scan & ~(0xFFFFull << 32) & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
-           JBF_FIELD(JBF_SCAN_DEPTH, 6) | (2ull << 32);
-  }
+  for (auto& scan : a.scan) scan = with_pri(with_depth(scan, 6), 2);
   start_list(a);
   set_ctrl(JBF_CTRL_RUN_MASK);
   wait_fires(12);
   check(model.stretches > 0, "no PRI_STRETCH with a PRI shorter than the line");
   check(read_reg(JBF_ERR) & JBF_ERR_PRI_STRETCH_MASK, "ERR.PRI_STRETCH not set");
   set_ctrl(0);
-  run_until([] { return !model.in_flight && model.next == 0 && model.outstanding == 0; }, 100000,
-            "idle");
+  wait_idle(100000);
   List b = make_list(2, 4, 2, 1);
-  for (auto& scan : b.scan) {
-    scan = (scan & ~(0xFFFFull << 32) & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
-           JBF_FIELD(JBF_SCAN_DEPTH, 2) | (9ull << 32);
-  }
+  for (auto& scan : b.scan) scan = with_pri(with_depth(scan, 2), 9);
   knobs.prep_max = 100;
   load_shadow(b);
   command(JBF_CMD_SWAP_MASK);
@@ -801,15 +807,14 @@ void test_abort() {
   for (int i = 0; i < 60; i++) {
     run_cycles(random_range(1, 1200));
     if (i % 4 == 1) {
-      load_shadow(make_list(model.active.id == 1 ? 2 : 1, random_range(1, 5), 4, 3));
+      load_shadow(make_list(other_list_id(), random_range(1, 5), 4, 3));
       command(JBF_CMD_SWAP_MASK);
       run_cycles(rng() % 300);
     }
     if (i % 15 == 7) {
       // Abort with the scan stopped at a frame boundary
       set_ctrl(0);
-      run_until([] { return model.next == 0 && !model.in_flight && model.outstanding == 0; },
-                200000, "idle");
+      wait_idle(200000);
       run_cycles(rng() % 100);
       command(JBF_CMD_ABORT_MASK);
       run_cycles(rng() % 100);
@@ -885,14 +890,10 @@ void test_depth_limit() {
     // Fire the deepest valid line, then stop on the next one
     List list = make_list(static_cast<int>(decim_log2), 3, 2, 2);
     list.decim_log2 = decim_log2;
-    list.firing[0] = (list.firing[0] & ~JBF_FIRING_SCAN_INDEX_MASK) |
-                     JBF_FIELD(JBF_FIRING_SCAN_INDEX, 0);
-    list.firing[1] = (list.firing[1] & ~JBF_FIRING_SCAN_INDEX_MASK) |
-                     JBF_FIELD(JBF_FIRING_SCAN_INDEX, 1);
-    list.scan[0] = (list.scan[0] & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
-                   JBF_FIELD(JBF_SCAN_DEPTH, limits[decim_log2]);
-    list.scan[1] = (list.scan[1] & ~static_cast<uint64_t>(JBF_SCAN_DEPTH_MASK)) |
-                   JBF_FIELD(JBF_SCAN_DEPTH, limits[decim_log2] + 1);
+    list.firing[0] = with_scan_index(list.firing[0], 0);
+    list.firing[1] = with_scan_index(list.firing[1], 1);
+    list.scan[0] = with_depth(list.scan[0], limits[decim_log2]);
+    list.scan[1] = with_depth(list.scan[1], limits[decim_log2] + 1);
     uint64_t fires = model.fires;
     uint64_t errors = model.config_errors;
     start_list(list);
@@ -935,12 +936,9 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   dut = std::make_unique<Vtb_seq>(context.get());
 
-  unit_bench::TestArgs args = unit_bench::read_test_args(context.get(), "seq", "basic");
+  unit_bench::TestArgs args = unit_bench::start_test(context.get(), "seq", "basic", rng);
   const std::string& test = args.test;
-  uint32_t seed = static_cast<uint32_t>(args.seed);
-  rng.seed(seed);
   test_name = args.name;
-  std::printf("test %s seed %u\n", test_name.c_str(), seed);
 
   reset();
   if (test == "basic") {

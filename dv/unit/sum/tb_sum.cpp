@@ -15,25 +15,21 @@
 #include "Vjbf_sum.h"
 #include "verilated.h"
 
+#include "../common/build_size.h"
+#include "../common/clocked_harness.h"
 #include "../common/unit_bench.h"
 
 namespace {
 
 using unit_bench::floor_shift;
 using unit_bench::get_bits;
+using unit_bench::kBeams;
+using unit_bench::kChannels;
+using unit_bench::kLanes;
 using unit_bench::put_bits;
 using unit_bench::Recip;
 using unit_bench::reference_recip;
 
-// Build size, overridden with -D for the reduced builds
-#ifndef JBF_LANES
-#define JBF_LANES 8
-#define JBF_CHANNELS 16
-#define JBF_BEAMS 4
-#endif
-constexpr int kLanes = JBF_LANES;
-constexpr int kChannels = JBF_CHANNELS;
-constexpr int kBeams = JBF_BEAMS;
 constexpr int kElements = kLanes * kChannels;
 constexpr int kTreeLevels = kLanes > 4 ? 3 : kLanes > 2 ? 2 : kLanes > 1 ? 1 : 0;
 constexpr int kLatency = 26 + kTreeLevels;
@@ -304,12 +300,10 @@ struct Scene {
   std::vector<double> amplitude;
 };
 
-class Harness {
+class Harness : public unit_bench::ClockedHarness<Vjbf_sum> {
  public:
   explicit Harness(const Options& options)
-      : options_(options), rng_(options.seed), top_(new Vjbf_sum) {}
-
-  ~Harness() { top_->final(); }
+      : ClockedHarness(kWatchdogCycles), options_(options), rng_(options.seed) {}
 
   bool run() {
     reset();
@@ -354,56 +348,14 @@ class Harness {
     return true;
   }
 
-  std::string reason() const { return reason_; }
-
  private:
-  void reset() {
-    top_->clk = 0;
-    top_->rst_n = 0;
-    clear_inputs();
-    for (int i = 0; i < 4; i++) tick();
-    top_->rst_n = 1;
-    tick();
-  }
-
-  void clear_inputs() {
+  void clear_inputs() override {
     for (int lane = 0; lane < kLanes; lane++) {
       put_bits(&top_->echo_sum_pair_q[0], lane * kWindowPairW + kPairKindLsb, 2, kPairIdle);
     }
   }
 
-  void idle_cycles(int count) {
-    for (int i = 0; i < count; i++) {
-      clear_inputs();
-      step();
-    }
-  }
-
-  void tick() {
-    top_->clk = 0;
-    top_->eval();
-    top_->clk = 1;
-    top_->eval();
-    cycle_++;
-    if (cycle_ > kWatchdogCycles) fail("watchdog expired");
-  }
-
-  void step() {
-    tick();
-    check_output();
-  }
-
-  void fail(const std::string& why) {
-    if (failures_ == 0) reason_ = why;
-    failures_++;
-  }
-
-  bool fail_now(const std::string& why) {
-    reason_ = why;
-    return false;
-  }
-
-  void check_output() {
+  void check_outputs() override {
     const uint32_t* words = &top_->sum_post_sample_q[0];
     BeamSample got;
     got.q = sign_extend(get_bits(words, 0, 32), 32);
@@ -700,13 +652,9 @@ class Harness {
 
   Options options_;
   std::mt19937_64 rng_;
-  std::unique_ptr<Vjbf_sum> top_;
-  long cycle_ = 0;
   long checked_ = 0;
   long aborts_checked_ = 0;
   long renormalized_ = 0;
-  int failures_ = 0;
-  std::string reason_;
   std::map<long, BeamSample> expected_;
   LaneTerm slot_;
   bool slot_open_ = false;
@@ -731,10 +679,5 @@ int main(int argc, char** argv) {
   std::printf("%s: seed %llu\n", name.c_str(), static_cast<unsigned long long>(options.seed));
   Harness harness(options);
   bool ok = harness.run();
-  if (ok) {
-    std::printf("PASS %s\n", name.c_str());
-    return 0;
-  }
-  std::printf("FAIL %s: %s\n", name.c_str(), harness.reason().c_str());
-  return 1;
+  return unit_bench::report_verdict(name, ok, harness.reason());
 }

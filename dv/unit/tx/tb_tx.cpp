@@ -634,12 +634,10 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   dut = std::make_unique<Vtb_tx>(context.get());
 
-  unit_bench::TestArgs args = unit_bench::read_test_args(context.get(), "tx", "linear");
+  unit_bench::TestArgs args = unit_bench::start_test(context.get(), "tx", "linear", rng);
   const std::string& test = args.test;
-  uint32_t seed = static_cast<uint32_t>(args.seed);
-  rng.seed(seed);
   test_name = args.name;
-  std::printf("test %s seed %u\n", test_name.c_str(), seed);
+  uint32_t seed = static_cast<uint32_t>(args.seed);
 
   reset();
   if (test == "linear") {
