@@ -9,11 +9,9 @@ BUILD := $(ROOT)/build
 override BUILD := $(abspath $(BUILD))
 TOP := jbf_top
 
-# Builds: file list and top parameters
+# Builds: one file list, and the top parameters of each build
 BUILDS := full pnr formal
-LIST_full := rtl/jbf_full.f
-LIST_pnr := rtl/jbf_pnr.f
-LIST_formal := rtl/jbf_formal.f
+RTL_LIST := rtl/jbf.f
 PARAMS_full := Lanes=8 Channels=16 Beams=4
 PARAMS_pnr := Lanes=2 Channels=16 Beams=4
 PARAMS_formal := Lanes=2 Channels=2 Beams=2
@@ -70,26 +68,24 @@ help:
 	@echo "make gate      unit netlists against their RTL in Icarus, outside CI"
 	@echo "make mutants   run the mutant table against its tests"
 
-# Lint every build with both tools, after checking that every list names every source
+# Lint every build with both tools, after checking that the list names every source
 lint: lint-lists $(addprefix lint-,$(BUILDS))
 
 lint-lists:
-	@for list in $(foreach build,$(BUILDS),$(LIST_$(build))); do \
-	  for file in rtl/*.sv; do \
-	    grep -qx "$$file" $$list || { echo "error: $$file is missing from $$list"; exit 1; }; \
-	  done; \
+	@for file in rtl/*.sv; do \
+	  grep -qx "$$file" $(RTL_LIST) || { echo "error: $$file is missing from $(RTL_LIST)"; exit 1; }; \
 	done
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "== lint $* ($(PARAMS_$*))"
-	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -f $(LIST_$*)
-	$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -f $(LIST_$*)
+	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -f $(RTL_LIST)
+	$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)
 	@echo "== lint $* clean"
 
 # Elaborate every build in Yosys and check it before anything is optimized
 # away. The slang frontend flattens the design, so loops through ports show up.
 elab_script = \
-  read_slang -D SYNTHESIS --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) $(call synth_sources,$(LIST_$(1))); \
+  read_slang -D SYNTHESIS --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) $(call synth_sources,$(RTL_LIST)); \
   hierarchy -check -top $(TOP); \
   proc; \
   write_rtlil $(BUILD)/infra/elab/$(1).il; \
@@ -220,7 +216,7 @@ PNR_MACROS_regs := regs_position regs_gain regs_channel regs_table regs_setting
 # A submodule takes the parameters of its instances in the two-lane build (in
 # a slice, of its one lane). A child whose instances differ across the build is
 # laid out per parent, as apod.recip.
-PNR_PARAMS = python3 syn/pnr_params.py --list $(LIST_pnr) --config syn/config.mk --units $(PNR_SHARED) $(PNR_SLICES) \
+PNR_PARAMS = python3 syn/pnr_params.py --list $(RTL_LIST) --config syn/config.mk --units $(PNR_SHARED) $(PNR_SLICES) \
   --slices $(PNR_SLICES) --cache $(PNR_HOME)/params.json
 
 pnr_work = $(PNR_HOME)/$(1)
@@ -237,7 +233,7 @@ pnr_flow = $(ORFS) WORK_HOME=$(call pnr_work,$(1)) JBF_BUILD=pnr JBF_LANES=$(cal
 
 # Key of a child's abstract: the RTL, the layout configuration, the child's
 # parameters and the keys of its own macros
-pnr_key = $$({ cat $(call synth_sources,$(LIST_pnr)) syn/config.mk syn/constraint.sdc syn/block_size.py \
+pnr_key = $$({ cat $(call synth_sources,$(RTL_LIST)) syn/config.mk syn/constraint.sdc syn/block_size.py \
   $(call pnr_work,$(1))/params.txt; \
   for stem in $$(cat $(call pnr_work,$(1))/macros.txt); do echo "$${stem}"; cat "$${stem%/results/*}/abstract.key"; done; } | \
   sha1sum | cut -d ' ' -f 1)

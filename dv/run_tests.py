@@ -15,7 +15,7 @@ import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-FILE_LIST = ROOT / "rtl" / "jbf_full.f"
+FILE_LIST = ROOT / "rtl" / "jbf.f"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 CHECKERS = ROOT / "dv" / "checkers"
 CHECKED_DIRS = ("tb", "unit/checkers")
@@ -56,7 +56,7 @@ class TestDir:
 
 
 def read_file_list(rtl_dir, relative=False):
-    """Return the sources of jbf_full.f, with rtl/ mapped to rtl_dir.
+    """Return the sources of jbf.f, with rtl/ mapped to rtl_dir.
 
     With relative, the RTL is named from the folder above rtl_dir, where the
     build then runs.

@@ -8,10 +8,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(JBF_UNIT)
 export DESIGN_NICKNAME = $(JBF_UNIT)_$(JBF_BUILD)
 
-# Sources: the build's file list without the checkers
-JBF_LIST_full = rtl/jbf_full.f
-JBF_LIST_pnr = rtl/jbf_pnr.f
-JBF_SOURCES = $(filter-out %_checker.sv,$(shell sed -e 's://.*$$::' $(JBF_ROOT)/$(JBF_LIST_$(JBF_BUILD))))
+# Sources: the file list without the checkers
+JBF_SOURCES = $(filter-out %_checker.sv,$(shell sed -e 's://.*$$::' $(JBF_ROOT)/rtl/jbf.f))
 export VERILOG_FILES = $(addprefix $(JBF_ROOT)/,$(JBF_SOURCES))
 export VERILOG_DEFINES = -D JBF_ASAP7
 export SDC_FILE = $(JBF_ROOT)/syn/constraint.sdc

@@ -105,7 +105,7 @@ done
 sim="$out/sim"
 mkdir -p "$sim"
 echo "== formal simulation: building"
-mapfile -t sources < <(sed -e 's://.*$::' "$root/rtl/jbf_formal.f" | grep -v -e '^\s*$' -e 'jbf_top.sv')
+mapfile -t sources < <(sed -e 's://.*$::' "$root/rtl/jbf.f" | grep -v -e '^\s*$' -e 'jbf_top.sv')
 if ! (cd "$root" && verilator --cc --exe --build --assert -Wno-fatal --x-assign unique \
   --x-initial unique -O2 -j 2 --Mdir "$sim" --top-module tb_path "${sources[@]}" \
   dv/formal/tb_path.sv dv/formal/jbf_path_checker.sv dv/formal/tb_path.cpp) > "$sim/build.log" 2>&1; then

@@ -1,4 +1,4 @@
-// Layout build: 2 lanes, units laid out one at a time
+// RTL sources of every build, packages first
 
 // Packages
 rtl/jbf_pkg.sv
