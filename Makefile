@@ -232,11 +232,19 @@ pnr_flow = $(ORFS) WORK_HOME=$(call pnr_work,$(1)) JBF_BUILD=pnr JBF_LANES=$(cal
   JBF_MACROS="$$(paste -sd " " $(call pnr_work,$(1))/macros.txt 2>/dev/null)"
 
 # Key of a child's abstract: the RTL, the layout configuration, the child's
-# parameters and the keys of its own macros
+# parameters, the flow version, the core count and the keys of its own macros.
+# The flow version is the commit of a git checkout of the flow, else the
+# versions of its OpenROAD and Yosys. The parts are joined with && so that a
+# part that fails fails the key.
 pnr_key = $$({ cat $(call synth_sources,$(RTL_LIST)) syn/config.mk syn/constraint.sdc syn/block_size.py \
-  $(call pnr_work,$(1))/params.txt; \
-  for stem in $$(cat $(call pnr_work,$(1))/macros.txt); do echo "$${stem}"; cat "$${stem%/results/*}/abstract.key"; done; } | \
-  sha1sum | cut -d ' ' -f 1)
+  $(call pnr_work,$(1))/params.txt && \
+  { git -C $(FLOW_HOME) rev-parse HEAD 2>/dev/null || \
+    { $(or $(OPENROAD_EXE),$(FLOW_HOME)/../tools/install/OpenROAD/bin/openroad) -version && \
+      $(or $(YOSYS_EXE),$(FLOW_HOME)/../tools/install/yosys/bin/yosys) -V; }; } && \
+  echo "cores $(PNR_CORES)" && \
+  for stem in $$(cat $(call pnr_work,$(1))/macros.txt); do \
+    echo "$${stem}" && cat "$${stem%/results/*}/abstract.key" || exit 1; \
+  done; } | sha1sum | cut -d ' ' -f 1)
 
 pnr:
 	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I '{}' \

@@ -3,6 +3,7 @@
 
 import argparse
 import re
+import subprocess
 import sys
 import time
 from pathlib import Path
@@ -20,6 +21,13 @@ def seconds(log):
     for match in ELAPSED.finditer(log.read_text(errors="replace")):
         total += int(match.group(1) or 0) * 3600 + int(match.group(2)) * 60 + int(match.group(3))
     return total
+
+
+def created(path):
+    """Return the creation time of a file, or None where the file system keeps none."""
+    result = subprocess.run(["stat", "--format=%W", str(path)], capture_output=True, text=True)
+    stamp = result.stdout.strip()
+    return int(stamp) if result.returncode == 0 and stamp.isdigit() and int(stamp) > 0 else None
 
 
 def read_block(home, unit):
@@ -40,23 +48,33 @@ def read_block(home, unit):
     finished = [log for log in logs.glob("*.log") if not log.name.endswith(".tmp.log")]
     row["wall"] = sum(seconds(log) for log in finished)
 
-    # Count a running step from the end of the step before it
+    # Count a running step from the creation of its .tmp.log, which the flow
+    # writes as the step starts. A step that was killed outright leaves its
+    # .tmp.log, and the rerun truncates it rather than creating it anew, so the
+    # count never starts before the previous step ended. That end is also the
+    # start where the file system keeps no creation time.
     running = sorted(logs.glob("*.tmp.log"))
     if running:
-        row["running"] = running[-1].name.removesuffix(".tmp.log")
-        since = max((log.stat().st_mtime for log in finished), default=running[-1].stat().st_mtime)
+        previous = max((log.stat().st_mtime for log in finished), default=None)
+        starts = [stamp for stamp in (created(running[-1]), previous) if stamp is not None]
+        since = max(starts, default=running[-1].stat().st_mtime)
+        row["running"] = (f"{running[-1].name.removesuffix('.tmp.log')} "
+                          f"since {time.strftime('%H:%M:%S', time.localtime(since))}")
         row["wall"] += int(time.time() - since)
 
     # Follow detailed routing that has not finished
     route = next((log for log in (logs / "5_2_route.tmp.log", logs / "5_2_route.log") if log.exists()), None)
     if route is not None and not (results / "5_2_route.odb").exists():
         text = route.read_text(errors="replace")
-        passes = re.findall(r"Start (\d+)\w* optimization iteration", text)
-        done = re.findall(r"Completing (\d+)% with (\d+) violations", text)
         memory = [float(value) for value in re.findall(r"memory = ([\d.]+) \(MB\)", text)]
-        if done:
-            row["route"] = (f"detailed route pass {passes[-1] if passes else 0} at {done[-1][0]}% "
-                            f"with {done[-1][1]} violations, {max(memory) / 1024:.1f} GB")
+        passes = list(re.finditer(r"Start (\d+)\w* optimization iteration", text))
+
+        # Number the passes from 1, because the router calls its first pass the 0th
+        if passes:
+            done = re.findall(r"Completing (\d+)% with (\d+) violations", text[passes[-1].end():])
+            progress = f"at {done[-1][0]}% with {done[-1][1]} violations" if done else "starting"
+            row["route"] = (f"detailed route pass {int(passes[-1].group(1)) + 1} {progress}"
+                            f"{f', {max(memory) / 1024:.1f} GB' if memory else ''}")
 
     # Name the first error that the flow wrote, once no step is running, because
     # a rerun leaves the logs of later steps from the attempt before
