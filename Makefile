@@ -50,13 +50,14 @@ TEST ?=
 JOBS ?=
 RUN_OPTIONS = $(if $(UNIT),--unit $(UNIT)) $(if $(JOBS),--jobs $(JOBS))
 
-.PHONY: all lint lint-lists elab test test-long coverage coverage-report formal formal-ci synth synth-top synth-stitch synth-unit pnr pnr-unit pnr-children pnr-macro pnr-report gate mutants clean help \
+.PHONY: all lint lint-lists check-names elab test test-long coverage coverage-report formal formal-ci synth synth-top synth-stitch synth-unit pnr pnr-unit pnr-children pnr-macro pnr-report gate mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
 help:
 	@echo "make lint      Verilator -Wall and slang on the full, pnr and formal builds"
+	@echo "make check-names  the tests named by the review table, test plan, README and lists exist"
 	@echo "make elab      Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test      unit and top-level tests (UNIT=afe for one directory, TEST=glob)"
 	@echo "make test-long long top-level runs outside CI (dv/*/long*.txt)"
@@ -81,6 +82,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -f $(RTL_LIST)
 	$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)
 	@echo "== lint $* clean"
+
+# Check that the documents and lists name tests that exist
+check-names:
+	python3 dv/check_names.py
 
 # Elaborate every build in Yosys and check it before anything is optimized
 # away. The slang frontend flattens the design, so loops through ports show up.

@@ -92,7 +92,7 @@ Plan review
      - The index is a common timestamp, slip and missing decisions are bounded
        by the FIFO depth, a lane outside the window is lost and rejoins with
        no line in flight, acquisition has a timeout
-     - ``unit/afe`` afe_slip, afe_window, afe_lost, afe_silent, afe_silent_reset tests; ``tb`` reset_lane, fault_slip_late, fault_slip_early, fault_missing_1, fault_missing_3, fault_lost, fault_overflow, fault_disagree_ahead, fault_disagree_behind
+     - ``unit/afe`` afe_slip_1, _2, afe_window_1, _2, afe_lost_1, _2, afe_silent_1, afe_silent_reset_1; ``tb`` reset_lane, fault_slip_late, fault_slip_early, fault_missing_1, fault_missing_3, fault_lost, fault_overflow, fault_disagree_ahead, fault_disagree_behind
    * - 11
      - Counting flops, on-chip memory exceeds 1.1 Mbit
      - serious
@@ -210,14 +210,14 @@ Findings in verification
      - moderate
      - The FIFO passes a Gray count of refused frames to the core side, which
        pulses once for each
-     - ``unit/afe`` afe_overflow_burst; ``tb`` receive_overflow (refusals on consecutive frames); ``formal`` fifo overflow8 and overflow16
+     - ``unit/afe`` afe_overflow_burst_1, _2; ``tb`` receive_overflow (refusals on consecutive frames); ``formal`` fifo overflow8 and overflow16
    * - 24
      - A lost lane stuck on one frame index rejoined for one slot every 256
        frames and injected stale data
      - serious
      - A lost lane rejoins only after three releases in sequence, with the
        fourth frame delivered
-     - ``unit/afe`` afe_stuck; ``unit/afe_narrow`` afe_narrow_stuck_1; ``tb`` receive_stuck (12 index wraps, never rejoined), receive_recover
+     - ``unit/afe`` afe_stuck_1, _2; ``unit/afe_narrow`` afe_narrow_stuck_1; ``tb`` receive_stuck (12 index wraps, never rejoined), receive_recover
    * - 25
      - The firing-table copy-back had no specified length, and register reads
        during it were unspecified

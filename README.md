@@ -85,6 +85,7 @@ NumPy and SciPy. ccache is used when it is installed.
 
 ```
 make lint       # Verilator -Wall and slang on the full, two-lane and formal builds
+make check-names  # every test that the review table, test plan, README and known failures name exists
 make elab       # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # make test COVERAGE=1, then the coverage against 90% of lines, branches and cover points
@@ -101,7 +102,7 @@ make gate       # unit netlists against their RTL in Icarus, from unknown flops
 `JOBS=N` sets the cores of test, coverage and mutants, which otherwise use
 every core the process may run on. The test command is `make test`. CI runs
 `bash .ci/run`, which installs what it needs, starts `make formal-ci` in the
-background and runs `make lint`, `make elab`, `make mutants`,
+background and runs `make lint`, `make check-names`, `make elab`, `make mutants`,
 `make test COVERAGE=1` (the whole suite in coverage builds, with the same
 checks and known failures) and `make coverage-report`.
 
@@ -147,7 +148,7 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Gain trim from the probe's band, and the demodulator clamps | full-scale tones that start abruptly at the band's lowest frequency, with f_lo + fc at 6.1 and 4.5 MHz, at the rule's trims of 1,563 and 1,092: largest ring values 25,146 and 28,305, no clamp and ERR.CLIPPED clear; the lower band's tone at the higher band's trim clamps the ring word (40,515 before the clamp), sets ERR.CLIPPED and the interrupt and marks the open line; a front-end offset of 300, 1,500 or 2,500 LSB with the DC removal off on a tone up to full scale: no clamp, largest 32,532; in double precision, abrupt full-scale tones over four bands peak 1.01 to 1.44 dB below the top of the ring at the rule's trim | about 1 dB below the top; no overload silent | `make test UNIT=tb TEST='headroom_*'`, `model_selftest`; `make test UNIT=demod` (demod_clip_*) |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
 | Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release, checked by the rejoin assertion as well | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
-| Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` (search_timeout) |
+| Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
 | Coverage of the RTL over the whole suite | 98.7% of lines, 98.1% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
 | Mutants (deliberate test bugs) | 31 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
