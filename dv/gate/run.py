@@ -139,7 +139,7 @@ def main():
     models.append(platform / "verilog" / "stdcell" / "empty.v")
     libraries = sorted((platform / "lib" / "NLDM").glob("asap7sc7p5t_*_RVT_TT_nldm_[0-9]*.lib*"))
     libraries.append(platform / "lib" / "NLDM" / "fakeram7_256x32.lib")
-    rtl_files = [str(ROOT / name) for name in sources(ROOT / "rtl" / "jbf_pnr.f")]
+    rtl_files = [str(ROOT / name) for name in sources(ROOT / "rtl" / "jbf.f")]
     register_header(ROOT / "sw" / "jbf_regs.h", work / "jbf_regs.svh")
 
     failures = []

@@ -7,8 +7,26 @@ module tb_gate_out
   import jbf_pkg::*;
 ;
 
-  localparam int unsigned Lines = 24;
+  localparam int unsigned Lines = 32;
   localparam int unsigned TokenSpacing = 16;
+  localparam int unsigned FireToSample = 64;
+  localparam logic [FrameCountW-1:0] FirstFrame = 16'h1200;
+
+  // Clamp values of the wide format, -32,768 and 32,767 output LSB
+  localparam logic signed [OutWideW-1:0] WideLow = -32'sd32768 * 32'sd65536;
+  localparam logic signed [OutWideW-1:0] WideHigh = 32'sd32767 * 32'sd65536;
+
+  // Format of each line, bit k for line k (1 = wide)
+  localparam logic [Lines-1:0] FormatPattern = 32'b0101_1010_0110_1010_1101_0011_0011_0110;
+
+  // Lines with their own case
+  localparam int unsigned WideTruncLine = 5;
+  localparam int unsigned WideAbortLine = 9;
+  localparam int unsigned NarrowAbortLine = 11;
+  localparam int unsigned NarrowTruncLine = 13;
+  localparam int unsigned WideEmptyLine = 17;
+  localparam int unsigned NarrowEmptyLine = 18;
+  localparam int unsigned WideEarlyAbortLine = 21;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -18,8 +36,7 @@ module tb_gate_out
   integer mismatches = 0;
   integer unknowns = 0;
   integer last_unknown = 0;
-  integer beats = 0;
-  integer packets = 0;
+  integer seed = 1;
 
   cfg_t cfg;
   line_desc_t line;
@@ -63,7 +80,7 @@ module tb_gate_out
 
   always #5 clk = !clk;
 
-  // Compare on every cycle after reset, and count the stream
+  // Compare on every cycle after reset
   always @(negedge clk) begin
     cycle = cycle + 1;
     if (cycle % 5000 == 0) begin
@@ -85,14 +102,117 @@ module tb_gate_out
     end
   end
 
+  // Stream counts per format, from the RTL side of the comparison
+  integer beats = 0;
+  integer packets = 0;
+  integer wide_packets = 0;
+  integer narrow_beats = 0;
+  integer wide_beats = 0;
+  integer narrow_sample_beats = 0;
+  integer wide_sample_beats = 0;
+  integer truncated_narrow = 0;
+  integer truncated_wide = 0;
+  integer aborted_narrow = 0;
+  integer aborted_wide = 0;
+  integer dropped = 0;
+  integer format_errors = 0;
+  reg open = 1'b0;
+  reg open_wide = 1'b0;
+  reg [AxisDataW-1:0] open_header;
+  integer open_samples = 0;
+  integer open_line;
+  reg line_wide[0:Lines-1];
+  reg line_sent[0:Lines-1];
+
+  // Report a stream that breaks the packet rules of the output stream
+  task automatic stream_error(input [1023:0] reason);
+    begin
+      format_errors = format_errors + 1;
+      if (format_errors <= 5) begin
+        $display("cycle %0d: %0s", cycle, reason);
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && axis_tvalid && axis_tready) begin
-      beats <= beats + 1;
-      packets <= packets + axis_tlast;
+      beats = beats + 1;
+
+      // Check a header against the line that was fired
+      if (axis_tuser == UserHeader) begin
+        if (open) begin
+          stream_error("header inside an open packet");
+        end
+        open = 1'b1;
+        open_wide = axis_tdata[HeaderWide];
+        open_header = axis_tdata;
+        open_samples = 0;
+        open_line = (int'(axis_tdata[15:0]) - int'(FirstFrame)) * 8 + (int'(axis_tdata[25:16]) - 1) / 3;
+        dropped = dropped + int'(axis_tdata[60:53]);
+        if (open_line < 0 || open_line >= Lines) begin
+          stream_error("header of a line never fired");
+        end else begin
+          line_sent[open_line] = 1'b1;
+        end
+        if (open_line >= 0 && open_line < Lines && open_wide !== line_wide[open_line]) begin
+          $display("  line %0d fired with WIDE %0d, header bit 61 is %0d",
+                   open_line, line_wide[open_line], open_wide);
+          stream_error("header format differs from the fired line");
+        end
+      end
+
+      // Count beats by the format of their packet
+      if (open_wide) begin
+        wide_beats = wide_beats + 1;
+      end else begin
+        narrow_beats = narrow_beats + 1;
+      end
+      if (axis_tuser == UserSample) begin
+        if (!open) begin
+          stream_error("sample beat outside a packet");
+        end
+        open_samples = open_samples + 1;
+        if (open_wide) begin
+          wide_sample_beats = wide_sample_beats + 1;
+        end else begin
+          narrow_sample_beats = narrow_sample_beats + 1;
+        end
+      end
+
+      // Check a trailer against its header and its sample beats
+      if (axis_tuser == UserTrailer) begin
+        if (!open) begin
+          stream_error("trailer outside a packet");
+        end
+        if (axis_tdata[TrailerWide] !== open_wide) begin
+          stream_error("trailer format differs from the header");
+        end
+        if (axis_tdata[47:32] !== open_header[15:0] || axis_tdata[57:48] !== open_header[25:16]) begin
+          stream_error("trailer indices differ from the header");
+        end
+        if (open_samples != (open_wide ? int'(axis_tdata[15:0]) : (int'(axis_tdata[15:0]) + 1) / 2)) begin
+          $display("  %0d sample beats for a count of %0d, wide %0d", open_samples,
+                   axis_tdata[15:0], open_wide);
+          stream_error("sample beats differ from the trailer count");
+        end
+        if (!axis_tlast) begin
+          stream_error("trailer without TLAST");
+        end
+        packets = packets + 1;
+        wide_packets = wide_packets + open_wide;
+        if (open_wide) begin
+          truncated_wide = truncated_wide + axis_tdata[TrailerTruncated];
+          aborted_wide = aborted_wide + axis_tdata[TrailerAborted];
+        end else begin
+          truncated_narrow = truncated_narrow + axis_tdata[TrailerTruncated];
+          aborted_narrow = aborted_narrow + axis_tdata[TrailerAborted];
+        end
+        open = 1'b0;
+      end
     end
   end
 
-  // Stall the stream for a while on every seventh line
+  // Hold TREADY low for a number of cycles
   task automatic stall(input integer count);
     begin
       @(negedge clk);
@@ -102,13 +222,113 @@ module tb_gate_out
     end
   endtask
 
+  // Plan of one line
+  integer plan_beams;
+  integer plan_decim;
+  integer plan_per_beam;
+  integer plan_abort_at;
+  integer plan_stall;
+  reg plan_empty;
+  reg plan_overlap;
+  reg plan_flip;
+
+  function automatic logic special(input integer n);
+    special = n == WideTruncLine || n == WideAbortLine || n == NarrowAbortLine ||
+        n == NarrowTruncLine || n == WideEmptyLine || n == NarrowEmptyLine ||
+        n == WideEarlyAbortLine;
+  endfunction
+
+  // Choose the shape of one line
+  task automatic plan(input integer n);
+    begin
+      plan_beams = 1 + n % 4;
+      plan_decim = (n + n / 4) % 4;
+      plan_per_beam = 1 + (n * 7) % 12;
+      plan_abort_at = -1;
+      plan_empty = 1'b0;
+      plan_stall = n % 7 == 3 ? 200 : 0;
+      plan_flip = n % 3 == 1;
+      plan_overlap = n + 1 < Lines && !special(n) && !special(n + 1) &&
+          (n % 4 == 2 || n % 7 == 0);
+      case (n)
+        WideTruncLine: begin
+          // Queue past the wide format's 62 beats, and drop the next line whole
+          plan_beams = 4;
+          plan_per_beam = 20;
+          plan_stall = 1700;
+        end
+        NarrowTruncLine: begin
+          // Queue past the 16-bit format's 124 samples, and drop the lines fired in the stall
+          plan_beams = 4;
+          plan_per_beam = 36;
+          plan_stall = 2700;
+        end
+        WideAbortLine, NarrowAbortLine: plan_abort_at = plan_per_beam / 2;
+        WideEarlyAbortLine: plan_abort_at = 0;
+        WideEmptyLine, NarrowEmptyLine: plan_empty = 1'b1;
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Set up and fire one line, two cycles
+  task automatic fire_line(input integer n);
+    begin
+      plan(n);
+      line_wide[n] = FormatPattern[n];
+      cfg.decim_log2 = 2'(plan_decim);
+      cfg.out_wide = FormatPattern[n];
+      line = '0;
+      line.frame_index = FirstFrame + 16'(n / 8);
+      line.firing_index = 10'((n % 8) * 3 + 1);
+      line.first_beam = 12'((n * 389) % 4096);
+      line.scan.beam_count_m1 = 2'(plan_beams - 1);
+      if (plan_empty) begin
+        line.scan.depth = DepthW'((1 << plan_decim) - 1);
+      end else begin
+        line.scan.depth = DepthW'((plan_per_beam << plan_decim) + (n % 2));
+      end
+      @(negedge clk);
+      fire = 1'b1;
+      @(negedge clk);
+      fire = 1'b0;
+    end
+  endtask
+
+  // Draw a sample component in the line's format, with the clamp values now and then
+  function automatic logic signed [OutWideW-1:0] component(input logic wide, input logic extreme,
+                                                           input logic negative);
+    logic signed [OutWideW-1:0] value;
+    value = $random(seed);
+    if (wide) begin
+      if (extreme) begin
+        value = negative ? WideLow : WideHigh;
+      end else if (value > WideHigh) begin
+        value = WideHigh;
+      end
+    end else begin
+      if (extreme) begin
+        value = negative ? -32'sd32768 : 32'sd32767;
+      end else begin
+        value = {{(OutWideW - IqW){value[IqW-1]}}, value[IqW-1:0]};
+      end
+    end
+    component = value;
+  endfunction
+
   integer k;
-  integer beams;
-  integer per_beam;
   integer m;
   integer b;
+  integer wide_lines = 0;
+  integer format_changes = 0;
+  reg fired_next;
   reg aborted;
+  reg extreme;
+  reg line_format;
   initial begin
+    for (k = 0; k < Lines; k = k + 1) begin
+      line_sent[k] = 1'b0;
+    end
     cfg = '0;
     line = '0;
     sample = '0;
@@ -120,33 +340,51 @@ module tb_gate_out
     checking = 1'b1;
     repeat (20) @(negedge clk);
 
+    fired_next = 1'b0;
     for (k = 0; k < Lines; k = k + 1) begin
-      // Fire a line of one to four beams at decimation 1 to 8
-      beams = 1 + k % 4;
-      cfg.decim_log2 = 2'(k % 4);
-      per_beam = 1 + (k * 7) % 12;
-      line = '0;
-      line.frame_index = 16'h1200 + 16'(k / 8);
-      line.firing_index = 10'((k % 8) * 3 + 1);
-      line.first_beam = 12'((k * 389) % 4096);
-      line.scan.beam_count_m1 = 2'(beams - 1);
-      line.scan.depth = DepthW'((per_beam << (k % 4)) + (k % 2));
-      @(negedge clk);
-      fire = 1'b1;
-      @(negedge clk);
-      fire = 1'b0;
-      repeat (64) @(negedge clk);
-      if (k % 7 == 3) begin
+      // Fire the line unless the previous one fired it while draining
+      if (!fired_next) begin
+        fire_line(k);
+      end else begin
+        plan(k);
+      end
+      fired_next = 1'b0;
+      line_format = FormatPattern[k];
+      wide_lines = wide_lines + line_format;
+      if (k > 0 && line_format != FormatPattern[k-1]) begin
+        format_changes = format_changes + 1;
+      end
+      $display("line %0d: %0s, %0d beams, %0d samples per beam, decimation %0d%0s%0s%0s",
+               k, line_format ? "wide" : "16-bit", plan_beams, plan_empty ? 0 : plan_per_beam,
+               1 << plan_decim, plan_overlap ? ", next fired while draining" : "",
+               plan_flip ? ", WIDE toggled in the line" : "",
+               plan_abort_at >= 0 ? ", aborted" : "");
+      $fflush;
+      repeat (FireToSample) @(negedge clk);
+      if (plan_stall > 0) begin
         fork
-          stall(200);
+          stall(plan_stall);
         join_none
       end
 
-      // Send the samples of every beam, or abort line 11 in its middle
+      // Close an empty line with its end marker
+      if (plan_empty) begin
+        sample.kind = OutEnd;
+        sample.wide = line_format;
+        @(negedge clk);
+        sample = '0;
+        repeat (TokenSpacing - 1) @(negedge clk);
+      end
+
+      // Send the samples of every beam, or abort in the line
       aborted = 1'b0;
-      for (m = 0; m < per_beam && !aborted; m = m + 1) begin
-        for (b = 0; b < beams && !aborted; b = b + 1) begin
-          aborted = k == 11 && m == per_beam / 2;
+      for (m = 0; m < plan_per_beam && !aborted && !plan_empty; m = m + 1) begin
+        // Change the register in mid-line, which the open line must ignore
+        if (plan_flip && m == plan_per_beam / 2) begin
+          cfg.out_wide = !line_format;
+        end
+        for (b = 0; b < plan_beams && !aborted; b = b + 1) begin
+          aborted = m == plan_abort_at && b == 0;
           if (aborted) begin
             sample.kind = OutAbort;
           end else begin
@@ -154,30 +392,61 @@ module tb_gate_out
           end
           sample.beam = BeamW'(b);
           sample.sample_first = m == 0;
-          sample.sample_last = m == per_beam - 1;
-          sample.i = IqW'(k * 4099 + m * 257 + b * 31);
-          sample.q = IqW'(-(k * 3001) + m * 113 - b * 7);
-          saturated = (k * 13 + m) % 29 == 0;
+          sample.sample_last = m == plan_per_beam - 1;
+          sample.wide = line_format;
+          extreme = (m + b + k) % 11 == 5;
+          sample.i = component(line_format, extreme, (m + k) % 2 == 1);
+          sample.q = component(line_format, extreme, (m + k) % 2 == 0);
+          saturated = extreme || (k * 13 + m) % 29 == 0;
           lag_error = m == 1 && b == 0 && k % 5 == 2;
           @(negedge clk);
           sample = '0;
           saturated = 1'b0;
           lag_error = 1'b0;
-          repeat (TokenSpacing - 1) @(negedge clk);
+
+          // Fire the next line in the gap after the first token of the last group
+          if (plan_overlap && m == plan_per_beam - 1 && b == 0) begin
+            fire_line(k + 1);
+            plan(k);
+            fired_next = 1'b1;
+            repeat (TokenSpacing - 3) @(negedge clk);
+          end else begin
+            repeat (TokenSpacing - 1) @(negedge clk);
+          end
         end
       end
-      repeat (100) @(negedge clk);
+      if (!fired_next) begin
+        repeat (100) @(negedge clk);
+      end
     end
     repeat (3000) @(negedge clk);
 
-    if (packets < Lines - 1) begin
-      $display("FAIL out: %0d packets, expected at least %0d", packets, Lines - 1);
+    $display("%0d lines fired, %0d wide, %0d in another format than the line before", Lines,
+             wide_lines, format_changes);
+    $display("%0d packets, %0d wide; %0d lines dropped", packets, wide_packets, dropped);
+    for (k = 0; k < Lines; k = k + 1) begin
+      if (!line_sent[k]) begin
+        $display("  line %0d (%0s) dropped", k, line_wide[k] ? "wide" : "16-bit");
+      end
+    end
+    $display("16-bit packets: %0d beats, %0d sample beats, %0d truncated, %0d aborted",
+             narrow_beats, narrow_sample_beats, truncated_narrow, aborted_narrow);
+    $display("wide packets: %0d beats, %0d sample beats, %0d truncated, %0d aborted",
+             wide_beats, wide_sample_beats, truncated_wide, aborted_wide);
+    if (wide_packets == 0 || wide_sample_beats == 0 || narrow_sample_beats == 0) begin
+      $display("FAIL out: %0d wide packets, %0d wide and %0d 16-bit sample beats, both formats needed",
+               wide_packets, wide_sample_beats, narrow_sample_beats);
+    end else if (packets + dropped != Lines || open) begin
+      $display("FAIL out: %0d packets and %0d dropped lines for %0d fired", packets, dropped, Lines);
+    end else if (format_errors != 0) begin
+      $display("FAIL out: %0d beats break the packet rules", format_errors);
     end else if (errors != 0) begin
       $display("FAIL out: %0d cycles with a mismatch or an unknown output", errors);
       $display("  %0d cycles with a mismatch, %0d with an unknown output, the last at cycle %0d",
                mismatches, unknowns, last_unknown);
     end else begin
-      $display("PASS out: %0d cycles compared, %0d packets, %0d beats", cycle, packets, beats);
+      $display("PASS out: %0d cycles compared, %0d packets, %0d beats (%0d 16-bit, %0d wide)",
+               cycle, packets, beats, narrow_beats, wide_beats);
     end
     $finish;
   end

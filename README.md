@@ -307,12 +307,17 @@ that the RTL drives to a known value.
 | --- | --- | --- | --- |
 | jbf_seq netlist | 4,794, 10 fires | 0 | none |
 | jbf_regs and jbf_seq netlists together | 4,794, 10 fires | 0 | none |
-| jbf_out netlist | 13,168, 24 packets | 0 | none |
+| jbf_out netlist, both output formats | 17,658, 29 packets (14 of 16 bits, 15 wide), 441 beats (181 and 260) | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
-Every row comes from one `make gate` run on this RTL, with the element
-position fractions in jbf_regs (the regs and seq bench took 22 minutes in
-Icarus). These benches compare each netlist with its own RTL. The top-level test of the synthesized whole design has not been run.
+Every row comes from one `make gate` run on this RTL (22 minutes with the
+netlists already synthesized, of which the regs and seq bench took 19 in
+Icarus). The jbf_out bench fires 32 lines, 17 of them wide and 22 in another
+format than the line before, with the format toggled while lines are open,
+aborts and empty lines in each format, and a stall that truncates a line of
+each format. It also checks the RTL's header bit 61, trailer bit 24 and beat
+count of each packet against the format the line was fired with, and fails if
+either format sends no sample beat. These benches compare each netlist with its own RTL. The top-level test of the synthesized whole design has not been run.
 
 ## Known issues
 
@@ -355,8 +360,7 @@ listed test that crashes, times out or never starts still fails.
    and no test has been run on the synthesized whole design. The whole
    netlist of this RTL has not been stitched and timed: jbf_demod, jbf_out,
    jbf_post, jbf_regs and jbf_seq were synthesized again alone. `make gate`
-   has not been run on this RTL, and its jbf_out bench never selects the
-   wide format.
+   compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists only.
 8. `make pnr` has finished jbf_seq, jbf_out and jbf_afe, the jbf_echo lane
    on this RTL and jbf_apod_lane (both on their second attempt, on the sparser
    rail cuts), jbf_recip of the jbf_apod lane, and jbf_tx_pulse_group,
