@@ -228,7 +228,8 @@ parameters of its instances in the two-lane build, which `syn/pnr_params.py`
 reads from the elaborated design, and a child whose instances differ between
 parents is laid out per parent (apod.recip). Each child is laid out once
 however many instances it has, and it is reused while the RTL, config.mk, the
-SDC, the sizing script and its parameters are unchanged. The parent is then
+SDC, the sizing script, its parameters, the flow version and the core count
+are unchanged. The parent is then
 synthesized with its children as black boxes, sized for its own cells at 40%
 plus its macros with their halos, or for its pins, placed with the stock
 macro placer, and laid out and timed at both corners against the children's
@@ -410,10 +411,8 @@ listed test that crashes, times out or never starts still fails.
     stand-in and its model share one root function). `sincos_exhaustive`,
     the sqrt bench and `delay_linear` catch both (`make test UNIT=sqrt`,
     `UNIT=delay`).
-16. The layout scripts have rough edges. A child's abstract is reused on a
-    key of the RTL, config.mk, the SDC, the sizing script and its parameters,
-    which leaves out the flow version and the core count. `syn/pnr_params.py`
-    accepts only numeric parameters. `make -n` on the pnr targets still runs
-    their recursive makes. `syn/pnr_report.py` counts a running step's time
-    from the end of the previous step, so an idle gap inflates the wall time
-    of an unfinished block, and it numbers detailed routing passes from zero.
+16. The layout scripts have rough edges. `syn/pnr_params.py` accepts only
+    numeric parameters, and `make -n` on the pnr targets still runs their
+    recursive makes, which lay out or reuse the children. Where the flow is not
+    a git checkout, a child's key takes the flow version from OpenROAD's and
+    Yosys's version strings, which miss an edit of the flow scripts.
