@@ -208,7 +208,9 @@ Test names are the directory and the name in its list, for example
        no-read-and-write assertion of ``jbf_echo_checker`` runs in every test;
        ``make formal-ci`` ring deep and deep_late (256 samples, unbounded by
        k-induction: a tap is held exactly when it must be, and a tap that is
-       not held reads zero and is flagged), path_ring_wrap
+       not held reads zero and is flagged), ring lap_cover (8 samples: an
+       unheld read of a lapped index and a held read of an index that
+       replaced a held one), path_ring_wrap
    * - Beamforming sum, interpolation and rotation
      - ``unit/sum`` (bit-exact, every phase and fraction in sum_sweep, SNR
        against double precision)

@@ -12,6 +12,8 @@ module jbf_formal_ring
     parameter  int unsigned IndexW      = 4,
     // Sample bits carried in I and in Q, the rest are zero
     parameter  int unsigned DataW       = 2,
+    // Keep only the covers of lapped reads, which need RingSamples rounds
+    parameter  bit          LapCovers   = 1'b0,
     localparam int unsigned Banks       = TapCount,
     localparam int unsigned Groups      = Channels,
     localparam int unsigned AddrW       = 8,
@@ -144,6 +146,11 @@ module jbf_formal_ring
   logic              track_lane_q;
   logic              track_channel_q;
   logic [IndexW-1:0] track_index_q;
+
+  // Track a lane that exists, also in a ring of one lane
+  always_comb begin
+    assume (int'(track_lane_q) < Lanes);
+  end
 
   always_ff @(posedge clk) begin
     track_lane_q    <= track_lane_q;
@@ -346,7 +353,9 @@ module jbf_formal_ring
           read_pair.pair.window_index[IndexW-1:0] + IndexW'(tap) == track_index_q &&
           read_held[tap] && !read_pair.pair.tap_before_start[tap]) begin
         a_read_returns_write : assert (stored_d_q[1] && read_taps[tap] == stored_word_d_q[1]);
-        c_read_checked : cover (stored_d_q[1]);
+        if (!LapCovers) begin
+          c_read_checked : cover (stored_d_q[1]);
+        end
       end
     end
   end
@@ -467,11 +476,75 @@ module jbf_formal_ring
   assign tap_across  = |(tap_hit & tap_across_end & ~read_pair.pair.tap_before_start);
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !LapCovers) begin
       c_held_across_end : cover (tap_across && due_d_q[1]);
       c_unheld_unwritten : cover (tap_checked && !stored_d_q[1] && read_weighted && read_flag);
       c_unheld_moved :
       cover (tap_checked && !due_d_q[1] && moved_d_q[1] && read_weighted && read_flag);
+    end
+  end
+
+  // Reach an unheld read of the tracked index after RingSamples consecutive
+  // writes have lapped it, and a held read of it when RingSamples consecutive
+  // writes came before its own, so its store replaced one the ring held. The
+  // run of consecutive writes is counted here, not taken from the lane.
+  if (LapCovers) begin : g_lap_cover
+    localparam int unsigned RunW = DistanceW + 1;
+
+    logic [RunW-1:0] run_length_q;
+    logic            lapped_q;
+    logic            wrapped_q;
+    logic [     1:0] lapped_d_q;
+    logic [     1:0] wrapped_d_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_length_q <= '0;
+        lapped_q     <= 1'b0;
+        wrapped_q    <= 1'b0;
+      end else if (channel_land) begin
+        if (!channel_follows) begin
+          run_length_q <= RunW'(1);
+        end else if (run_length_q != RunW'(RingSamples)) begin
+          run_length_q <= run_length_q + RunW'(1);
+        end
+        if (pending_index_q == track_index_q) begin
+          lapped_q  <= 1'b0;
+          wrapped_q <= channel_follows && run_length_q == RunW'(RingSamples);
+        end else if (due_q && channel_follows && distance_q == DistanceW'(RingSamples - 1)) begin
+          lapped_q <= 1'b1;
+        end
+      end
+    end
+
+    // Classify the read as the history above
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lapped_d_q  <= '0;
+        wrapped_d_q <= '0;
+      end else begin
+        lapped_d_q  <= {lapped_d_q[0], lapped_q};
+        wrapped_d_q <= {wrapped_d_q[0], wrapped_q};
+      end
+    end
+
+    // Take the held state and the word from the lane itself
+    logic [TapCount-1:0] tap_unheld;
+    logic [TapCount-1:0] tap_returned;
+
+    for (genvar tap = 0; tap < TapCount; tap++) begin : g_tap
+      assign tap_unheld[tap] = tap_hit[tap] && !read_held[tap] &&
+          !read_pair.pair.tap_before_start[tap];
+      assign tap_returned[tap] = tap_hit[tap] && read_held[tap] &&
+          !read_pair.pair.tap_before_start[tap] && read_taps[tap] == stored_word_d_q[1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        c_unheld_lapped :
+        cover (|tap_unheld && !due_d_q[1] && lapped_d_q[1] && read_weighted && read_flag);
+        c_held_wrapped : cover (|tap_returned && due_d_q[1] && wrapped_d_q[1]);
+      end
     end
   end
 

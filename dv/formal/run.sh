@@ -19,6 +19,8 @@ proofs=(
   "ring late_cover"
   "ring deep"
   "ring deep_late"
+  # Cover mode at depth 105, both lap covers reached at step 104
+  "ring lap_cover"
   "fifo depth16"
   "ring full"
   "ring late"
@@ -34,7 +36,7 @@ proofs=(
 )
 
 # Check that every tool is there before anything runs
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 boolector verilator timeout; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 boolector bitwuzla verilator timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "== formal error: $tool is missing"
     exit 1
