@@ -641,8 +641,8 @@ line's first sample or marker arrives. If two entries are still not free at
 that point, the line is dropped whole, ``DROP_COUNT`` increments, the
 ``DROPPED`` sticky flag is raised, and the next header reports the count. A
 sample beat is tested when it is complete and is written only if two entries
-are free. Otherwise both of its samples and the rest of the line's samples are
-dropped, the trailer reports the truncation and the
+are free. Otherwise the samples of that beat (two in the 16-bit format, one
+in the wide format) and the rest of the line's samples are dropped, the trailer reports the truncation and the
 number of samples actually sent, ``TRUNC_COUNT`` increments once per line and
 the ``TRUNCATED`` sticky flag is raised. Line start and line end travel
 in-band with the samples, so a packet closes only when its own last sample or

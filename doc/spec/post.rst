@@ -258,10 +258,11 @@ the points that decide which beats are written.
        dropped whole and its tokens are discarded until its end or abort
        marker.
    * - Sample beat
-     - Written when the second sample of the beat arrives, or at the end or
-       abort marker if one sample is waiting. The two-free-entries test is made
-       at that moment. A failed test drops both samples of the beat and the
-       rest of the line.
+     - In the 16-bit format, written when the second sample of the beat
+       arrives, or at the end or abort marker if one sample is waiting. In the
+       wide format, written when its one sample arrives. The two-free-entries
+       test is made at that moment. A failed test drops the samples of the
+       beat and the rest of the line.
    * - End of line
      - The last sample of beam ``B`` - 1 (``sample_last``), an ``OutEnd`` or an
        ``OutAbort`` token closes the line. The trailer is written in the
@@ -269,8 +270,9 @@ the points that decide which beats are written.
    * - Abort marker with no fired line
      - Ignored.
 
-Samples sent counts the complex samples in the sample beats of the packet, so
-it is even unless the packet ends on a half-filled beat.
+Samples sent counts the complex samples in the sample beats of the packet. In
+the 16-bit format it is even unless the packet ends on a half-filled beat, and
+in the wide format it equals the number of sample beats.
 
 A lane event (``event.mark`` of the receive front), an acquisition event or a
 demodulator clamp (``demod_out_clipped_q``) belongs to every line that is open
@@ -299,7 +301,8 @@ belongs to the line of the saturated sample.
    * - ``out_regs_event_q.dropped``
      - When a line is dropped whole
    * - ``out_regs_event_q.lag_range``
-     - One cycle after each lag-range report
+     - Two cycles after each cycle in which ``delay_out_lag_error_q`` is
+       asserted
 
 The output FIFO counts the AXI4-Stream output register as one of its 64
 entries. A beat written in cycle ``t`` is presented on the stream no earlier

@@ -418,3 +418,30 @@ listed test that crashes, times out or never starts still fails.
     recursive makes, which lay out or reuse the children. Where the flow is not
     a git checkout, a child's key takes the flow version from OpenROAD's and
     Yosys's version strings, which miss an edit of the flow scripts.
+17. jbf_seq can hold a swap after the frame that an earlier swap opened has
+    already ended. `frame_fresh_q` is cleared only by a fire or an abort, so
+    after a swap applied while idle, a later write of `CMD` with SINGLE and
+    SWAP together runs the single frame on the older list and leaves
+    `SWAP_PENDING` set for that frame, against Scan control (Frame boundary
+    and swap), which ends such a frame when the scan goes idle. This was found
+    by reading the RTL and has no test yet. The seq bench model follows the
+    RTL's rule, so it needs the same change as the RTL.
+18. Some checker assertions restate the logic they check and cannot fail on a
+    wrong design: parts of `jbf_seq_checker`, `a_axis_last` and
+    `a_reserve_on_write` of `jbf_out_checker`, the line count, saturation and
+    marker checks of `jbf_post_checker`, and the clamp checks of
+    `jbf_demod_checker`, which rebuild the design's own clamp terms. No
+    assertion covers the sequencer's swap hold, the rule that a swap applies
+    only with no line outstanding, or the bound of its outstanding-line
+    count, and `jbf_out_checker` compares the package's header and trailer
+    constants, which jbf_out does not use to build its beats.
+19. The gain stage flops of jbf_post_gain (about 280) load on every cycle
+    with no enable, the slot registers `slot_pri_wait_q`, `slot_scan_q` and
+    `slot_firing_q` of jbf_seq have no reset (they are read only in the slot
+    states that load them), and the result ports of jbf_post_gain and
+    `lane_demod_hb2_clip_q` carry no source, destination or stage in their
+    names.
+20. The mixer clamp of jbf_demod_mix can never act, because the rounded
+    product of a trimmed sample and the cosine stays within 524,284, below
+    the half-band limit of 524,287. The Demodulation specification keeps it
+    as a guard, and its 32 compares of the full build are dead logic.
