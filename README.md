@@ -156,7 +156,7 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
 | CI run on eight cores | not measured on this build; the previous build passed in 20 minutes on eight shared cores | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | passed in 65 minutes (3,911 s) on a clean clone with an empty HOME, on cores 0 and 1 while layout runs used the other six; 349 tests pass and 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, every proof passes | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on two cores | passed in 51 minutes (3,037 s) on a clean clone with an empty HOME, on cores 0 and 1 while layout runs used the other six; 349 tests pass and 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
