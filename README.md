@@ -229,12 +229,12 @@ reads from the elaborated design, and a child whose instances differ between
 parents is laid out per parent (apod.recip). Each child is laid out once
 however many instances it has, and it is reused while the RTL, config.mk, the
 SDC, the sizing script, its parameters, the flow version and the core count
-are unchanged. The parent is then
-synthesized with its children as black boxes, sized for its own cells at 40%
-plus its macros with their halos, or for its pins, placed with the stock
-macro placer, and laid out and timed at both corners against the children's
-models. `make pnr-unit PNR_UNIT=post_beam` lays out one submodule alone, and
-`make pnr-macro` also writes its abstract.
+are unchanged. The parent is then synthesized with its children as black
+boxes, sized for its own cells at 40% plus its macros with their halos, or
+for its pins, placed with the stock macro placer, and laid out and timed at
+both corners against the children's models. `make pnr-unit
+PNR_UNIT=post_beam` lays out one submodule alone, and `make pnr-macro` also
+writes its abstract.
 
 The submodules of the large units were drawn so that no module's own logic
 is above about 30,000 cells in the full build (`make synth-unit`): the post
@@ -245,44 +245,81 @@ interpolation, rotation and term modules; the read-lag bound as four beam
 slots and a multiplier feed; and the pulse engines in four groups of 32
 channels.
 
+Four blocks are laid out whole.
+
 | Block | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time |
 | --- | --- | --- | --- | --- | --- | --- |
-| jbf_seq, 1,440 pins | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
-| jbf_out, 317 pins | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
+| jbf_seq, 1,440 pins, RTL before the wide output format | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
+| jbf_out, 317 pins, RTL before the wide output format | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
 | jbf_afe, 1,631 pins | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
+| jbf_echo, one lane, 437 pins (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
+
+The other blocks are laid out by their submodules, one row per submodule.
+jbf_sincos serves both jbf_tx and jbf_delay with the same parameters, so it is
+laid out once.
+
+| Block: submodule | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time, memory |
+| --- | --- | --- | --- | --- | --- | --- |
+| jbf_apod: jbf_recip (apod.recip), 42 pins, platform grid | finished | +355.0 ps | +46.6 ps | 1,598 um^2, 40% | 0, no unrouted net | 1 h 46 min |
+| jbf_apod: jbf_apod_lane, 660 pins (second attempt) | finished | +301.8 ps | +36.5 ps | 4,645 um^2, 42% | 0, no unrouted net | 1 h 48 min, 6.8 GB peak |
+| jbf_tx: jbf_tx_pulse_group (four in jbf_tx_pulse), 692 pins | finished | +451.7 ps | +32.4 ps | 1,755 um^2, 44% | 0, no unrouted net | 60 minutes, 3.3 GB peak |
+| jbf_tx: jbf_tx_order, 2,385 pins | finished | +321.1 ps | +36.4 ps | 3,111 um^2, 41% | 0, no unrouted net | 1 h 57 min, 4.6 GB peak |
+| jbf_tx: jbf_tx_mul, 105 pins | finished | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
+| jbf_tx and jbf_delay: jbf_sincos, 74 pins | finished (second attempt) | +151.8 ps | +39.3 ps | 4,599 um^2, 41% | 0, no unrouted net | 1 h 12 min, 6.8 GB peak |
+| jbf_delay: jbf_delay_load, 8,273 pins, 265 um pin-bound die (first attempt) | second detailed routing pass at 90% (568 violations), stopped | | | 1,756 um^2 of cells, 2.5% | 568 | 2 h 57 min, 10.8 GB |
+| jbf_delay: jbf_delay_beam | not started yet | | | | | |
+| jbf_delay: jbf_delay_share, 740 pins | finished | +338.7 ps | +12.2 ps | 3,847 um^2, 42% | 0, no unrouted net | 56 minutes, 5.6 GB peak |
+| jbf_delay: jbf_delay_nudge, 108 pins | finished | +304.9 ps | +40.9 ps | 1,657 um^2, 40% | 0, no unrouted net | 26 minutes, 3.0 GB peak |
+| jbf_delay: jbf_delay_bound_slot | not started yet | | | | | |
+| jbf_delay: jbf_delay_bound_feed | not started yet | | | | | |
+| jbf_sum: jbf_sum_coef | not started yet | | | | | |
+| jbf_sum: jbf_sum_interp | not started yet | | | | | |
+| jbf_sum: jbf_sum_rotate | not started yet | | | | | |
+| jbf_sum: jbf_sum_term | not started yet | | | | | |
+| jbf_sum: jbf_recip (sum.recip), 241 pins | finished | +518.9 ps | +37.1 ps | 1,657 um^2, 41% | 0, no unrouted net | 25 minutes, 3.0 GB peak |
+| jbf_demod: jbf_demod_trim, 237 pins | finished | +446.6 ps | +25.9 ps | 745 um^2, 42% | 0, no unrouted net | 13 minutes, 2.1 GB peak |
+| jbf_demod: jbf_demod_mix, 59 pins | finished | +281.2 ps | +44.4 ps | 500 um^2, 41% | 0, no unrouted net | 8 minutes, 1.6 GB peak |
+| jbf_demod: jbf_demod_hb1, 50 pins | finished | +634.8 ps | +24.0 ps | 1,651 um^2, 42% | 0, no unrouted net | 27 minutes, 2.5 GB peak |
+| jbf_demod: jbf_demod_hb2_line, 95 pins | finished | +538.9 ps | +21.5 ps | 4,027 um^2, 42% | 0, no unrouted net | 1 h 4 min, 5.1 GB peak |
+| jbf_demod: jbf_demod_hb2_mac, 116 pins | finished | +160.9 ps | +49.5 ps | 1,002 um^2, 41% | 0, no unrouted net | 17 minutes, 2.1 GB peak |
+| jbf_post: jbf_post_beam, 261 pins | finished | +461.1 ps | +38.8 ps | 3,342 um^2, 42% | 0, no unrouted net | 60 minutes, 4.9 GB peak |
+| jbf_post: jbf_post_mac, 549 pins | finished | +423.0 ps | +30.3 ps | 1,625 um^2, 41% | 0, no unrouted net | 24 minutes, 2.9 GB peak |
+| jbf_post: jbf_post_gain, 157 pins | finished | +174.9 ps | +30.6 ps | 1,281 um^2, 41% | 0, no unrouted net | 19 minutes, 2.6 GB peak |
+| jbf_regs: jbf_regs_position | not started yet | | | | | |
+| jbf_regs: jbf_regs_gain, 1,643 pins | finished | +21.9 ps | +35.4 ps | 2,624 um^2, 45% | 0, no unrouted net | 51 minutes, 4.4 GB peak |
+| jbf_regs: jbf_regs_channel, 1,131 pins | finished | +54.4 ps | +30.5 ps | 1,739 um^2, 46% | 0, no unrouted net | 34 minutes, 3.2 GB peak |
+| jbf_regs: jbf_regs_table, 1,130 pins | finished | +71.0 ps | +39.4 ps | 1,352 um^2, 45% | 0, no unrouted net | 27 minutes, 2.6 GB peak |
+| jbf_regs: jbf_regs_setting, 670 pins | finished | +131.9 ps | +37.7 ps | 924 um^2, 46% | 0, no unrouted net | 22 minutes, 2.4 GB peak |
+
+These earlier or stopped attempts are kept for the record.
+
+| Block | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time |
+| --- | --- | --- | --- | --- | --- | --- |
 | jbf_echo, one lane, 427 pins, before the wider window pairs | finished | +603.5 ps | +14.0 ps | 7,438 um^2, 42% | 0, no unrouted net | 58 minutes |
-| jbf_echo, one lane, 437 pins, this RTL, platform grid (first attempt) | fourth detailed routing pass (65 violations), stopped | | | 6,979 um^2 of cells | 106 after the third pass | 17 minutes to global route, 88 minutes of detailed routing |
-| jbf_echo, one lane, 437 pins, this RTL, sparser rail cuts (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
-| jbf_apod, one lane, by submodules: jbf_recip (apod.recip), 42 pins | finished | +355.0 ps | +46.6 ps | 1,598 um^2, 40% | 0, no unrouted net | 1 h 46 min |
-| jbf_apod: jbf_apod_lane, 660 pins, platform grid (first attempt) | detailed routing, stopped during pin access | | | 35,785 cells | | |
-| jbf_apod: jbf_apod_lane, 660 pins, sparser rail cuts (second attempt) | finished | +301.8 ps | +36.5 ps | 4,645 um^2, 42% | 0, no unrouted net | 1 h 48 min, 6.8 GB peak |
+| jbf_echo, one lane, 437 pins, platform grid (first attempt) | fourth detailed routing pass (65 violations), stopped | | | 6,979 um^2 of cells | 106 after the third pass | 17 minutes to global route, 88 minutes of detailed routing |
+| jbf_apod_lane, 660 pins, platform grid (first attempt) | detailed routing, stopped during pin access | | | 35,785 cells | | |
 | jbf_apod, parent with both macros (17,016 cells, 7,528 pins) | power grid check failed on a trial with early abstracts | | | | | |
+| jbf_sincos, 74 pins (first attempt) | first detailed routing pass at 50% (825 violations, 4.8 GB), stopped to keep three layouts under 18 GB | | | | | 46 minutes |
 | jbf_post, 280 pins, whole | global route (99,711 instances); detailed routing killed for memory at 22.3 GB, 20% into the first pass, on the second attempt | +194.4 ps after global route | | 15,233 um^2, 38% | | 2 h 54 min to the kill |
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
 | jbf_demod, one lane, whole | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
-| jbf_tx, by submodules: jbf_tx_pulse_group (of four in jbf_tx_pulse), 692 pins, 16,828 instances, sparser rail cuts | finished | +451.7 ps | +32.4 ps | 1,755 um^2, 44% | 0, no unrouted net | 60 minutes, 3.3 GB in detailed routing |
-| jbf_tx: jbf_tx_order (of jbf_tx_prep), 2,385 pins, sparser rail cuts | finished | +321.1 ps | +36.4 ps | 3,111 um^2, 41% | 0, no unrouted net | 1 h 57 min, 4.6 GB peak |
-| jbf_tx: jbf_tx_mul (of jbf_tx_prep), 105 pins, sparser rail cuts | finished | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
-| jbf_tx and jbf_delay: jbf_sincos, 74 pins, sparser rail cuts | first detailed routing pass at 50% (825 violations, 4.8 GB), stopped to keep three layouts under 18 GB | | | | | 46 minutes |
-| jbf_regs, jbf_tx_prep's own logic | stopped in synthesis on an earlier run (jbf_regs); jbf_tx_prep as a parent not laid out | | | | | |
-| jbf_delay, one lane, by submodules: jbf_delay_load, 8,273 pins, 265 um pin-bound die, sparser rail cuts (first attempt) | second detailed routing pass at 90% (568 violations), stopped there | | | | | 2 h 57 min, 10.8 GB |
-| jbf_delay: the other submodules; jbf_sum, jbf_demod and jbf_post by submodules | not started | | | | | |
+| jbf_regs, whole | stopped in synthesis on an earlier run | | | | | |
 
-The rows marked sparser rail cuts of the jbf_echo lane, jbf_tx_order, jbf_tx_mul, jbf_sincos, jbf_apod_lane and jbf_delay_load come from `make pnr-unit PNR_UNIT=echo PNR_CORES=2` and `make pnr-macro PNR_UNIT=<submodule> PNR_CORES=2` on this RTL, three at a time on six cores shared with tests and synthesis, read by `python3 syn/pnr_report.py`. The two unfinished rows give the flow's own report at the stage each reached when it was stopped.
-
-The jbf_tx_pulse_group row comes from `make pnr-macro
-PNR_UNIT=tx_pulse_group PNR_CORES=2` on this RTL and the grid with the
-sparser rail cuts, and the jbf_recip row from `make pnr-macro
-PNR_UNIT=apod.recip PNR_CORES=3`, and the jbf_echo row of this RTL from `make pnr-unit
-PNR_UNIT=echo PNR_CORES=2` on the platform power grid, both on a machine
-with a load of 17 to 30 on eight cores. The jbf_post row comes from `make
-pnr-unit PNR_UNIT=post PNR_CORES=3` on the RTL before the split. The jbf_afe
-and first jbf_echo rows come from `make pnr-unit PNR_UNIT=afe PNR_CORES=3`
-and `make pnr-unit PNR_UNIT=echo PNR_CORES=3`, read by `python3
-syn/pnr_report.py`, and the seq and out rows from earlier runs of the same
-flow. Every row but jbf_tx_pulse_group was laid out on the platform power
-grid, before the sparser rail cuts below, and the figures of unfinished blocks are the flow's
-own reports at the stage each reached.
+The rows of this RTL come from `make pnr-unit PNR_UNIT=echo PNR_CORES=2` and
+`make pnr-macro PNR_UNIT=<submodule> PNR_CORES=2` (for example
+`PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on the sparser rail cuts
+below, three at a time on six cores, read by `python3 syn/pnr_report.py`, and
+the memory is the peak of detailed routing. The jbf_seq, jbf_out, jbf_afe and
+jbf_recip (apod.recip) rows come from earlier runs of the same flow on the
+platform power grid, the first two on the RTL before the wide output format.
+A submodule is timed on its own against the shared SDC (Known issues). The
+own logic of a parent block, for example the line control of jbf_delay, the
+NCO of jbf_demod, the APB decode of jbf_regs and the glue of jbf_tx_prep and
+of the sum lane, is laid out only with its parent, and no parent is
+assembled. The earlier attempts come from `make pnr-unit` on the block (for
+example `PNR_UNIT=post PNR_CORES=3` on the RTL before the split) or from
+`make pnr-macro` on the submodule, and the figures of each unfinished one are
+the flow's own reports at the stage it reached.
 
 Detailed routing keeps a copy of every shape near each worker of a batch
 until the whole batch is written back, so its memory follows the die area and
@@ -345,11 +382,13 @@ listed test that crashes, times out or never starts still fails.
 3. A demodulator clamp marks the lines that are open when its event reaches
    jbf_out. A line fired later that reads the clamped samples from the ring
    carries no Clipped flag. `ERR.CLIPPED` records every clamp.
-4. The sine and cosine of jbf_sincos now take five double CORDIC steps to
-   keep 29 cycles of latency, and the apodization lanes an 18 x 20 multiply
-   and the sum lanes a 16 x 18 multiply per stage. `make synth` times them
-   before placement with ideal clocks only (see Synthesis); no layout of the
-   delay, apod or sum lanes has been run on this RTL.
+4. The sine and cosine of jbf_sincos take five double CORDIC steps to keep
+   29 cycles of latency, and the apodization lanes an 18 x 20 multiply and
+   the sum lanes a 16 x 18 multiply per stage. jbf_sincos and jbf_apod_lane
+   are routed and timed with +151.8 and +301.8 ps of setup slack at WC, but
+   the modules of the sum lane that hold its multiplies have not been laid
+   out yet, so `make synth` times them before placement with ideal clocks
+   only (see Synthesis).
 5. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
    degrees fit every focus at spacing up to 102, but at spacing 255 only a
    focus up to 42 (110 mm). `lag_wide_mla_deep` (spacing 255, 150 mm focus)
@@ -362,16 +401,22 @@ listed test that crashes, times out or never starts still fails.
    netlist of this RTL has not been stitched and timed: jbf_demod, jbf_out,
    jbf_post, jbf_regs and jbf_seq were synthesized again alone. `make gate`
    compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists only.
-8. `make pnr` has finished jbf_seq, jbf_out and jbf_afe, the jbf_echo lane
-   on this RTL and jbf_apod_lane (both on their second attempt, on the sparser
-   rail cuts), jbf_recip of the jbf_apod lane, and jbf_tx_pulse_group,
-   jbf_tx_order and jbf_tx_mul of jbf_tx. jbf_delay_load was stopped in its
-   second detailed routing pass (568 violations at 90%, 10.8 GB) on its first
-   attempt, and jbf_sincos in its first pass to keep three layouts under
-   18 GB. jbf_post laid out whole was killed for memory on its second attempt.
-   jbf_regs, the other submodules of jbf_delay and those of jbf_sum,
-   jbf_demod and jbf_post have not been laid out yet. The jbf_seq and jbf_out
-   rows are of the RTL before the wide output format, which changed both.
+8. The layout is not complete (see Layout and gate level). jbf_afe, the
+   jbf_echo lane, and every submodule of jbf_apod, jbf_tx, jbf_demod and
+   jbf_post are routed and timed with no router violation and positive slack
+   at both corners. jbf_regs has rows for four of its five submodules,
+   jbf_delay for three of its seven (jbf_sincos, jbf_delay_share and
+   jbf_delay_nudge) and the sum lane for jbf_recip. jbf_delay_load was stopped
+   in its second detailed routing pass (568 violations at 90%, 10.8 GB) on its
+   first attempt. jbf_regs_position, jbf_delay_beam, jbf_delay_bound_slot,
+   jbf_delay_bound_feed and the four modules of the sum lane other than
+   jbf_recip have not been laid out yet. The jbf_seq and jbf_out rows are of
+   the RTL before the wide output format, which changed both. The smallest
+   setup slacks are those of the scan register tables (+21.9 ps for
+   jbf_regs_gain, +54.4 ps for jbf_regs_channel and +71.0 ps for
+   jbf_regs_table), on the read mux from the word select input to the read-
+   word output, which has no flop in the table and is timed against the shared
+   SDC's input and output delays (item 13).
 9. Storage held in flops (391,507 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
