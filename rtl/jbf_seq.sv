@@ -111,7 +111,8 @@ module jbf_seq
 
   // Hold a second swap until the frame that the first one opened has run. The
   // scan waits at entry 0 until the copy-back ends, and a request made then
-  // would otherwise take the frame from the list it was swapped in for.
+  // would otherwise take the frame from the list it was swapped in for. An
+  // idle scan ends that frame, so a later request is not held.
   assign swap_held = frame_fresh_q && scan_wanted;
 
   // Swap at a frame boundary once every fired line has left the output
@@ -194,11 +195,20 @@ module jbf_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slot_q == SlotFetch && regs_seq_fire_valid_q) begin
+  // Capture the fetched entry and its scan entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_firing_q <= '0;
+    end else if (slot_q == SlotFetch && regs_seq_fire_valid_q) begin
       slot_firing_q <= regs_seq_fire_entry_q;
     end
-    if (slot_q == SlotCheck) begin
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_scan_q <= '0;
+      slot_pri_wait_q <= '0;
+    end else if (slot_q == SlotCheck) begin
       slot_scan_q <= check_scan;
       slot_pri_wait_q <= check_scan.pri == '0 ? '0 : check_scan.pri - 1'b1;
     end
@@ -297,14 +307,19 @@ module jbf_seq
     end
   end
 
-  // Frame opened by a swap, until its first fire or an abort
+  // Frame opened by a swap, until its first fire, an abort, an invalid entry
+  // or an idle scan. The swap waited for every fired line to leave, so while
+  // the flag is set the scan is idle once no frame is wanted and the
+  // copy-back has ended.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_fresh_q <= 1'b0;
-    end else if (fire_now || abort_now) begin
+    end else if (fire_now || abort_now || (slot_q == SlotCheck && check_invalid)) begin
       frame_fresh_q <= 1'b0;
     end else if (seq_regs_swap_apply_q) begin
       frame_fresh_q <= 1'b1;
+    end else if (!scan_wanted && !regs_seq_copy_busy_q) begin
+      frame_fresh_q <= 1'b0;
     end
   end
 

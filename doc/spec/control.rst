@@ -55,8 +55,9 @@ Frame boundary and swap
   cycle in which a swap is applied stays pending for the next frame. The
   frame that a swap opens belongs to the list it swapped in, so a request made
   before that frame's first firing (during its fetch or its copy-back) waits
-  for the end of that frame. Only an abort, or a scan that goes idle before
-  the first firing, ends the frame earlier.
+  for the end of that frame. Only an abort, an invalid entry that stops the
+  scan, or a scan that goes idle before the first firing ends the frame
+  earlier.
 
 Swap while idle
   The scan is idle when no frame is in progress (``RUN`` is clear and no

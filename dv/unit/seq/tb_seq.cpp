@@ -85,12 +85,14 @@ Line decode_line(const Wide& wide) {
   return line;
 }
 
-// Environment knobs set by each test
+// Environment knobs set by each test. The output closes a line less than a
+// round after the delay unit, as the datapath does, so that no more than two
+// fired lines wait for it.
 struct Knobs {
   uint32_t prep_min = 20;
   uint32_t prep_max = 300;
   uint32_t out_min = 5;
-  uint32_t out_max = 200;
+  uint32_t out_max = 60;
   uint64_t hold_out_until = 0;
 };
 
@@ -143,7 +145,8 @@ struct Model {
   std::vector<int> frame_lists;
   uint64_t swap_requested_at = kNever;
   uint64_t last_apply = kNever;
-  // A swap opened this frame and none of its lines has fired yet
+  // A swap opened this frame, and no line has fired, no abort or invalid
+  // entry has ended it and the scan has not gone idle since
   bool frame_fresh = false;
 
   // Counts
@@ -252,6 +255,12 @@ void update_model(const Inputs& in, uint64_t at) {
   bool in_flight_before = model.in_flight;
   bool frame_start_before = model.next == 0;
 
+  // Idle as the Swap while idle rule defines it, taken before this step. The
+  // copy-back starts in the cycle after the apply, which is not idle either.
+  bool frame_in_progress = model.next != 0 || in.ctrl_run || model.single_pending;
+  bool idle_before = !frame_in_progress && !model.in_flight && model.outstanding == 0 &&
+                     !in.copy_busy && model.last_apply + 1 != at;
+
   if (fire) {
     Line line = decode_line(dut->seq_all_line_q);
     Line want = expected_line();
@@ -349,6 +358,7 @@ void update_model(const Inputs& in, uint64_t at) {
     check(in_flight_before == false && model.outstanding == 0,
           "swap before every fired line left the output");
     check(model.next == 0, "swap inside a frame");
+    check(!in.copy_busy, "swap during the copy-back");
     model.active = model.shadow;
     model.applies++;
     model.swap_requested_at = kNever;
@@ -357,6 +367,9 @@ void update_model(const Inputs& in, uint64_t at) {
     model.prep_valid = false;
     model.ready_at = kNever;
     model.last_apply = at;
+  } else if (idle_before) {
+    // An idle scan ends the frame that a swap opened
+    model.frame_fresh = false;
   }
 
   // First cycle a swap is seen pending
@@ -388,6 +401,7 @@ void update_model(const Inputs& in, uint64_t at) {
     check(!entry_valid(model.active, model.next, model.next == 0),
           "CONFIG_INVALID for a valid entry");
     model.config_errors++;
+    model.frame_fresh = false;
     model.stopped = true;
     model.single_pending = false;
     if (model.next != 0) {
@@ -566,17 +580,28 @@ List make_list(int id, uint32_t count, uint32_t max_depth, uint32_t max_pri) {
   return list;
 }
 
-// Write a list into the shadow copy
-void load_shadow(const List& list) {
+// Write the count and scan registers of a list
+void write_scan_registers(const List& list) {
   write_reg(JBF_FIRING_COUNT, list.count);
   write_reg(JBF_POST, JBF_FIELD(JBF_POST_DECIM, list.decim_log2) | JBF_FIELD(JBF_POST_GAIN, 0x0100));
   for (uint32_t s = 0; s < JBF_SCAN_ENTRIES; s++) {
     write_reg(JBF_SCAN_WORD0(s), static_cast<uint32_t>(list.scan[s]));
     write_reg(JBF_SCAN_WORD1(s), static_cast<uint32_t>(list.scan[s] >> 32));
   }
+}
+
+// Write a list into the shadow copy
+void load_shadow(const List& list) {
+  write_scan_registers(list);
   for (uint32_t f = 0; f < list.count; f++) {
     write_reg(JBF_FIRING(f), list.firing[f]);
   }
+  model.shadow = list;
+}
+
+// Write a list whose firing entries are already in the shadow table
+void load_shadow_scan(const List& list) {
+  write_scan_registers(list);
   model.shadow = list;
 }
 
@@ -850,6 +875,164 @@ void test_single() {
   report("single");
 }
 
+// Wait until the copy-back of the last swap has ended
+void wait_copy_done(uint64_t limit) {
+  run_until([] { return !dut->regs_seq_copy_busy_q; }, limit, "the end of the copy-back");
+}
+
+// Swap with the scan idle, then one write of SINGLE and SWAP together. After
+// the copy-back the idle scan has ended the frame that the first swap opened,
+// so the second swap is applied at once and the single frame runs on its list.
+// During the copy-back that frame is still open and keeps the second request
+// waiting until the single frame has run on the first list. A request alone
+// during the copy-back of an idle scan is applied as soon as the copy-back ends.
+enum SecondRequest { kAfterCopy, kWithSingleDuringCopy, kAloneDuringCopy };
+
+const char* kSecondRequests[3] = {"SINGLE and SWAP after the copy-back",
+                                  "SINGLE and SWAP during the copy-back",
+                                  "SWAP alone during the copy-back"};
+
+void test_swap_idle_single() {
+  start_list(make_list(1, 3, 2, 2));
+  for (int round = 0; round < 9; round++) {
+    SecondRequest mode = static_cast<SecondRequest>(round % 3);
+    List first = make_list(other_list_id(), random_range(1, 4), 2, 2);
+    load_shadow(first);
+    swap_and_wait(50, "the idle swap");
+    check(model.active.id == first.id, "idle swap did not take the shadow list");
+    List second = make_list(other_list_id(), random_range(1, 4), 2, 2);
+    if (mode == kAfterCopy) {
+      wait_copy_done(400);
+      run_cycles(rng() % 300);
+      load_shadow(second);
+    } else {
+      // Firing-table writes wait for the copy-back, so change only the scan
+      // registers, which keep the first list's entries valid
+      second.count = random_range(1, first.count);
+      second.firing = first.firing;
+      load_shadow_scan(second);
+    }
+    uint64_t fires = model.fires;
+    uint64_t applies = model.applies;
+    const List& single_list = mode == kWithSingleDuringCopy ? first : second;
+
+    if (mode == kAfterCopy) {
+      // The idle rule: applied in cycle 3 after the write, before any fire
+      command(JBF_CMD_SINGLE_MASK | JBF_CMD_SWAP_MASK);
+      uint64_t written = cycle_count;
+      run_until([&] { return model.applies > applies; }, 10, "the swap written with SINGLE");
+      check(model.last_apply + 1 == written + 2, "swap not applied in cycle 3 after the write");
+      check(model.fires == fires, "fired before the swap");
+      uint32_t status = read_reg(JBF_STATUS);
+      check(!(status & JBF_STATUS_SWAP_PENDING_MASK), "SWAP_PENDING still set after the swap");
+      check(status & JBF_STATUS_COPY_BUSY_MASK, "COPY_BUSY clear after the swap");
+    } else if (mode == kWithSingleDuringCopy) {
+      // Held for the single frame on the first list, applied after it
+      command(JBF_CMD_SINGLE_MASK | JBF_CMD_SWAP_MASK);
+      check(dut->regs_seq_copy_busy_q, "the request missed the copy-back");
+      run_until([&] { return model.fires == fires + first.count; }, 100000, "the single frame");
+      check(model.applies == applies, "swap applied inside the frame that a swap opened");
+      check(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK,
+            "SWAP_PENDING clear before the held swap");
+      run_until([&] { return model.applies > applies; }, 20000, "the held swap");
+    } else {
+      // Applied by the sequencer in the cycle after COPY_BUSY falls
+      command(JBF_CMD_SWAP_MASK);
+      check(dut->regs_seq_copy_busy_q, "the request missed the copy-back");
+      uint64_t copy_end = 0;
+      run_until(
+          [&] {
+            if (copy_end == 0 && !dut->regs_seq_copy_busy_q) {
+              copy_end = cycle_count;
+            }
+            return model.applies > applies;
+          },
+          400, "the swap after the copy-back");
+      check(copy_end != 0 && model.last_apply == copy_end,
+            "swap not applied in the cycle after the copy-back ended");
+      wait_copy_done(400);
+      command(JBF_CMD_SINGLE_MASK);
+    }
+    check(model.active.id == second.id, "swap did not take the shadow list");
+    run_until([&] { return model.fires == fires + single_list.count; }, 100000,
+              "the single frame");
+    check(model.frame_lists.back() == single_list.id, "single frame on the wrong list");
+    check(model.frame_list == model.frame_lists.back(), "frame mixes two lists");
+    check(model.applies == applies + 1, "extra swap during the single frame");
+    run_cycles(3000);
+    check(model.fires == fires + single_list.count, "SINGLE fired more than one frame");
+    check(!(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK), "SWAP_PENDING left set");
+    std::printf("round %d, %s: single frame on list %d, %llu fires\n", round,
+                kSecondRequests[mode], model.frame_lists.back(),
+                static_cast<unsigned long long>(model.fires));
+  }
+  report("swap with SINGLE");
+}
+
+// An invalid entry 0 ends the frame that a swap opened, so a swap written with
+// SINGLE during the copy-back is not held and the single frame runs on its list
+void test_swap_invalid() {
+  start_list(make_list(1, 3, 2, 2));
+  for (int round = 0; round < 4; round++) {
+    List first = make_list(other_list_id(), random_range(1, 4), 2, 2);
+    for (auto& scan : first.scan) scan = with_depth(scan, 0);
+    load_shadow(first);
+    uint64_t errors = model.config_errors;
+    swap_and_wait(50, "the idle swap");
+    command(JBF_CMD_SINGLE_MASK);
+    run_until([&] { return model.config_errors > errors; }, 200, "CONFIG_INVALID for entry 0");
+    check(dut->regs_seq_copy_busy_q, "entry 0 checked after the copy-back");
+
+    // Scan registers only, because firing-table writes wait for the copy-back
+    List second = make_list(other_list_id(), random_range(1, first.count), 2, 2);
+    second.firing = first.firing;
+    load_shadow_scan(second);
+    uint64_t fires = model.fires;
+    uint64_t applies = model.applies;
+    command(JBF_CMD_SINGLE_MASK | JBF_CMD_SWAP_MASK);
+    check(dut->regs_seq_copy_busy_q, "the request missed the copy-back");
+    run_until([&] { return model.applies > applies; }, 400, "the swap after the copy-back");
+    check(model.fires == fires, "fired before the swap");
+    run_until([&] { return model.fires == fires + second.count; }, 100000, "the single frame");
+    check(model.frame_lists.back() == second.id, "single frame not on the newly swapped list");
+    run_cycles(3000);
+    check(model.fires == fires + second.count, "SINGLE fired more than one frame");
+    check(!(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK), "SWAP_PENDING left set");
+    std::printf("round %d: CONFIG_INVALID on entry 0, single frame on list %d, %llu fires\n", round,
+                model.frame_lists.back(), static_cast<unsigned long long>(model.fires));
+  }
+  report("swap after an invalid entry");
+}
+
+// Swap with the scan idle, then RUN and a swap. The idle scan has ended the
+// frame that the first swap opened, so the first frame runs on the second list.
+void test_swap_idle_run() {
+  start_list(make_list(1, 3, 2, 2));
+  for (int round = 0; round < 6; round++) {
+    List first = make_list(other_list_id(), random_range(1, 4), 2, 2);
+    load_shadow(first);
+    swap_and_wait(50, "the idle swap");
+    wait_copy_done(400);
+    run_cycles(rng() % 300);
+    List second = make_list(other_list_id(), random_range(1, 4), 2, 2);
+    load_shadow(second);
+    uint64_t fires = model.fires;
+    uint64_t applies = model.applies;
+    set_ctrl(JBF_CTRL_RUN_MASK);
+    command(JBF_CMD_SWAP_MASK);
+    wait_fires(1);
+    check(model.applies == applies + 1, "swap not applied before the first fire");
+    check(model.frame_lists.back() == second.id, "first frame not on the newly swapped list");
+    check(!(read_reg(JBF_STATUS) & JBF_STATUS_SWAP_PENDING_MASK), "SWAP_PENDING left set");
+    wait_fires(2 * second.count);
+    set_ctrl(0);
+    wait_idle(200000);
+    std::printf("round %d: %llu fires from list %d after RUN and SWAP\n", round,
+                static_cast<unsigned long long>(model.fires - fires), second.id);
+  }
+  report("swap with RUN");
+}
+
 // Invalid entries stop the scan
 void test_config() {
   List a = make_list(1, 5, 2, 2);
@@ -959,6 +1142,12 @@ int main(int argc, char** argv) {
     test_abort();
   } else if (test == "single") {
     test_single();
+  } else if (test == "swap_idle_single") {
+    test_swap_idle_single();
+  } else if (test == "swap_idle_run") {
+    test_swap_idle_run();
+  } else if (test == "swap_invalid") {
+    test_swap_invalid();
   } else if (test == "config") {
     test_config();
   } else if (test == "reacquire") {
