@@ -371,14 +371,14 @@ module jbf_post
   ) u_gain (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .result_kind         (result_ctrl.kind),
-      .result_beam         (result_ctrl.beam),
-      .result_first        (result_ctrl.sample_first),
-      .result_last         (result_ctrl.sample_last),
-      .result_wide         (result_ctrl.wide),
-      .result_gain         (result_ctrl.gain),
-      .result_i_q          (result_q.i),
-      .result_q_q          (result_q.q),
+      .ctrl_gain_kind_q    (result_ctrl.kind),
+      .ctrl_gain_beam_q    (result_ctrl.beam),
+      .ctrl_gain_first_q   (result_ctrl.sample_first),
+      .ctrl_gain_last_q    (result_ctrl.sample_last),
+      .ctrl_gain_wide_q    (result_ctrl.wide),
+      .ctrl_gain_out_gain_q(result_ctrl.gain),
+      .mac_gain_i_q        (result_q.i),
+      .mac_gain_q_q        (result_q.q),
       .post_out_sample_q   (post_out_sample_q),
       .post_all_saturated_q(post_all_saturated_q)
   );

@@ -10,15 +10,15 @@ module jbf_post_gain
     input logic clk,
     input logic rst_n,
 
-    // Filter result and its token
-    input out_kind_e                  result_kind,
-    input logic        [   BeamW-1:0] result_beam,
-    input logic                       result_first,
-    input logic                       result_last,
-    input logic                       result_wide,
-    input logic        [OutGainW-1:0] result_gain,
-    input logic signed [   DataW-1:0] result_i_q,
-    input logic signed [   DataW-1:0] result_q_q,
+    // Token from the token pipe and filter result from the product pipe
+    input out_kind_e                  ctrl_gain_kind_q,
+    input logic        [   BeamW-1:0] ctrl_gain_beam_q,
+    input logic                       ctrl_gain_first_q,
+    input logic                       ctrl_gain_last_q,
+    input logic                       ctrl_gain_wide_q,
+    input logic        [OutGainW-1:0] ctrl_gain_out_gain_q,
+    input logic signed [   DataW-1:0] mac_gain_i_q,
+    input logic signed [   DataW-1:0] mac_gain_q_q,
 
     output out_sample_t post_out_sample_q,
     output logic        post_all_saturated_q
@@ -50,13 +50,24 @@ module jbf_post_gain
   localparam logic signed [OutWideW-1:0] WideOutMin = OutWideW'(WideMin);
 
   typedef struct packed {
-    out_kind_e kind;
     logic [BeamW-1:0] beam;
     logic sample_first;
     logic sample_last;
     logic wide;
   } post_token_t;
 
+  // The kind of each stage is its valid
+  out_kind_e gain_kind_a_q;
+  out_kind_e gain_kind_b_q;
+  out_kind_e gain_kind_c_q;
+  logic ctrl_gain_valid;
+  logic ctrl_gain_sample;
+  logic gain_valid_a;
+  logic gain_sample_a;
+  logic gain_valid_b;
+  logic gain_sample_b;
+  logic gain_valid_c;
+  logic gain_sample_c;
   post_token_t gain_token_a_q;
   post_token_t gain_token_b_q;
   post_token_t gain_token_c_q;
@@ -128,52 +139,99 @@ module jbf_post_gain
     return wide ? (value > WideMax || value < WideMin) : (value > NarrowMax || value < NarrowMin);
   endfunction
 
-  // Apply the output gain
+  // Decode the stage valids
+  always_comb begin
+    ctrl_gain_valid = ctrl_gain_kind_q != OutIdle;
+    ctrl_gain_sample = ctrl_gain_kind_q == OutSample;
+    gain_valid_a = gain_kind_a_q != OutIdle;
+    gain_sample_a = gain_kind_a_q == OutSample;
+    gain_valid_b = gain_kind_b_q != OutIdle;
+    gain_sample_b = gain_kind_b_q == OutSample;
+    gain_valid_c = gain_kind_c_q != OutIdle;
+    gain_sample_c = gain_kind_c_q == OutSample;
+  end
+
+  // Carry the token kinds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_kind_a_q <= OutIdle;
+      gain_kind_b_q <= OutIdle;
+      gain_kind_c_q <= OutIdle;
+    end else begin
+      gain_kind_a_q <= ctrl_gain_kind_q;
+      gain_kind_b_q <= gain_kind_a_q;
+      gain_kind_c_q <= gain_kind_b_q;
+    end
+  end
+
+  // Carry the token fields with their kind
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_token_a_q <= '0;
+    end else if (ctrl_gain_valid) begin
+      gain_token_a_q.beam <= ctrl_gain_beam_q;
+      gain_token_a_q.sample_first <= ctrl_gain_first_q;
+      gain_token_a_q.sample_last <= ctrl_gain_last_q;
+      gain_token_a_q.wide <= ctrl_gain_wide_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       gain_token_b_q <= '0;
-      gain_token_c_q <= '0;
-    end else begin
-      gain_token_a_q.kind <= result_kind;
-      gain_token_a_q.beam <= result_beam;
-      gain_token_a_q.sample_first <= result_first;
-      gain_token_a_q.sample_last <= result_last;
-      gain_token_a_q.wide <= result_wide;
+    end else if (gain_valid_a) begin
       gain_token_b_q <= gain_token_a_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_token_c_q <= '0;
+    end else if (gain_valid_b) begin
       gain_token_c_q <= gain_token_b_q;
     end
   end
 
+  // Apply the output gain
   always_ff @(posedge clk) begin
-    gain_hi_i_q <= GainProductW'($signed(
-        result_i_q[DataW-1:GainLoW]
-    ) * $signed(
-        {1'b0, result_gain}
-    ));
-    gain_hi_q_q <= GainProductW'($signed(
-        result_q_q[DataW-1:GainLoW]
-    ) * $signed(
-        {1'b0, result_gain}
-    ));
-    gain_lo_i_q <= result_i_q[GainLoW-1:0] * result_gain;
-    gain_lo_q_q <= result_q_q[GainLoW-1:0] * result_gain;
+    if (ctrl_gain_sample) begin
+      gain_hi_i_q <= GainProductW'($signed(
+          mac_gain_i_q[DataW-1:GainLoW]
+      ) * $signed(
+          {1'b0, ctrl_gain_out_gain_q}
+      ));
+      gain_hi_q_q <= GainProductW'($signed(
+          mac_gain_q_q[DataW-1:GainLoW]
+      ) * $signed(
+          {1'b0, ctrl_gain_out_gain_q}
+      ));
+      gain_lo_i_q <= mac_gain_i_q[GainLoW-1:0] * ctrl_gain_out_gain_q;
+      gain_lo_q_q <= mac_gain_q_q[GainLoW-1:0] * ctrl_gain_out_gain_q;
+    end
+  end
 
-    // The sum of the products, and beside it the low bits of the wide value
-    gain_sum_i_q <= gain_hi_i_q + GainProductW'(gain_lo_i_q >> GainLoW);
-    gain_sum_q_q <= gain_hi_q_q + GainProductW'(gain_lo_q_q >> GainLoW);
-    gain_exact_i_q <= gain_lo_i_q[GainLoW-1:0] == '0;
-    gain_exact_q_q <= gain_lo_q_q[GainLoW-1:0] == '0;
-    {gain_wide_carry_i_q, gain_wide_low_i_q} <= round_wide_low(gain_lo_i_q, gain_hi_i_q < 0);
-    {gain_wide_carry_q_q, gain_wide_low_q_q} <= round_wide_low(gain_lo_q_q, gain_hi_q_q < 0);
+  // Add the products, and beside the sum round the low bits of the wide value
+  always_ff @(posedge clk) begin
+    if (gain_sample_a) begin
+      gain_sum_i_q <= gain_hi_i_q + GainProductW'(gain_lo_i_q >> GainLoW);
+      gain_sum_q_q <= gain_hi_q_q + GainProductW'(gain_lo_q_q >> GainLoW);
+      gain_exact_i_q <= gain_lo_i_q[GainLoW-1:0] == '0;
+      gain_exact_q_q <= gain_lo_q_q[GainLoW-1:0] == '0;
+      {gain_wide_carry_i_q, gain_wide_low_i_q} <= round_wide_low(gain_lo_i_q, gain_hi_i_q < 0);
+      {gain_wide_carry_q_q, gain_wide_low_q_q} <= round_wide_low(gain_lo_q_q, gain_hi_q_q < 0);
+    end
+  end
 
-    // Round in the token's format: output LSB, or 2^-16 output LSB in the wide format
-    if (gain_token_b_q.wide) begin
-      gain_round_i_q <= {gain_sum_i_q + GainProductW'(gain_wide_carry_i_q), gain_wide_low_i_q};
-      gain_round_q_q <= {gain_sum_q_q + GainProductW'(gain_wide_carry_q_q), gain_wide_low_q_q};
-    end else begin
-      gain_round_i_q <= WideRoundW'(round_gain(gain_sum_i_q, gain_exact_i_q));
-      gain_round_q_q <= WideRoundW'(round_gain(gain_sum_q_q, gain_exact_q_q));
+  // Round in the token's format: output LSB, or 2^-16 output LSB in the wide format
+  always_ff @(posedge clk) begin
+    if (gain_sample_b) begin
+      if (gain_token_b_q.wide) begin
+        gain_round_i_q <= {gain_sum_i_q + GainProductW'(gain_wide_carry_i_q), gain_wide_low_i_q};
+        gain_round_q_q <= {gain_sum_q_q + GainProductW'(gain_wide_carry_q_q), gain_wide_low_q_q};
+      end else begin
+        gain_round_i_q <= WideRoundW'(round_gain(gain_sum_i_q, gain_exact_i_q));
+        gain_round_q_q <= WideRoundW'(round_gain(gain_sum_q_q, gain_exact_q_q));
+      end
     end
   end
 
@@ -185,19 +243,32 @@ module jbf_post_gain
     sat_q = clamp_out(gain_round_q_q, gain_token_c_q.wide);
   end
 
+  // Register the output. Kind and saturation pulse load every cycle, the rest with a token.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_out_sample_q <= '0;
-      post_all_saturated_q <= 1'b0;
+      post_out_sample_q.kind <= OutIdle;
+      post_all_saturated_q   <= 1'b0;
     end else begin
-      post_out_sample_q.kind <= gain_token_c_q.kind;
+      post_out_sample_q.kind <= gain_kind_c_q;
+      post_all_saturated_q   <= gain_sample_c && (sat_hit_i || sat_hit_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_out_sample_q.beam <= '0;
+      post_out_sample_q.sample_first <= 1'b0;
+      post_out_sample_q.sample_last <= 1'b0;
+      post_out_sample_q.wide <= 1'b0;
+      post_out_sample_q.i <= '0;
+      post_out_sample_q.q <= '0;
+    end else if (gain_valid_c) begin
       post_out_sample_q.beam <= gain_token_c_q.beam;
       post_out_sample_q.sample_first <= gain_token_c_q.sample_first;
       post_out_sample_q.sample_last <= gain_token_c_q.sample_last;
       post_out_sample_q.wide <= gain_token_c_q.wide;
-      post_out_sample_q.i <= (gain_token_c_q.kind == OutSample) ? sat_i : '0;
-      post_out_sample_q.q <= (gain_token_c_q.kind == OutSample) ? sat_q : '0;
-      post_all_saturated_q <= (gain_token_c_q.kind == OutSample) && (sat_hit_i || sat_hit_q);
+      post_out_sample_q.i <= gain_sample_c ? sat_i : '0;
+      post_out_sample_q.q <= gain_sample_c ? sat_q : '0;
     end
   end
 endmodule

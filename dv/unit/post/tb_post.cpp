@@ -29,6 +29,8 @@ constexpr int kOutEnd = 3;
 constexpr int kRound = 64;
 constexpr int kSlot = 16;
 constexpr uint64_t kWatchdog = 4000000;
+// Cycles run after the first mismatch, so that the bound checkers can report the same fault
+constexpr uint64_t kDrainCycles = 256;
 constexpr int kUnityGain = 256;
 constexpr int kMaxGain = 65535;
 constexpr int kDataFrac = 12;
@@ -711,7 +713,14 @@ int main(int argc, char** argv) {
   int saturations = 0;
   int wide_saturations = 0;
   std::vector<std::vector<int>> centre_i(4), centre_q(4);
-  const uint64_t end = last_token + 200;
+  uint64_t end = last_token + 200;
+  std::string mismatch;
+  auto stop_soon = [&](uint64_t cycle, const std::string& why) {
+    std::printf("tb_post: cycle %llu: %s; running %llu more cycles for the checkers\n",
+                static_cast<unsigned long long>(cycle), why.c_str(), static_cast<unsigned long long>(kDrainCycles));
+    mismatch = why;
+    end = cycle + kDrainCycles;
+  };
   for (uint64_t cycle = 0; cycle < end; cycle++) {
     if (cycle > kWatchdog) fail("watchdog expired");
     top->rst_n = cycle >= 4;
@@ -744,9 +753,13 @@ int main(int argc, char** argv) {
     top->clk = 0;
     top->eval();
 
-    // Compare every output token in order
+    // Compare every output token in order, up to the first mismatch
+    if (!mismatch.empty()) continue;
     if (top->out_kind != 0) {
-      if (received >= expected.size()) fail("unexpected extra output token");
+      if (received >= expected.size()) {
+        stop_soon(cycle, "unexpected extra output token");
+        continue;
+      }
       const Token& want = expected[received];
       Token got;
       got.kind = top->out_kind;
@@ -773,13 +786,15 @@ int main(int argc, char** argv) {
                       received, got.kind, got.wide, got.beam, got.first, got.last, static_cast<long long>(got.i),
                       static_cast<long long>(got.q), got.sat, want.kind, want.wide, want.beam, want.first,
                       want.last, static_cast<long long>(want.i), static_cast<long long>(want.q), want.sat);
-        fail(text);
+        stop_soon(cycle, text);
+        continue;
       }
       // The output register is loaded at this edge and is seen from the next cycle
       const uint64_t seen = cycle + 1;
       if (seen - source_cycle[received] != latency) {
-        fail("token " + std::to_string(received) + " latency " +
-             std::to_string(seen - source_cycle[received]) + ", want " + std::to_string(latency));
+        stop_soon(cycle, "token " + std::to_string(received) + " latency " +
+                             std::to_string(seen - source_cycle[received]) + ", want " + std::to_string(latency));
+        continue;
       }
       saturations += got.sat;
       wide_saturations += got.sat && got.wide;
@@ -790,10 +805,12 @@ int main(int argc, char** argv) {
       received++;
       if (received % 200 == 0) std::printf("tb_post: %zu tokens checked\n", received);
     } else if (top->saturated) {
-      fail("saturation pulse without a sample");
+      stop_soon(cycle, "saturation pulse without a sample");
     }
   }
   top->final();
+
+  if (!mismatch.empty()) fail(mismatch);
 
   if (received != expected.size()) {
     fail("received " + std::to_string(received) + " of " + std::to_string(expected.size()) +
