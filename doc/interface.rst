@@ -711,7 +711,7 @@ Errors
    * - Output gain saturation
      - sample clipped
      - ``ERR.SATURATED``, trailer flag
-   * - Demodulator clamp (gain trim, mixer, half-band or ring word)
+   * - Demodulator clamp (gain trim, half-band or ring word)
      - value clamped
      - ``ERR.CLIPPED``, trailer flag of every open line
    * - Delay spread of a line past the echo ring

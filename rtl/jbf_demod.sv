@@ -42,9 +42,8 @@ module jbf_demod
   localparam int unsigned AgeW = $clog2(AgeLimit) + 1;
   localparam int unsigned EarlyW = AgeW + SlotW;
   localparam int unsigned Components = 2;
-  // Lane stages whose clamps are collected
+  // Lane stage of the gain trim clamp
   localparam int unsigned TrimStage = 5;
-  localparam int unsigned MixStage = 9;
 
   typedef struct packed {
     logic valid;
@@ -111,9 +110,8 @@ module jbf_demod
   logic signed [IqW-1:0] lane_echo_i_q[Lanes];
   logic signed [IqW-1:0] lane_echo_q_q[Lanes];
   logic lane_demod_trim_clip_q5[Lanes];
-  logic [Components-1:0] lane_demod_mix_clip_q9[Lanes];
   logic [Components-1:0] lane_demod_hb1_clip_q14[Lanes];
-  logic [Components-1:0] lane_demod_hb2_clip_q[Lanes];
+  logic [Components-1:0] lane_demod_hb2_clip_h6[Lanes];
   logic hb1_read_q14;
   logic [Lanes-1:0] clipped_lane_q;
 
@@ -374,9 +372,8 @@ module jbf_demod
         .lane_echo_i_q               (lane_echo_i_q[lane]),
         .lane_echo_q_q               (lane_echo_q_q[lane]),
         .lane_demod_trim_clip_q5     (lane_demod_trim_clip_q5[lane]),
-        .lane_demod_mix_clip_q9      (lane_demod_mix_clip_q9[lane]),
         .lane_demod_hb1_clip_q14     (lane_demod_hb1_clip_q14[lane]),
-        .lane_demod_hb2_clip_q       (lane_demod_hb2_clip_q[lane])
+        .lane_demod_hb2_clip_h6      (lane_demod_hb2_clip_h6[lane])
     );
 
     assign demod_echo_write_q[lane] = '{
@@ -397,9 +394,8 @@ module jbf_demod
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
         clipped_lane_q[lane] <= (sched_q[TrimStage].run && lane_demod_trim_clip_q5[lane]) ||
-            (sched_q[MixStage].run && |lane_demod_mix_clip_q9[lane]) ||
             (hb1_read_q14 && |lane_demod_hb1_clip_q14[lane]) ||
-            (meta_q[MacStages].valid && |lane_demod_hb2_clip_q[lane]);
+            (meta_q[MacStages].valid && |lane_demod_hb2_clip_h6[lane]);
       end
     end
   end

@@ -40,9 +40,8 @@ module jbf_demod_lane
     output logic signed [         IqW-1:0]               lane_echo_i_q,
     output logic signed [         IqW-1:0]               lane_echo_q_q,
     output logic                                         lane_demod_trim_clip_q5,
-    output logic        [  Components-1:0]               lane_demod_mix_clip_q9,
     output logic        [  Components-1:0]               lane_demod_hb1_clip_q14,
-    output logic        [  Components-1:0]               lane_demod_hb2_clip_q
+    output logic        [  Components-1:0]               lane_demod_hb2_clip_h6
 );
 
   if (!tap_coeffs_fit()) begin : g_coeff_check
@@ -80,8 +79,7 @@ module jbf_demod_lane
         .clk               (clk),
         .trim_mix_sample_q7(trim_mix_sample_q7),
         .nco_mix_lo_q6     (nco_mix_lo_q6),
-        .mix_hb1_sample_q9 (mix_hb1_sample_q9),
-        .mix_lane_clip_q9  (lane_demod_mix_clip_q9[comp])
+        .mix_hb1_sample_q9 (mix_hb1_sample_q9)
     );
 
     jbf_demod_hb1 #(
@@ -122,7 +120,7 @@ module jbf_demod_lane
         .ctrl_lane_acc_first_h4(ctrl_lane_acc_first_h4),
         .ctrl_lane_last_h5     (ctrl_lane_last_h5),
         .mac_lane_sample_q     (mac_lane_sample_q[comp]),
-        .mac_lane_clip_q       (lane_demod_hb2_clip_q[comp])
+        .mac_lane_clip_q       (lane_demod_hb2_clip_h6[comp])
     );
   end
 

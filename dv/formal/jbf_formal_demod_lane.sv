@@ -43,9 +43,8 @@ module jbf_demod_lane
     output logic signed [         IqW-1:0]               lane_echo_i_q,
     output logic signed [         IqW-1:0]               lane_echo_q_q,
     output logic                                         lane_demod_trim_clip_q5,
-    output logic        [  Components-1:0]               lane_demod_mix_clip_q9,
     output logic        [  Components-1:0]               lane_demod_hb1_clip_q14,
-    output logic        [  Components-1:0]               lane_demod_hb2_clip_q
+    output logic        [  Components-1:0]               lane_demod_hb2_clip_h6
 );
 
   (* anyseq *)logic signed [IqW-1:0] free_i;
@@ -59,8 +58,7 @@ module jbf_demod_lane
 
   // Leave out the clamps, which the proofs do not read
   assign lane_demod_trim_clip_q5 = 1'b0;
-  assign lane_demod_mix_clip_q9  = '0;
   assign lane_demod_hb1_clip_q14 = '0;
-  assign lane_demod_hb2_clip_q   = '0;
+  assign lane_demod_hb2_clip_h6  = '0;
 
 endmodule

@@ -93,12 +93,17 @@ struct Nco {
 const Nco g_nco;
 
 // Stages that saturate, in the order of the datapath
-enum ClampStage { kClampTrim = 0, kClampMix = 1, kClampHb1 = 2, kClampRing = 3, kClampStages = 4 };
-const char* const kClampNames[kClampStages] = {"gain trim", "mixer", "HB1", "ring word"};
+enum ClampStage { kClampTrim = 0, kClampHb1 = 1, kClampRing = 2, kClampStages = 3 };
+const char* const kClampNames[kClampStages] = {"gain trim", "HB1", "ring word"};
 
 struct Clamps {
-  bool stage[kClampStages] = {false, false, false, false};
+  bool stage[kClampStages] = {};
 };
+
+// The mixer has no saturation: a trimmed sample within 19 bits times an NCO
+// word within +-131,071, rounded, stays within this bound
+constexpr int64_t kMixBound = 524284;
+int64_t g_peak_mix = 0;
 
 // One channel of the demodulator
 struct ChannelModel {
@@ -138,8 +143,12 @@ struct ChannelModel {
     int64_t k = int64_t(base[0].size());
     for (int comp = 0; comp < 2; ++comp) {
       int64_t mixed = round_shift(z * lo[comp], 16);
-      base[comp].push_back(clip_bits(mixed, 20));
-      if (base[comp].back() != mixed) clamps.stage[kClampMix] = true;
+      g_peak_mix = std::max(g_peak_mix, std::abs(mixed));
+      if (std::abs(mixed) > kMixBound) {
+        fail("mixer product " + std::to_string(mixed) + " beyond the bound of " +
+             std::to_string(kMixBound));
+      }
+      base[comp].push_back(mixed);
       half[comp].push_back(0);
     }
     if ((slot & 1) != (channel & 1)) return false;
@@ -194,11 +203,11 @@ struct ClipMonitor {
   std::vector<Event> events;
   std::map<int, std::vector<size_t>> open;  // events waiting for their channel's next write
   std::vector<uint64_t> pulses;
-  uint64_t counts[kClampStages] = {0, 0, 0, 0};
+  uint64_t counts[kClampStages] = {};
   uint64_t matched = 0;
   uint64_t dropped = 0;
   uint64_t checked_pulses = 0;
-  uint64_t worst_delay[kClampStages] = {0, 0, 0, 0};
+  uint64_t worst_delay[kClampStages] = {};
 
   void add(int stage, int lane, int channel, int key, uint64_t input_cycle, int64_t write_cycle) {
     counts[stage]++;
@@ -283,15 +292,12 @@ struct ClipMonitor {
     pulses.clear();
   }
 
-  uint64_t total() const { return counts[0] + counts[1] + counts[2] + counts[3]; }
-
   void report(const char* label) const {
-    std::printf("%s clamps: %llu gain trim, %llu mixer, %llu HB1, %llu ring word; %llu matched, "
+    std::printf("%s clamps: %llu gain trim, %llu HB1, %llu ring word; %llu matched, "
                 "%llu lost to a reset, %llu pulse cycles\n",
-                label, (unsigned long long)counts[0], (unsigned long long)counts[1],
-                (unsigned long long)counts[2], (unsigned long long)counts[3],
-                (unsigned long long)matched, (unsigned long long)dropped,
-                (unsigned long long)checked_pulses);
+                label, (unsigned long long)counts[kClampTrim], (unsigned long long)counts[kClampHb1],
+                (unsigned long long)counts[kClampRing], (unsigned long long)matched,
+                (unsigned long long)dropped, (unsigned long long)checked_pulses);
     for (int stage = 0; stage < kClampStages; stage++) {
       if (counts[stage]) {
         std::printf("%s: longest delay of a %s pulse %llu cycles after its %s\n", label,
@@ -354,6 +360,9 @@ class Harness {
   int capture_from_round_ = 0;
   // Samples of the full instance by lane, channel and frame of the cadence, in place of the tones
   std::function<int(int, int, int64_t)> source_;
+  // A wrong write is reported after one more clock edge, so that the
+  // checker's assertions on that write can name the stage first
+  std::string wrong_write_;
 
   void reset() {
     dut_->rst_n = 0;
@@ -485,14 +494,14 @@ class Harness {
     }
     Write want = queue.front();
     queue.pop_front();
-    if (want.cycle != now_ || want.channel != channel || want.index != index || want.i != i ||
-        want.q != q) {
+    if ((want.cycle != now_ || want.channel != channel || want.index != index || want.i != i ||
+         want.q != q) && wrong_write_.empty()) {
       std::snprintf(text, sizeof text,
                     "lane %d write at %llu channel %d index %d iq (%d,%d), expected at %llu "
                     "channel %d index %d iq (%d,%d)",
                     lane, (unsigned long long)now_, channel, index, i, q,
                     (unsigned long long)want.cycle, want.channel, want.index, want.i, want.q);
-      fail(text);
+      wrong_write_ = text;
     }
     ++bench.checked;
     if (capture_ && &bench == &full_) {
@@ -544,6 +553,7 @@ class Harness {
     set_config();
     drive();
     tick();
+    if (!wrong_write_.empty()) fail(wrong_write_);
     advance(full_);
     advance(small_);
     sample_outputs();
@@ -819,6 +829,11 @@ uint32_t step_for(double mhz) { return uint32_t(std::lround(mhz / kRfRate * 6553
 // Clamp counts since a snapshot
 struct ClampCount {
   uint64_t stage[kClampStages];
+  uint64_t total() const {
+    uint64_t sum = 0;
+    for (int k = 0; k < kClampStages; ++k) sum += stage[k];
+    return sum;
+  }
 };
 
 ClampCount clamp_count(const Harness& h) {
@@ -834,9 +849,9 @@ ClampCount clamps_since(const Harness& h, const ClampCount& before) {
 }
 
 void print_clamps(const char* what, const ClampCount& count) {
-  std::printf("%s: reference clamps %llu gain trim, %llu mixer, %llu HB1, %llu ring word\n", what,
-              (unsigned long long)count.stage[kClampTrim], (unsigned long long)count.stage[kClampMix],
-              (unsigned long long)count.stage[kClampHb1], (unsigned long long)count.stage[kClampRing]);
+  std::printf("%s: reference clamps %llu gain trim, %llu HB1, %llu ring word\n", what,
+              (unsigned long long)count.stage[kClampTrim], (unsigned long long)count.stage[kClampHb1],
+              (unsigned long long)count.stage[kClampRing]);
 }
 
 // Stage mix a scenario must produce, so that only the stage under test can explain a pulse
@@ -959,7 +974,7 @@ void test_clip_ring(Harness& h) {
               (long long)h.full_.model[2 * kChannels + 3].peak_ring,
               (long long)h.full_.model[6 * kChannels + 10].peak_ring);
   if (count.stage[kClampRing] == 0) fail("clip_ring: the ring word never clamps");
-  if (count.stage[kClampTrim] || count.stage[kClampMix]) fail("clip_ring: a stage before HB1 clamps");
+  if (count.stage[kClampTrim]) fail("clip_ring: the gain trim clamps");
   if (h.full_.model[6 * kChannels + 10].peak_ring <= 32767) fail("clip_ring: the overshoot at 1978 stays in range");
 }
 
@@ -1010,8 +1025,8 @@ void test_clip_rule(Harness& h) {
                 "below 32767), %llu clamps\n",
                 probe.low, probe.high, fc, trim, trim / 1024.0, (long long)peak,
                 20 * std::log10(32767.0 / double(std::max<int64_t>(peak, 1))),
-                (unsigned long long)(count.stage[0] + count.stage[1] + count.stage[2] + count.stage[3]));
-    if (count.stage[0] + count.stage[1] + count.stage[2] + count.stage[3] != 0) {
+                (unsigned long long)count.total());
+    if (count.total() != 0) {
       print_clamps("clip_rule", count);
       fail("a full-scale tone in the band clamps at the rule's trim");
     }
@@ -1081,8 +1096,11 @@ int main(int argc, char** argv) {
   } else {
     fail("unknown test " + g_test);
   }
+  if (!h.wrong_write_.empty()) fail(h.wrong_write_);
   h.full_.clips.report("full");
   h.small_.clips.report("small");
+  std::printf("largest mixer product %lld against the bound of %lld\n", (long long)g_peak_mix,
+              (long long)kMixBound);
   h.dut_->final();
   std::printf("PASS %s\n", g_name.c_str());
   return 0;
