@@ -289,6 +289,7 @@ std::vector<BudgetRow> scene_budget_rows() {
       {"Output rounding", jbf::kStageOutput},
       {"  delay error shared by the aperture", jbf::kStageSharedDelay},
       {"  delay error per element", jbf::kStageElementDelay},
+      {"All stages but the ring rounding", jbf::kStageAll & ~jbf::kStageRingRound},
       {"All stages but the output rounding", jbf::kStageAll & ~jbf::kStageOutput},
       {"All stages (bit-exact model)", jbf::kStageAll},
   };
@@ -329,9 +330,10 @@ void LineBudget::print(const std::string& name) const {
   std::fflush(stdout);
 }
 
-void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, double tone) {
+void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, uint64_t noise_seed,
+                        double tone) {
   std::vector<BudgetRow> list = scene_budget_rows();
-  BudgetResult result = measure_budget(config, scene, list, 1, tone);
+  BudgetResult result = measure_budget(config, scene, list, noise_seed, tone);
   std::printf("%s: stage budget of the test frame in the model, bit-exact %.1f dB on the worst line (%s), %.1f dB "
               "over the frame, output peak %.0f (double precision %.0f)%s%s\n",
               name.c_str(), result.exact_worst, result.exact_where.c_str(), result.exact_frame, result.exact_peak,
@@ -393,7 +395,7 @@ Outcome run_scenario(Env& env, const Args& args, Scenario& scenario, const Scena
               scenario.name.c_str(), gain.exact_peak, gain.ideal_peak, config.out_gain, kGainTarget);
   env.expect(!gain.saturated, "the model frame saturates at unit gain");
   env.expect(gain.not_finite == 0, "the double-precision model gave %zu samples that are not finite", gain.not_finite);
-  if (args.number("budget", 0)) print_scene_budget(scenario.name, config, scene, scenario.tone);
+  if (args.number("budget", 0)) print_scene_budget(scenario.name, config, scene, env.frontends.noise_seed, scenario.tone);
   if (scenario.adjust) scenario.adjust(config);
 
   // One PRI for every entry, longer than any line, so that no firing waits

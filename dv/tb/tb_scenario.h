@@ -84,7 +84,8 @@ struct GainForecast {
 GainForecast forecast_gain(const jbf::Config& config, const EchoScene& scene, double tone);
 
 // Stage budget of a test's own frame through the model alone, printed as worst line and whole frame per stage
-void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, double tone);
+void print_scene_budget(const std::string& name, const jbf::Config& config, const EchoScene& scene, uint64_t noise_seed,
+                        double tone);
 
 // Rows of the scene budget, one stage bit-exact each, then all stages without and with the output rounding
 std::vector<BudgetRow> scene_budget_rows();

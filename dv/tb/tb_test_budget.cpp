@@ -152,6 +152,7 @@ const BudgetRow kScanRows[] = {
     {"Output rounding", jbf::kStageOutput},
     {"  delay error shared by the aperture", jbf::kStageSharedDelay},
     {"  delay error per element", jbf::kStageElementDelay},
+    {"All stages but the ring rounding", jbf::kStageAll & ~jbf::kStageRingRound},
     {"All stages but the output rounding", jbf::kStageAll & ~jbf::kStageOutput},
     {"All stages (bit-exact model)", jbf::kStageAll},
 };

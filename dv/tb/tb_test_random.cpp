@@ -265,7 +265,7 @@ void test_random_config(Env& env, const Args& args) {
     env.expect(!gain.saturated, "the model frame saturates at unit gain");
     scan.lists = {config};
   }
-  if (args.number("budget", 0)) print_scene_budget("random", config, scene, tone);
+  if (args.number("budget", 0)) print_scene_budget("random", config, scene, env.frontends.noise_seed, tone);
   std::printf("random: output gain 0x%04X\n", config.out_gain);
   std::fflush(stdout);
   scan.start(config, tone, noise);
