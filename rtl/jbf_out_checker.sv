@@ -8,57 +8,371 @@ module jbf_out_checker
 #(
     parameter int unsigned FifoCountW = $clog2(OutFifoDepth) + 1
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic      [ AxisDataW-1:0] axis_tdata,
-    input logic                       axis_tvalid,
-    input logic                       axis_tready,
-    input logic                       axis_tlast,
-    input logic      [ AxisUserW-1:0] axis_tuser,
-    input logic                       fifo_write,
-    input logic                       write_trailer,
-    input logic                       fifo_load,
-    input logic      [FifoCountW-1:0] fifo_occupancy_q,
-    input logic      [FifoCountW-1:0] fifo_mem_count_q,
-    input logic      [           1:0] head_state_q,
-    input logic                       token_take,
-    input logic      [           1:0] token_count_q,
-    input logic                       token_consume,
-    input out_kind_e                  token_head_kind,
-    input logic                       token_head_wide,
-    input logic      [           1:0] line_count_q,
-    input logic                       line_head_wide,
-    input logic                       line_push,
-    input logic                       line_pop
+    input logic                         clk,
+    input logic                         rst_n,
+    input out_cfg_t                     regs_out_cfg_q,
+    input logic                         seq_all_fire_q,
+    // Only the indices, the beam count and the depth are recorded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input line_desc_t                   seq_all_line_q,
+    // The sample values are checked by the benches, not here
+    input out_sample_t                  post_out_sample_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [ AxisDataW-1:0] axis_tdata,
+    input logic                         axis_tvalid,
+    input logic                         axis_tready,
+    input logic                         axis_tlast,
+    input logic        [ AxisUserW-1:0] axis_tuser,
+    input logic                         fifo_write,
+    input logic        [ AxisUserW-1:0] fifo_write_user,
+    input logic                         fifo_load,
+    input logic        [FifoCountW-1:0] fifo_occupancy_q,
+    input logic        [FifoCountW-1:0] fifo_mem_count_q,
+    input logic                         token_take,
+    input logic        [           1:0] token_count_q,
+    input logic                         token_consume,
+    input out_kind_e                    token_head_kind,
+    input logic                         token_head_wide,
+    input logic        [           1:0] line_count_q,
+    input logic                         line_head_wide,
+    input logic                         line_push,
+    input logic                         line_pop
 );
 
-  // Head states of jbf_out in which a packet is open
-  localparam logic [1:0] StateOpen = 2'd1;
-  localparam logic [1:0] StateTrailer = 2'd3;
+  // Beat kinds on TUSER and at the FIFO input
+  localparam logic [1:0] KindSample = 2'b00;
+  localparam logic [1:0] KindHeader = 2'b01;
+  localparam logic [1:0] KindTrailer = 2'b10;
+  localparam logic [1:0] KindReserved = 2'b11;
 
-  // Trailer fields
-  localparam int unsigned SentCountW = 16;
-  localparam int unsigned TrailerZeroLow = TrailerWide + 1;
-  localparam int unsigned TrailerZeroHigh = 58;
-  localparam int unsigned HeaderZero = HeaderWide + 1;
+  // Header layout
+  localparam int unsigned HeaderFrameLsb = 0;
+  localparam int unsigned HeaderFiringLsb = 16;
+  localparam int unsigned HeaderFirstBeamLsb = 26;
+  localparam int unsigned HeaderBeamCountLsb = 38;
+  localparam int unsigned HeaderPerBeamLsb = 41;
+  localparam int unsigned HeaderDropLsb = 53;
+  localparam int unsigned HeaderWideBit = 61;
+  localparam int unsigned HeaderZeroLsb = 62;
 
-  // The packet on the stream: open after its header, its format and its sample beats so far
+  // Trailer layout
+  localparam int unsigned TrailerCountLsb = 0;
+  localparam int unsigned TrailerTruncatedBit = 16;
+  localparam int unsigned TrailerAbortedBit = 17;
+  localparam int unsigned TrailerLaneEventBit = 18;
+  localparam int unsigned TrailerOutOfWindowBit = 19;
+  localparam int unsigned TrailerSaturatedBit = 20;
+  localparam int unsigned TrailerAcquiredBit = 21;
+  localparam int unsigned TrailerLagRangeBit = 22;
+  localparam int unsigned TrailerClippedBit = 23;
+  localparam int unsigned TrailerWideBit = 24;
+  localparam int unsigned TrailerZeroLowLsb = 25;
+  localparam int unsigned TrailerFrameLsb = 32;
+  localparam int unsigned TrailerFiringLsb = 48;
+  localparam int unsigned TrailerZeroHighLsb = 58;
+
+  // Field widths
+  localparam int unsigned FrameW = 16;
+  localparam int unsigned FiringW = 10;
+  localparam int unsigned FirstBeamW = 12;
+  localparam int unsigned BeamCountW = 3;
+  localparam int unsigned PerBeamW = 12;
+  localparam int unsigned DropW = 8;
+  localparam int unsigned CountW = 16;
+  localparam int unsigned HeaderZeroW = 2;
+  localparam int unsigned TrailerZeroLowW = 7;
+  localparam int unsigned TrailerZeroHighW = 6;
+  localparam logic [BeamCountW-1:0] BeamCountMost = 3'd4;
+
+  // Output FIFO entries, the output register included, and the room rules
+  localparam int unsigned FifoEntries = 64;
+  localparam int unsigned OccupancyW = $clog2(FifoEntries) + 1;
+  localparam logic [OccupancyW-1:0] RoomTwoMost = OccupancyW'(FifoEntries - 2);
+  localparam logic [OccupancyW-1:0] RoomOneMost = OccupancyW'(FifoEntries - 1);
+
+  // Record of fired lines, and of packets between their trailer write and transfer
+  localparam int unsigned RecordDepth = 256;
+  localparam int unsigned RecordPtrW = $clog2(RecordDepth);
+  localparam int unsigned LineSeqW = 32;
+  localparam int unsigned PacketSlots = 64;
+  localparam int unsigned PacketPtrW = $clog2(PacketSlots);
+
+  typedef struct packed {
+    logic [FrameW-1:0] frame;
+    logic [FiringW-1:0] firing;
+    logic [FirstBeamW-1:0] first_beam;
+    logic [BeamCountW-1:0] beam_count;
+    logic [PerBeamW-1:0] per_beam;
+    logic wide;
+  } fire_record_t;
+
+  typedef struct packed {
+    logic [CountW-1:0] samples;
+    logic aborted;
+  } close_record_t;
+
+  // Fire side
+  fire_record_t fire_record;
+  fire_record_t fire_record_q[RecordDepth];
+  logic [LineSeqW-1:0] fire_seq_q;
+  logic [LineSeqW-1:0] record_base;
+  logic record_full;
+  logic record_lost_q;
+
+  // Token side
+  close_record_t close_record_q[RecordDepth];
+  logic [LineSeqW-1:0] close_seq_q;
+  logic [CountW-1:0] token_samples_q;
+  logic [CountW-1:0] token_samples_next;
+  logic token_line_open;
+  logic [BeamCountW-1:0] token_beam_count;
+  logic token_sample;
+  logic token_close;
+
+  // Write side
+  logic [OccupancyW-1:0] occupancy_q;
+  logic write_header;
+  logic write_sample;
+  logic write_trailer;
+  logic write_open_q;
+  logic write_short_q;
+  logic packet_short_q[PacketSlots];
+  logic [PacketPtrW-1:0] packet_push_q;
+  logic [PacketPtrW-1:0] packet_pop_q;
+
+  // Stream side
+  logic axis_take;
+  logic take_header;
+  logic take_sample;
+  logic take_trailer;
+  logic [FrameW-1:0] header_frame;
+  logic [FiringW-1:0] header_firing;
+  logic [FirstBeamW-1:0] header_first_beam;
+  logic [BeamCountW-1:0] header_beam_count;
+  logic [PerBeamW-1:0] header_per_beam;
+  logic [DropW-1:0] header_drop;
+  logic header_wide;
+  logic [HeaderZeroW-1:0] header_zero;
+  logic [CountW-1:0] header_samples;
+  logic [CountW-1:0] header_beats;
+  logic [LineSeqW-1:0] header_line;
+  logic header_known;
+  fire_record_t header_record;
+  logic [CountW-1:0] trailer_count;
+  logic trailer_truncated;
+  logic trailer_aborted;
+  logic trailer_wide;
+  logic [FrameW-1:0] trailer_frame;
+  logic [FiringW-1:0] trailer_firing;
+  logic [TrailerZeroLowW-1:0] trailer_zero_low;
+  logic [TrailerZeroHighW-1:0] trailer_zero_high;
+  logic trailer_cut;
+  close_record_t packet_record;
+  logic packet_checked;
   logic packet_open_q;
   logic packet_wide_q;
-  logic [SentCountW-1:0] packet_beats_q;
-  logic axis_take;
-  logic [SentCountW-1:0] trailer_count;
+  logic packet_known_q;
+  logic [FrameW-1:0] packet_frame_q;
+  logic [FiringW-1:0] packet_firing_q;
+  logic [CountW-1:0] packet_beats_q;
+  logic [CountW-1:0] packet_full_q;
+  logic [LineSeqW-1:0] packet_line_q;
+  logic [LineSeqW-1:0] stream_seq_q;
 
-  // Check the trailer flag positions against the package
+  // Take the line as fired, with POST.WIDE and the decimation of the fire cycle
+  always_comb begin
+    fire_record.frame = seq_all_line_q.frame_index;
+    fire_record.firing = seq_all_line_q.firing_index;
+    fire_record.first_beam = seq_all_line_q.first_beam;
+    fire_record.beam_count = BeamCountW'(seq_all_line_q.scan.beam_count_m1) + BeamCountW'(1);
+    fire_record.per_beam = seq_all_line_q.scan.depth >> regs_out_cfg_q.decim_log2;
+    fire_record.wide = regs_out_cfg_q.out_wide;
+  end
+
+  // Give up the line records once more lines wait than the record holds
+  always_comb begin
+    record_base = packet_open_q ? packet_line_q : stream_seq_q;
+    record_full = fire_seq_q - record_base >= LineSeqW'(RecordDepth);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_seq_q <= '0;
+    end else if (seq_all_fire_q) begin
+      fire_seq_q <= fire_seq_q + LineSeqW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_all_fire_q) begin
+      fire_record_q[fire_seq_q[RecordPtrW-1:0]] <= fire_record;
+    end
+  end
+
+  // Follow the tokens of the oldest open line, which a fire in the same cycle opens
+  always_comb begin
+    token_line_open = close_seq_q != fire_seq_q || seq_all_fire_q;
+    token_beam_count = close_seq_q != fire_seq_q ?
+        fire_record_q[close_seq_q[RecordPtrW-1:0]].beam_count : fire_record.beam_count;
+    token_sample = token_line_open && post_out_sample_q.kind == OutSample;
+    token_close = token_line_open &&
+        (post_out_sample_q.kind == OutAbort || post_out_sample_q.kind == OutEnd ||
+         (token_sample && post_out_sample_q.sample_last &&
+          BeamCountW'(post_out_sample_q.beam) == token_beam_count - BeamCountW'(1)));
+    token_samples_next = token_samples_q + CountW'(token_sample);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_seq_q <= '0;
+      token_samples_q <= '0;
+    end else if (token_close) begin
+      close_seq_q <= close_seq_q + LineSeqW'(1);
+      token_samples_q <= '0;
+    end else if (token_sample) begin
+      token_samples_q <= token_samples_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_close) begin
+      close_record_q[close_seq_q[RecordPtrW-1:0]].samples <= token_samples_next;
+      close_record_q[close_seq_q[RecordPtrW-1:0]].aborted <= post_out_sample_q.kind == OutAbort;
+    end
+  end
+
+  // Count the FIFO entries from its writes and the stream transfers
+  always_comb begin
+    axis_take = axis_tvalid && axis_tready;
+    write_header = fifo_write && fifo_write_user == KindHeader;
+    write_sample = fifo_write && fifo_write_user == KindSample;
+    write_trailer = fifo_write && fifo_write_user == KindTrailer;
+  end
+
+  // Note whether the room ran short while the packet was being written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q   <= '0;
+      write_open_q  <= 1'b0;
+      write_short_q <= 1'b0;
+      packet_push_q <= '0;
+      packet_pop_q  <= '0;
+    end else begin
+      if (fifo_write != axis_take) begin
+        occupancy_q <= fifo_write ? occupancy_q + OccupancyW'(1) : occupancy_q - OccupancyW'(1);
+      end
+      if (write_header) begin
+        write_open_q  <= 1'b1;
+        write_short_q <= 1'b0;
+      end else if (write_trailer) begin
+        write_open_q <= 1'b0;
+      end else if (write_open_q && occupancy_q > RoomTwoMost) begin
+        write_short_q <= 1'b1;
+      end
+      if (write_trailer) begin
+        packet_push_q <= packet_push_q + PacketPtrW'(1);
+      end
+      if (axis_take && axis_tuser == KindTrailer) begin
+        packet_pop_q <= packet_pop_q + PacketPtrW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_trailer) begin
+      packet_short_q[packet_push_q] <= write_short_q;
+    end
+  end
+
+  // Split the beat on the stream into its fields
+  always_comb begin
+    take_header = axis_take && axis_tuser == KindHeader;
+    take_sample = axis_take && axis_tuser == KindSample;
+    take_trailer = axis_take && axis_tuser == KindTrailer;
+
+    header_frame = axis_tdata[HeaderFrameLsb+:FrameW];
+    header_firing = axis_tdata[HeaderFiringLsb+:FiringW];
+    header_first_beam = axis_tdata[HeaderFirstBeamLsb+:FirstBeamW];
+    header_beam_count = axis_tdata[HeaderBeamCountLsb+:BeamCountW];
+    header_per_beam = axis_tdata[HeaderPerBeamLsb+:PerBeamW];
+    header_drop = axis_tdata[HeaderDropLsb+:DropW];
+    header_wide = axis_tdata[HeaderWideBit];
+    header_zero = axis_tdata[HeaderZeroLsb+:HeaderZeroW];
+
+    trailer_count = axis_tdata[TrailerCountLsb+:CountW];
+    trailer_truncated = axis_tdata[TrailerTruncatedBit];
+    trailer_aborted = axis_tdata[TrailerAbortedBit];
+    trailer_wide = axis_tdata[TrailerWideBit];
+    trailer_zero_low = axis_tdata[TrailerZeroLowLsb+:TrailerZeroLowW];
+    trailer_frame = axis_tdata[TrailerFrameLsb+:FrameW];
+    trailer_firing = axis_tdata[TrailerFiringLsb+:FiringW];
+    trailer_zero_high = axis_tdata[TrailerZeroHighLsb+:TrailerZeroHighW];
+    trailer_cut = trailer_truncated || trailer_aborted;
+  end
+
+  // Size the packet from its header, two samples a beat or one wide sample
+  always_comb begin
+    header_samples = CountW'(header_beam_count) * CountW'(header_per_beam);
+    header_beats   = header_wide ? header_samples : (header_samples + CountW'(1)) >> 1;
+  end
+
+  // Match the header to its fire, skipping the lines it reports as dropped. A saturated drop
+  // count no longer tells which fire the header belongs to, so the records are given up.
+  always_comb begin
+    header_line = stream_seq_q + LineSeqW'(header_drop);
+    header_known = !record_lost_q && header_drop != '1;
+    header_record = fire_record_q[header_line[RecordPtrW-1:0]];
+    packet_record = close_record_q[packet_line_q[RecordPtrW-1:0]];
+    packet_checked = packet_open_q && packet_known_q && !record_lost_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_lost_q <= 1'b0;
+    end else if ((seq_all_fire_q && record_full) || (take_header && header_drop == '1)) begin
+      record_lost_q <= 1'b1;
+    end
+  end
+
+  // Follow the packets on the stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_open_q <= 1'b0;
+      packet_wide_q <= 1'b0;
+      packet_known_q <= 1'b0;
+      packet_frame_q <= '0;
+      packet_firing_q <= '0;
+      packet_beats_q <= '0;
+      packet_full_q <= '0;
+      packet_line_q <= '0;
+      stream_seq_q <= '0;
+    end else if (take_header) begin
+      packet_open_q <= 1'b1;
+      packet_wide_q <= header_wide;
+      packet_known_q <= header_known;
+      packet_frame_q <= header_frame;
+      packet_firing_q <= header_firing;
+      packet_beats_q <= '0;
+      packet_full_q <= header_beats;
+      packet_line_q <= header_line;
+      stream_seq_q <= header_line + LineSeqW'(1);
+    end else if (take_trailer) begin
+      packet_open_q <= 1'b0;
+    end else if (take_sample) begin
+      packet_beats_q <= packet_beats_q + CountW'(1);
+    end
+  end
+
+  // Hold the package's flag positions to this layout. jbf_out builds its beats without them,
+  // but the gate bench reads the stream through them.
   initial begin
-    assert (TrailerTruncated == 16 && TrailerAborted == 17 && TrailerLaneEvent == 18 &&
-            TrailerOutOfWindow == 19 && TrailerSaturated == 20 && TrailerAcquired == 21 &&
-            TrailerLagRange == 22 && TrailerClipped == 23 && TrailerWide == 24)
-    else $error("trailer flag positions moved in jbf_pkg");
-    assert (HeaderWide == 61)
-    else $error("header flag position moved in jbf_pkg");
-    assert (OutWideW == AxisDataW / 2 && 2 * IqW == AxisDataW / 2)
-    else $error("sample formats do not fill a beat");
+    assert (TrailerTruncated == TrailerTruncatedBit && TrailerAborted == TrailerAbortedBit &&
+            TrailerLaneEvent == TrailerLaneEventBit &&
+            TrailerOutOfWindow == TrailerOutOfWindowBit &&
+            TrailerSaturated == TrailerSaturatedBit && TrailerAcquired == TrailerAcquiredBit &&
+            TrailerLagRange == TrailerLagRangeBit && TrailerClipped == TrailerClippedBit &&
+            TrailerWide == TrailerWideBit && HeaderWide == HeaderWideBit)
+    else $error("flag positions of jbf_pkg differ from the stream layout");
   end
 
   // Check the AXI4-Stream source rules
@@ -77,15 +391,27 @@ module jbf_out_checker
   assert property (@(posedge clk) !rst_n |-> !axis_tvalid)
   else $error("TVALID high in reset");
 
-  a_axis_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    axis_tvalid |-> axis_tlast == (axis_tuser == UserTrailer) && axis_tuser != 2'b11)
-  else $error("TLAST or TUSER inconsistent");
+  a_axis_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) axis_tvalid |-> axis_tuser != KindReserved)
+  else $error("TUSER 11 on the stream");
 
-  // Check the FIFO bounds
-  a_fifo_overflow :
+  // Check TLAST against the beat count of the packet's own header
+  a_last_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_write |-> fifo_occupancy_q < FifoCountW'(OutFifoDepth))
+    axis_take && axis_tlast |->
+      packet_open_q && axis_tuser == KindTrailer &&
+      (packet_beats_q == packet_full_q || trailer_cut))
+  else $error("TLAST on a beat that does not end its packet");
+
+  a_last_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axis_take && packet_open_q && (packet_beats_q == packet_full_q || axis_tuser == KindTrailer) |->
+      axis_tlast)
+  else $error("TLAST missing on the last beat of a packet");
+
+  // Check the output FIFO and its reservation for the trailer
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_write |-> occupancy_q <= RoomOneMost)
   else $error("output FIFO overflow");
 
   a_fifo_underflow :
@@ -97,17 +423,32 @@ module jbf_out_checker
     fifo_occupancy_q == fifo_mem_count_q + FifoCountW'(axis_tvalid))
   else $error("output FIFO occupancy out of step");
 
-  // Check the trailer reservation
-  a_reserve_on_write :
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_occupancy_q == FifoCountW'(occupancy_q))
+  else $error("output FIFO occupancy differs from its writes and transfers");
+
+  a_write_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_write && !write_trailer |-> fifo_occupancy_q <= FifoCountW'(OutFifoDepth - 2))
-  else $error("beat written into the trailer reservation");
+    fifo_write |->
+      fifo_write_user != KindReserved && write_open_q == (fifo_write_user != KindHeader))
+  else $error("header written inside a packet, or sample or trailer written outside one");
+
+  a_room_header :
+  assert property (@(posedge clk) disable iff (!rst_n) write_header |-> occupancy_q <= RoomTwoMost)
+  else $error("header written with fewer than two free entries");
+
+  a_room_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) write_sample |-> occupancy_q <= RoomTwoMost)
+  else $error("sample beat written with fewer than two free entries");
 
   a_reserve_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_state_q == StateOpen || head_state_q == StateTrailer |->
-      fifo_occupancy_q < FifoCountW'(OutFifoDepth))
+  assert property (@(posedge clk) disable iff (!rst_n) write_open_q |-> occupancy_q <= RoomOneMost)
   else $error("open packet without room for its trailer");
+
+  a_truncate_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_trailer && trailer_truncated |-> packet_short_q[packet_pop_q])
+  else $error("packet truncated although two entries stayed free");
 
   // Check the token buffer and line queue
   a_token_overrun :
@@ -131,83 +472,112 @@ module jbf_out_checker
       token_head_wide == line_head_wide)
   else $error("sample token format differs from the format latched for its line");
 
-  // Follow the packets on the stream
-  always_comb begin
-    axis_take = axis_tvalid && axis_tready;
-    trailer_count = axis_tdata[SentCountW-1:0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      packet_open_q  <= 1'b0;
-      packet_wide_q  <= 1'b0;
-      packet_beats_q <= '0;
-    end else if (axis_take) begin
-      if (axis_tuser == UserHeader) begin
-        packet_open_q  <= 1'b1;
-        packet_wide_q  <= axis_tdata[HeaderWide];
-        packet_beats_q <= '0;
-      end else if (axis_tuser == UserTrailer) begin
-        packet_open_q <= 1'b0;
-      end else begin
-        packet_beats_q <= packet_beats_q + SentCountW'(1);
-      end
-    end
-  end
-
+  // Check the packet order and the header against the fire it belongs to
   a_packet_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axis_take |-> packet_open_q == (axis_tuser != UserHeader))
+    axis_take |-> packet_open_q == (axis_tuser != KindHeader))
   else $error("header inside a packet, or sample or trailer beat outside one");
 
   a_header_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    axis_take && axis_tuser == UserHeader |-> axis_tdata[AxisDataW-1:HeaderZero] == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) take_header |-> header_zero == '0)
   else $error("header reserved bits not zero");
 
+  a_header_beams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_header |-> header_beam_count != '0 && header_beam_count <= BeamCountMost)
+  else $error("header beam count out of range");
+
+  a_header_fired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_header && header_known |-> header_line < fire_seq_q)
+  else $error("header for a line that was not fired");
+
+  a_header_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_header && header_known |->
+      header_frame == header_record.frame && header_firing == header_record.firing &&
+      header_first_beam == header_record.first_beam)
+  else $error("header indices differ from the fire the drop count leads to");
+
+  a_header_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_header && header_known |->
+      header_beam_count == header_record.beam_count && header_per_beam == header_record.per_beam)
+  else $error("header beam count or samples per beam differ from the fire");
+
+  a_header_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_header && header_known |-> header_wide == header_record.wide)
+  else $error("header format differs from POST.WIDE at the fire");
+
+  // Check the trailer against its header and the tokens of its line
   a_trailer_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axis_take && axis_tuser == UserTrailer |->
-      axis_tdata[31:TrailerZeroLow] == '0 && axis_tdata[AxisDataW-1:TrailerZeroHigh] == '0)
+    take_trailer |-> trailer_zero_low == '0 && trailer_zero_high == '0)
   else $error("trailer reserved bits not zero");
 
-  // The trailer reports the header's format, and the samples sent fill the beats of that format
+  a_trailer_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_trailer && packet_open_q |->
+      trailer_frame == packet_frame_q && trailer_firing == packet_firing_q)
+  else $error("trailer indices differ from the header");
+
   a_trailer_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axis_take && axis_tuser == UserTrailer |-> axis_tdata[TrailerWide] == packet_wide_q)
+    take_trailer && packet_open_q |-> trailer_wide == packet_wide_q)
   else $error("trailer format differs from the header format");
 
   a_trailer_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axis_take && axis_tuser == UserTrailer |->
-      (packet_wide_q ? trailer_count : (trailer_count >> 1) + SentCountW'(trailer_count[0])) ==
+    take_trailer && packet_open_q |->
+      (packet_wide_q ? trailer_count : (trailer_count >> 1) + CountW'(trailer_count[0])) ==
       packet_beats_q)
   else $error("trailer sample count does not match the sample beats of the packet");
+
+  a_trailer_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_trailer && packet_checked |-> packet_line_q < close_seq_q)
+  else $error("trailer before the token that closes its line");
+
+  a_trailer_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_trailer && packet_checked |-> trailer_aborted == packet_record.aborted)
+  else $error("trailer aborted flag differs from the token that closed the line");
+
+  a_trailer_truncated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_trailer && packet_checked |->
+      trailer_count <= packet_record.samples &&
+      trailer_truncated == (trailer_count < packet_record.samples))
+  else $error("trailer truncated flag differs from the samples sent and delivered");
 
 endmodule
 
 bind jbf_out jbf_out_checker u_jbf_out_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .axis_tdata      (axis_tdata),
-    .axis_tvalid     (axis_tvalid),
-    .axis_tready     (axis_tready),
-    .axis_tlast      (axis_tlast),
-    .axis_tuser      (axis_tuser),
-    .fifo_write      (fifo_write),
-    .write_trailer   (write_trailer),
-    .fifo_load       (fifo_load),
-    .fifo_occupancy_q(fifo_occupancy_q),
-    .fifo_mem_count_q(fifo_mem_count_q),
-    .head_state_q    (head_state_q),
-    .token_take      (token_take),
-    .token_count_q   (token_count_q),
-    .token_consume   (token_consume),
-    .token_head_kind (token_head.kind),
-    .token_head_wide (token_head.wide),
-    .line_count_q    (line_count_q),
-    .line_head_wide  (line_head.wide),
-    .line_push       (line_push),
-    .line_pop        (line_pop)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_out_cfg_q   (regs_out_cfg_q),
+    .seq_all_fire_q   (seq_all_fire_q),
+    .seq_all_line_q   (seq_all_line_q),
+    .post_out_sample_q(post_out_sample_q),
+    .axis_tdata       (axis_tdata),
+    .axis_tvalid      (axis_tvalid),
+    .axis_tready      (axis_tready),
+    .axis_tlast       (axis_tlast),
+    .axis_tuser       (axis_tuser),
+    .fifo_write       (fifo_write),
+    .fifo_write_user  (fifo_write_user),
+    .fifo_load        (fifo_load),
+    .fifo_occupancy_q (fifo_occupancy_q),
+    .fifo_mem_count_q (fifo_mem_count_q),
+    .token_take       (token_take),
+    .token_count_q    (token_count_q),
+    .token_consume    (token_consume),
+    .token_head_kind  (token_head.kind),
+    .token_head_wide  (token_head.wide),
+    .line_count_q     (line_count_q),
+    .line_head_wide   (line_head.wide),
+    .line_push        (line_push),
+    .line_pop         (line_pop)
 );
 `endif

@@ -217,6 +217,10 @@ class Bench {
  public:
   Bench(const Profile& profile, uint32_t seed) : p_(profile), rng_(seed), toggle_rng_(seed ^ 0x5BD1E995u) {}
 
+  // Drive the stimulus alone and leave every stream check to the bound assertions, to show
+  // that they fire on a faulty copy of the RTL
+  void set_stream_checks(bool on) { stream_checks_ = on; }
+
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
 
   // Draw a sample in the line's format
@@ -717,8 +721,8 @@ class Bench {
       top->eval();
 
       // Check the stream before the edge that transfers it
-      if (in_reset) check(!top->axis_tvalid, "TVALID high in reset");
-      if (prev_stalled && !in_reset) {
+      if (in_reset && stream_checks_) check(!top->axis_tvalid, "TVALID high in reset");
+      if (prev_stalled && !in_reset && stream_checks_) {
         check(top->axis_tvalid, "TVALID withdrawn before transfer");
         check(top->axis_tdata == prev_data && top->axis_tuser == prev_user &&
                   top->axis_tlast == prev_last,
@@ -728,7 +732,7 @@ class Bench {
       prev_data = top->axis_tdata;
       prev_user = top->axis_tuser;
       prev_last = top->axis_tlast;
-      if (top->axis_tvalid && ready && !in_reset) {
+      if (top->axis_tvalid && ready && !in_reset && stream_checks_) {
         cycle_ = cycle;
         beat(top->axis_tdata, top->axis_tuser, top->axis_tlast);
       }
@@ -745,7 +749,7 @@ class Bench {
                     static_cast<unsigned long>(cycle), packets_, dropped_lines_);
       }
     }
-    finish();
+    if (stream_checks_) finish();
   }
 
  private:
@@ -955,6 +959,7 @@ class Bench {
   }
 
   Profile p_;
+  bool stream_checks_ = true;
   std::mt19937 rng_;
   std::mt19937 toggle_rng_;
   std::vector<std::pair<uint64_t, uint64_t>> low_;
@@ -1010,9 +1015,19 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vtb_out>(context.get());
 
   Bench bench(profile_for(g_test), static_cast<uint32_t>(seed));
+  const bool stream_checks = unit_bench::plusarg_int(Verilated::threadContextp(), "stream_checks", 1) != 0;
+  bench.set_stream_checks(stream_checks);
+  if (!stream_checks) std::printf("tb_out: stream checks off, the bound assertions judge the run\n");
   bench.generate();
   bench.run(top.get());
   top->final();
+  if (!stream_checks) {
+    // An assertion error limit above one lets the run go on, so report what the context saw
+    if (context->errorCount() > 0) fail("bound assertions fired with the stream checks off");
+    // Exit nonzero, so that a run with the checks off never counts as a pass
+    std::printf("DONE %s: stimulus only, no assertion fired, not a pass\n", g_test.c_str());
+    return 3;
+  }
   std::printf("PASS %s\n", g_test.c_str());
   return 0;
 }
