@@ -8,7 +8,9 @@ covers it. A second set of cases, found later by reading the plan against the
 requirements, is in the second table. The third table holds faults that
 tests, proofs and error budgets showed after the units were built. The fourth
 holds the review of the change that added the wide output format and the gain
-trim rule, which was reviewed the same way before its design work. "Not
+trim rule, which was reviewed the same way before its design work. The fifth
+holds the faults found by reading the RTL and checkers of the units that the
+wide format changed. "Not
 covered yet" means that no test of this project exercises the case so far.
 
 Plan review
@@ -431,3 +433,58 @@ Review of the output word and ring scale
        format
      - ``tb`` stream_format_swap, ctl_abort_format; ``unit/out``
        out_format_mixed_1 and out_format_mixed_2; ``unit/post`` post_format_*
+
+Review of the changed units
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 46
+     - After a swap applied while the scan was idle, one write of ``CMD``
+       with SINGLE and SWAP held the new swap, ran the single frame on the
+       older list and left ``SWAP_PENDING`` set for it, because only a fire
+       or an abort ended the frame that the first swap opened
+     - moderate
+     - ``jbf_seq`` also ends that frame when the scan is idle (no frame
+       wanted and no copy-back) or an invalid entry stops it (Scan control,
+       Frame boundary and swap)
+     - ``tb`` swap_idle_single (fails on the RTL before the fix),
+       swap_idle_run, swap_fresh_hold; ``unit/seq`` seq_swap_idle_single,
+       seq_swap_idle_run, seq_swap_invalid (all three fail on the RTL before
+       the fix)
+   * - 47
+     - Assertions of ``jbf_seq_checker``, ``jbf_post_checker``,
+       ``jbf_demod_checker`` and ``jbf_out_checker`` restated the logic they
+       checked, so a wrong design could pass them, and none covered the swap
+       hold or the outstanding-line count
+     - moderate
+     - Each checker forms its expectation from its own ports and the
+       specification's figures (see the test plan, Bound checkers)
+     - ``unit/seq``, ``unit/post``, ``unit/demod``, ``unit/out`` and ``tb``
+       in every test; each new assertion fired on a one-line fault in a copy
+       of the RTL when it was written
+   * - 48
+     - The gain stage flops of ``jbf_post_gain`` loaded on every cycle, three
+       slot registers of ``jbf_seq`` had no reset, and the ports of
+       ``jbf_post_gain`` and the HB2 clamp flag of the demodulator lane did
+       not name their source, destination and stage
+     - minor
+     - The gain stages load with their own token, the slot registers reset,
+       and the ports are named by source, destination and stage
+     - ``unit/post``, ``unit/seq``, ``unit/demod``; ``tb`` stream_format_*,
+       bmode_*
+   * - 49
+     - The mixer clamp of ``jbf_demod_mix`` could never act: the rounded
+       product of a trimmed sample and the cosine stays within 524,284,
+       inside the half-band range
+     - minor
+     - The clamp is removed, the Demodulation specification states the
+       bound, and ``a_mix_range`` of ``jbf_demod_checker`` asserts it
+     - ``unit/demod`` demod_random (reaches 524,284), demod_clip_trim

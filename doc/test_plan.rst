@@ -79,7 +79,13 @@ Test names are the directory and the name in its list, for example
        before and at which the specification shows it, and at the end of its
        copy-back), ctl_abort_swap;
        usecase_plane_16, usecase_diverging_16, stream_swap_long (long runs);
-       ``unit/seq`` seq_swap, seq_swap_freeze, seq_swap_drop
+       swap_idle_single and swap_idle_run (after a swap while idle, SINGLE and
+       SWAP in one write, or SWAP and then RUN, take the new list with the idle
+       timing), swap_fresh_hold (a swap requested during the copy-back of an
+       idle swap waits for the end of the frame that swap opened);
+       ``unit/seq`` seq_swap, seq_swap_freeze, seq_swap_drop,
+       seq_swap_idle_single, seq_swap_idle_run, seq_swap_invalid (an invalid
+       entry 0 ends the frame that a swap opened)
    * - Curved arrays
      - ``tb``: usecase_curved; ``unit/delay`` delay_curved; ``unit/tx``
        tx_curved, tx_curved_ties (focused firings steered past 45 degrees
@@ -211,6 +217,19 @@ Test names are the directory and the name in its list, for example
        not held reads zero and is flagged), ring lap_cover (8 samples: an
        unheld read of a lapped index and a held read of an index that
        replaced a held one), path_ring_wrap
+   * - Bound checkers of the sequencer, post filter, demodulator and output
+       stream
+     - Every test of ``unit/seq``, ``unit/post``, ``unit/demod``, ``unit/out``
+       and ``tb`` runs them. Each checker forms its expectation from its own
+       ports: ``jbf_seq_checker`` counts fires and closed lines (swap hold, a
+       swap only with no line outstanding, at most two outstanding lines),
+       ``jbf_post_checker`` predicts every output token 21 cycles after its
+       input from its own queue of fired lines, ``jbf_demod_checker`` forms
+       each saturating stage's value from the stage's inputs, and
+       ``jbf_out_checker`` checks TLAST, the FIFO room rules and the header
+       and trailer fields against its own record of fires and transfers. When
+       the checkers were written, every new assertion was shown to fire on a
+       one-line fault in a copy of the RTL. Those runs are not part of CI.
    * - Beamforming sum, interpolation and rotation
      - ``unit/sum`` (bit-exact, every phase and fraction in sum_sweep, SNR
        against double precision)

@@ -1119,16 +1119,18 @@ Dominant terms
 Every stage of the design's own arithmetic cost 80.2 dB or more on the worst
 line of every scene budget at unity trim and in the 16-bit format (``make
 test-long UNIT=tb TEST='scene_budget_*'``), and it costs 84.9 dB or more on
-every scan budget at the rule's trim. Of the scene budgets, only those of the
-plane-wave and ``lag_wide_mla`` scenes were run again at the rule's trim and
-in the wide format, where every such stage costs 83.4 dB or more. What is
-left is the ring's
-rounding of weak echoes to 16 bits, which is the largest term of every scene
-budget: 71.4 dB on the worst line of the plane-wave scene at a trim of
-1,645, and 70.1 dB on the weakest outer beam of ``lag_wide_mla`` at a trim of
-908. The wide output word costs 150 dB or more. In the 16-bit format the
-output word of weak lines costs more than the ring: at the output gain of the
-test scenes a line at 1,000 LSB RMS allows 67.8 dB.
+every scan budget at the rule's trim. Of the scene budgets, those of
+``lag_wide_mla`` and of the 16-angle plane-wave frame
+(``scene_budget_plane_16``) were run again at the rule's trim, in the wide
+format and with the test's own front-end noise. There every such stage costs
+82.3 dB or more alone, and all of them together 83.7 dB and 77.9 dB. What is
+left is the ring's rounding of weak echoes to 16 bits, which is the largest
+term of every scene budget: 68.8 dB on the worst line of the 16-angle
+plane-wave frame at a trim of 1,645, and 70.0 dB on the weakest outer beam of
+``lag_wide_mla`` at a trim of 908. The wide output word costs 150 dB or
+more. In the 16-bit format the output word of weak lines costs more than the
+ring: at the output gain of the test scenes a line at 1,000 LSB RMS allows
+67.8 dB.
 
 The scene tests are measured through ``jbf_top`` by ``make test UNIT=tb
 TEST=<test>`` in the wide format, at the gain trim that the rule gives for the

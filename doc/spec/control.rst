@@ -71,7 +71,9 @@ Swap while idle
   from cycle 4, and the copy-back runs from cycle 4 to cycle 261 (258 cycles,
   because the idle sequencer reads nothing). An APB read returns the state of
   the cycle of its setup phase, so the first read that shows the swap done is
-  one whose setup phase is in cycle 4.
+  one whose setup phase is in cycle 4. A swap written in the same ``CMD`` write
+  as ``SINGLE``, or just before ``RUN`` is set, is applied with the same
+  timing, and the frame that follows runs on the new list.
 
   .. list-table::
      :header-rows: 1

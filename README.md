@@ -134,7 +134,7 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Use case 3, 16 angles per frame | every sample bit-exact, worst delay 0.036 fine units (plane) and 0.035 (diverging); SNR over the whole output and on the worst line with the wide word 77.3 / 68.4 dB (plane, missed, see Known issues) and 76.2 / 72.4 dB (diverging); 16-bit format 75.0 / 68.4 / 65.9 and 74.2 / 72.4 / 70.5 dB (whole / worst line before the word / with it) | 1/16 RF sample; 70 dB | `make test-long UNIT=tb TEST='usecase_*_16'` |
 | Use case 3 and a linear array to 30 cm, deep lines | SNR over the whole output and on the worst line with the wide word 78.8 / 77.1 dB (plane, 16 angles, depth 1,000), 75.7 / 73.0 dB (diverging, 16 angles, depth 1,000) and 78.6 / 77.9 dB (linear array ends, depth 3,653); 16-bit format 68.3 / 77.1 / 65.8, 67.6 / 73.0 / 64.6 and 62.2 / 77.9 / 61.4 dB; every sample bit-exact | 70 dB | `make test-long UNIT=tb TEST='usecase_*_deep'`, `lag_linear_ends_30cm` |
 | Use case 3, firing-list swap in mid-scan | every swap takes effect at the next frame, never within one (random point, last line, last line dropped, during the copy-back, two requests in one frame); a request made before the first firing of a swapped-in frame waits for that frame's end | next frame | `make test UNIT=tb TEST='stream_swap*'`, `stream_format_copyback` |
-| Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle` |
+| Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified; after an idle swap, SINGLE and SWAP in one write (or SWAP then RUN) apply the swap with the same timing and the frame runs on the new list, and a swap requested during the idle swap's copy-back waits for the end of the frame that swap opened | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle`, `TEST='swap_*'` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
 | Read lag against the weighted aperture, 10,000 random legal lines, and 2,500 lines near the lag limit | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 2,760 of the 10,000 lines reported as not fitting, 2,541 of which lose pairs; 219 of the 7,459 lines that lose no pair are still reported (2.9%); all 1,174 lines whose lag is clipped at 4,095 reported | no weighted pair lost unreported; aim under 2% of the lines that lose no pair | `make test UNIT=lag` |
 | Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
@@ -367,12 +367,21 @@ listed test that crashes, times out or never starts still fails.
    wide format, with every sample bit-exact: `lag_wide_mla` (line 0 beam 0 at
    69.6 dB, 646 LSB RMS, an outer beam of four at spacing 255 on a 2.5 MHz
    probe at the rule's trim of 908) and the long run `usecase_plane_16`
-   (line 15 beam 3 at 68.4 dB, 1,217 LSB RMS, trim 1,645). The ring rounding
-   costs 70.1 and 71.4 dB on those lines in their stage budgets
-   (`make test-long UNIT=tb TEST='scene_budget_*'`), and every other stage of
-   the design 83.4 dB or more. `usecase_plane` passes with 0.6 dB to spare.
-   The ring's width is fixed by the requirements, the trim by the rule and
-   the echo levels by the test scenes.
+   (line 15 beam 3 and line 0 beam 0 at 68.4 dB, 1,217 and 1,224 LSB RMS,
+   trim 1,645). In the model's stage budgets of the same frames
+   (`make test-long UNIT=tb TEST='scene_budget_lag_wide_mla'` and
+   `TEST='scene_budget_plane_16'`) the ring rounding alone costs 70.0 and
+   68.8 dB on the worst line, and every other stage together 83.7 and
+   77.9 dB, so the ring rounding carries about nine tenths of the error
+   power. The front-end noise already decorrelates the rounding errors of
+   the channels, so they average over the aperture. An estimate on a scratch
+   copy of the model (not in the repository) put a 16-bit code with one
+   exponent bit and a 14-bit mantissa per component, which stores values
+   below 8,192 LSB at half an LSB, at about 75.8 and 72.6 dB on these lines,
+   and a dither or error feedback at the ring write lower. That code replaces
+   the linear 16+16-bit ring sample of the requirements and has not been
+   built. The trim is fixed by the rule and the echo levels by the test
+   scenes. `usecase_plane` passes with 0.6 dB to spare.
 2. The gain trim rule bounds a full-scale tone whose envelope steps once,
    with both images, 1 dB below the top of the ring. It does not bound every
    envelope or an echo outside the band, and the 1 dB leaves room for a
@@ -463,30 +472,11 @@ listed test that crashes, times out or never starts still fails.
     recursive makes, which lay out or reuse the children. Where the flow is not
     a git checkout, a child's key takes the flow version from OpenROAD's and
     Yosys's version strings, which miss an edit of the flow scripts.
-17. jbf_seq can hold a swap after the frame that an earlier swap opened has
-    already ended. `frame_fresh_q` is cleared only by a fire or an abort, so
-    after a swap applied while idle, a later write of `CMD` with SINGLE and
-    SWAP together runs the single frame on the older list and leaves
-    `SWAP_PENDING` set for that frame, against Scan control (Frame boundary
-    and swap), which ends such a frame when the scan goes idle. This was found
-    by reading the RTL and has no test yet. The seq bench model follows the
-    RTL's rule, so it needs the same change as the RTL.
-18. Some checker assertions restate the logic they check and cannot fail on a
-    wrong design: parts of `jbf_seq_checker`, `a_axis_last` and
-    `a_reserve_on_write` of `jbf_out_checker`, the line count, saturation and
-    marker checks of `jbf_post_checker`, and the clamp checks of
-    `jbf_demod_checker`, which rebuild the design's own clamp terms. No
-    assertion covers the sequencer's swap hold, the rule that a swap applies
-    only with no line outstanding, or the bound of its outstanding-line
-    count, and `jbf_out_checker` compares the package's header and trailer
-    constants, which jbf_out does not use to build its beats.
-19. The gain stage flops of jbf_post_gain (about 280) load on every cycle
-    with no enable, the slot registers `slot_pri_wait_q`, `slot_scan_q` and
-    `slot_firing_q` of jbf_seq have no reset (they are read only in the slot
-    states that load them), and the result ports of jbf_post_gain and
-    `lane_demod_hb2_clip_q` carry no source, destination or stage in their
-    names.
-20. The mixer clamp of jbf_demod_mix can never act, because the rounded
-    product of a trimmed sample and the cosine stays within 524,284, below
-    the half-band limit of 524,287. The Demodulation specification keeps it
-    as a guard, and its 32 compares of the full build are dead logic.
+17. `jbf_out_checker` checks TLAST, the FIFO room rules and the header and
+    trailer fields against its own record of fires, post tokens and
+    transfers, but trailer flags 18 to 23 (lane event, out of window,
+    saturated, acquired, lag range and clipped) are checked only by the
+    benches. It stops comparing headers with fires until the next reset
+    after a drop count of 255 or with more than 256 lines waiting, and
+    `a_truncate_room` checks that the room ran short while the packet was
+    open, not on the beat that was cut.
