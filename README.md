@@ -150,13 +150,13 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release, checked by the rejoin assertion as well | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
 | Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
-| Coverage of the RTL over the whole suite | 98.7% of lines, 98.1% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
+| Coverage of the RTL over the whole suite | 98.7% of lines, 98.2% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
 | Mutants (deliberate test bugs) | 31 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
 | CI run on eight cores | not measured on this build; the previous build passed in 20 minutes on eight shared cores | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | passed in 51 minutes (3,037 s) on a clean clone with an empty HOME, on cores 0 and 1 while layout runs used the other six; 349 tests pass and 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on two cores | passed in 61 minutes (3,655 s) on a clean clone with an empty HOME, on cores 0 and 1 while layout runs used the other six; 355 tests pass and 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
@@ -249,8 +249,8 @@ Four blocks are laid out whole.
 
 | Block | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time |
 | --- | --- | --- | --- | --- | --- | --- |
-| jbf_seq, 1,440 pins, RTL before the wide output format | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
-| jbf_out, 317 pins, RTL before the wide output format | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
+| jbf_seq, 1,440 pins | finished | +411.5 ps | +37.9 ps | 623 um^2, 31% | 0, no unrouted net | 14 minutes, 1.8 GB peak |
+| jbf_out, 360 pins | finished | +386.6 ps | +37.3 ps | 3,475 um^2, 42% | 0, no unrouted net | 1 h 34 min, 5.3 GB peak |
 | jbf_afe, 1,631 pins | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
 | jbf_echo, one lane, 437 pins (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
 
@@ -266,7 +266,7 @@ laid out once.
 | jbf_tx: jbf_tx_order, 2,385 pins | finished | +321.1 ps | +36.4 ps | 3,111 um^2, 41% | 0, no unrouted net | 1 h 57 min, 4.6 GB peak |
 | jbf_tx: jbf_tx_mul, 105 pins | finished | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
 | jbf_tx and jbf_delay: jbf_sincos, 74 pins | finished (second attempt) | +151.8 ps | +39.3 ps | 4,599 um^2, 41% | 0, no unrouted net | 1 h 12 min, 6.8 GB peak |
-| jbf_delay: jbf_delay_load, 8,273 pins, 265 um pin-bound die (first attempt) | second detailed routing pass at 90% (568 violations), stopped | | | 1,756 um^2 of cells, 2.5% | 568 | 2 h 57 min, 10.8 GB |
+| jbf_delay: jbf_delay_load, 8,273 pins, 265 um pin-bound die (second attempt) | finished | +155.9 ps | +31.7 ps | 2,853 um^2, 4% | 0, no unrouted net | 2 h 58 min, 11.1 GB peak |
 | jbf_delay: jbf_delay_beam | not started yet | | | | | |
 | jbf_delay: jbf_delay_share, 740 pins | finished | +338.7 ps | +12.2 ps | 3,847 um^2, 42% | 0, no unrouted net | 56 minutes, 5.6 GB peak |
 | jbf_delay: jbf_delay_nudge, 108 pins | finished | +304.9 ps | +40.9 ps | 1,657 um^2, 40% | 0, no unrouted net | 26 minutes, 3.0 GB peak |
@@ -278,14 +278,14 @@ laid out once.
 | jbf_sum: jbf_sum_term | not started yet | | | | | |
 | jbf_sum: jbf_recip (sum.recip), 241 pins | finished | +518.9 ps | +37.1 ps | 1,657 um^2, 41% | 0, no unrouted net | 25 minutes, 3.0 GB peak |
 | jbf_demod: jbf_demod_trim, 237 pins | finished | +446.6 ps | +25.9 ps | 745 um^2, 42% | 0, no unrouted net | 13 minutes, 2.1 GB peak |
-| jbf_demod: jbf_demod_mix, 59 pins | finished | +281.2 ps | +44.4 ps | 500 um^2, 41% | 0, no unrouted net | 8 minutes, 1.6 GB peak |
+| jbf_demod: jbf_demod_mix, 58 pins | finished | +270.2 ps | +51.2 ps | 491 um^2, 41% | 0, no unrouted net | 11 minutes, 1.7 GB peak |
 | jbf_demod: jbf_demod_hb1, 50 pins | finished | +634.8 ps | +24.0 ps | 1,651 um^2, 42% | 0, no unrouted net | 27 minutes, 2.5 GB peak |
 | jbf_demod: jbf_demod_hb2_line, 95 pins | finished | +538.9 ps | +21.5 ps | 4,027 um^2, 42% | 0, no unrouted net | 1 h 4 min, 5.1 GB peak |
 | jbf_demod: jbf_demod_hb2_mac, 116 pins | finished | +160.9 ps | +49.5 ps | 1,002 um^2, 41% | 0, no unrouted net | 17 minutes, 2.1 GB peak |
 | jbf_post: jbf_post_beam, 261 pins | finished | +461.1 ps | +38.8 ps | 3,342 um^2, 42% | 0, no unrouted net | 60 minutes, 4.9 GB peak |
 | jbf_post: jbf_post_mac, 549 pins | finished | +423.0 ps | +30.3 ps | 1,625 um^2, 41% | 0, no unrouted net | 24 minutes, 2.9 GB peak |
-| jbf_post: jbf_post_gain, 157 pins | finished | +174.9 ps | +30.6 ps | 1,281 um^2, 41% | 0, no unrouted net | 19 minutes, 2.6 GB peak |
-| jbf_regs: jbf_regs_position | not started yet | | | | | |
+| jbf_post: jbf_post_gain, 157 pins | finished | +160.3 ps | +35.1 ps | 1,383 um^2, 41% | 0, no unrouted net | 27 minutes, 2.7 GB peak |
+| jbf_regs: jbf_regs_position, 1,835 pins | first attempt stopped (see below), second not started yet | | | | | |
 | jbf_regs: jbf_regs_gain, 1,643 pins | finished | +21.9 ps | +35.4 ps | 2,624 um^2, 45% | 0, no unrouted net | 51 minutes, 4.4 GB peak |
 | jbf_regs: jbf_regs_channel, 1,131 pins | finished | +54.4 ps | +30.5 ps | 1,739 um^2, 46% | 0, no unrouted net | 34 minutes, 3.2 GB peak |
 | jbf_regs: jbf_regs_table, 1,130 pins | finished | +71.0 ps | +39.4 ps | 1,352 um^2, 45% | 0, no unrouted net | 27 minutes, 2.6 GB peak |
@@ -304,14 +304,26 @@ These earlier or stopped attempts are kept for the record.
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
 | jbf_demod, one lane, whole | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
 | jbf_regs, whole | stopped in synthesis on an earlier run | | | | | |
+| jbf_seq, 1,440 pins, RTL before the wide output format, platform grid | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
+| jbf_out, 317 pins, RTL before the wide output format, platform grid | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
+| jbf_demod_mix, 59 pins, RTL with the mixer clamp | finished | +281.2 ps | +44.4 ps | 500 um^2, 41% | 0, no unrouted net | 8 minutes, 1.6 GB peak |
+| jbf_post_gain, 157 pins, RTL without the gain stage enables | finished | +174.9 ps | +30.6 ps | 1,281 um^2, 41% | 0, no unrouted net | 19 minutes, 2.6 GB peak |
+| jbf_delay_load, 8,273 pins, 265 um pin-bound die (first attempt) | second detailed routing pass at 90% (568 violations), stopped | | | 1,756 um^2 of cells, 2.5% | 568 | 2 h 57 min, 10.8 GB |
+| jbf_regs_position, 1,835 pins (first attempt) | second detailed routing pass at 30% (2,873 violations, 4.5 GB), stopped to keep the layouts under 18 GB | | | | 2,873 | 47 minutes |
 
 The rows of this RTL come from `make pnr-unit PNR_UNIT=echo PNR_CORES=2` and
 `make pnr-macro PNR_UNIT=<submodule> PNR_CORES=2` (for example
 `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on the sparser rail cuts
-below, three at a time on six cores, read by `python3 syn/pnr_report.py`, and
-the memory is the peak of detailed routing. The jbf_seq, jbf_out, jbf_afe and
-jbf_recip (apod.recip) rows come from earlier runs of the same flow on the
-platform power grid, the first two on the RTL before the wide output format.
+below, two or three at a time on six cores, read by `python3 syn/pnr_report.py`, and
+the memory is the peak of detailed routing. The jbf_seq, jbf_demod_mix and
+jbf_post_gain rows were laid out from this version. The other rows were laid
+out from an earlier version whose RTL of those modules, config.mk, SDC and
+power grid script are the same as this version's. The second attempt at
+jbf_delay_load ran detailed routing again, to the end, from the global route
+of its first attempt, and its wall time adds the first attempt's steps up to
+global route to its own (1 h 11 min of detailed routing). The jbf_afe and jbf_recip
+(apod.recip) rows come from earlier runs of the same flow on the platform
+power grid.
 A submodule is timed on its own against the shared SDC (Known issues). The
 own logic of a parent block, for example the line control of jbf_delay, the
 NCO of jbf_demod, the APB decode of jbf_regs and the glue of jbf_tx_prep and
@@ -410,22 +422,20 @@ listed test that crashes, times out or never starts still fails.
    netlist of this RTL has not been stitched and timed: jbf_demod, jbf_out,
    jbf_post, jbf_regs and jbf_seq were synthesized again alone. `make gate`
    compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists only.
-8. The layout is not complete (see Layout and gate level). jbf_afe, the
-   jbf_echo lane, and every submodule of jbf_apod, jbf_tx, jbf_demod and
-   jbf_post are routed and timed with no router violation and positive slack
-   at both corners. jbf_regs has rows for four of its five submodules,
-   jbf_delay for three of its seven (jbf_sincos, jbf_delay_share and
-   jbf_delay_nudge) and the sum lane for jbf_recip. jbf_delay_load was stopped
-   in its second detailed routing pass (568 violations at 90%, 10.8 GB) on its
-   first attempt. jbf_regs_position, jbf_delay_beam, jbf_delay_bound_slot,
+8. The layout is not complete (see Layout and gate level). jbf_seq, jbf_out,
+   jbf_afe, the jbf_echo lane, and every submodule of jbf_apod, jbf_tx,
+   jbf_demod and jbf_post are routed and timed with no router violation and
+   positive slack at both corners. jbf_regs has rows for four of its five
+   submodules, jbf_delay for four of its seven (jbf_sincos, jbf_delay_load,
+   jbf_delay_share and jbf_delay_nudge) and the sum lane for jbf_recip.
+   jbf_regs_position was stopped in detailed routing on its first attempt to
+   keep the layouts under 18 GB. jbf_delay_beam, jbf_delay_bound_slot,
    jbf_delay_bound_feed and the four modules of the sum lane other than
-   jbf_recip have not been laid out yet. The jbf_seq and jbf_out rows are of
-   the RTL before the wide output format, which changed both. The smallest
-   setup slacks are those of the scan register tables (+21.9 ps for
-   jbf_regs_gain, +54.4 ps for jbf_regs_channel and +71.0 ps for
-   jbf_regs_table), on the read mux from the word select input to the read-
-   word output, which has no flop in the table and is timed against the shared
-   SDC's input and output delays (item 13).
+   jbf_recip have not been laid out yet. The smallest setup slacks are those
+   of the scan register tables (+21.9 ps for jbf_regs_gain, +54.4 ps for
+   jbf_regs_channel and +71.0 ps for jbf_regs_table), on the read mux from the
+   word select input to the read-word output, which has no flop in the table
+   and is timed against the shared SDC's input and output delays (item 13).
 9. Storage held in flops (391,507 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
