@@ -360,9 +360,9 @@ that the RTL drives to a known value.
 | jbf_out netlist, both output formats | 17,658, 29 packets (14 of 16 bits, 15 wide), 441 beats (181 and 260) | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
-Every row comes from one `make gate` run on this RTL (22 minutes with the
-netlists already synthesized, of which the regs and seq bench took 19 in
-Icarus). The jbf_out bench fires 32 lines, 17 of them wide and 22 in another
+Every row comes from one `make gate` run on this RTL, on a clean clone and
+two cores (29 minutes with the synthesis of the four netlists, of which the
+regs and seq bench took 20 in Icarus). The jbf_out bench fires 32 lines, 17 of them wide and 22 in another
 format than the line before, with the format toggled while lines are open,
 aborts and empty lines in each format, and a stall that truncates a line of
 each format. It also checks the RTL's header bit 61, trailer bit 24 and beat
