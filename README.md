@@ -267,15 +267,15 @@ laid out once.
 | jbf_tx: jbf_tx_mul, 105 pins | finished | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
 | jbf_tx and jbf_delay: jbf_sincos, 74 pins | finished (second attempt) | +151.8 ps | +39.3 ps | 4,599 um^2, 41% | 0, no unrouted net | 1 h 12 min, 6.8 GB peak |
 | jbf_delay: jbf_delay_load, 8,273 pins, 265 um pin-bound die (second attempt) | finished | +155.9 ps | +31.7 ps | 2,853 um^2, 4% | 0, no unrouted net | 2 h 58 min, 11.1 GB peak |
-| jbf_delay: jbf_delay_beam | not started yet | | | | | |
+| jbf_delay: jbf_delay_beam, 2,062 pins | finished | +191.3 ps | +33.5 ps | 5,419 um^2, 46% | 0, no unrouted net | 1 h 56 min, 7.7 GB peak |
 | jbf_delay: jbf_delay_share, 740 pins | finished | +338.7 ps | +12.2 ps | 3,847 um^2, 42% | 0, no unrouted net | 56 minutes, 5.6 GB peak |
 | jbf_delay: jbf_delay_nudge, 108 pins | finished | +304.9 ps | +40.9 ps | 1,657 um^2, 40% | 0, no unrouted net | 26 minutes, 3.0 GB peak |
-| jbf_delay: jbf_delay_bound_slot | not started yet | | | | | |
-| jbf_delay: jbf_delay_bound_feed | not started yet | | | | | |
-| jbf_sum: jbf_sum_coef | not started yet | | | | | |
-| jbf_sum: jbf_sum_interp | not started yet | | | | | |
-| jbf_sum: jbf_sum_rotate | not started yet | | | | | |
-| jbf_sum: jbf_sum_term | not started yet | | | | | |
+| jbf_delay: jbf_delay_bound_slot (four in jbf_delay_bound), 993 pins | finished | +382.5 ps | +39.7 ps | 2,858 um^2, 43% | 0, no unrouted net | 59 minutes, 4.7 GB peak |
+| jbf_delay: jbf_delay_bound_feed, 1,950 pins | finished | +238.4 ps | +42.1 ps | 1,704 um^2, 44% | 0, no unrouted net | 41 minutes, 4.3 GB peak |
+| jbf_sum: jbf_sum_coef, 89 pins | finished | +280.8 ps | +48.4 ps | 696 um^2, 41% | 0, no unrouted net | 42 minutes, 4.2 GB peak |
+| jbf_sum: jbf_sum_interp, 172 pins | finished | +186.5 ps | +45.7 ps | 1,873 um^2, 41% | 0, no unrouted net | 30 minutes, 3.4 GB peak |
+| jbf_sum: jbf_sum_rotate, 70 pins | finished | +141.4 ps | +43.3 ps | 1,342 um^2, 41% | 0, no unrouted net | 26 minutes, 2.7 GB peak |
+| jbf_sum: jbf_sum_term, 161 pins | first attempt in its first detailed routing pass, not finished yet | | | | | |
 | jbf_sum: jbf_recip (sum.recip), 241 pins | finished | +518.9 ps | +37.1 ps | 1,657 um^2, 41% | 0, no unrouted net | 25 minutes, 3.0 GB peak |
 | jbf_demod: jbf_demod_trim, 237 pins | finished | +446.6 ps | +25.9 ps | 745 um^2, 42% | 0, no unrouted net | 13 minutes, 2.1 GB peak |
 | jbf_demod: jbf_demod_mix, 58 pins | finished | +270.2 ps | +51.2 ps | 491 um^2, 41% | 0, no unrouted net | 11 minutes, 1.7 GB peak |
@@ -285,7 +285,7 @@ laid out once.
 | jbf_post: jbf_post_beam, 261 pins | finished | +461.1 ps | +38.8 ps | 3,342 um^2, 42% | 0, no unrouted net | 60 minutes, 4.9 GB peak |
 | jbf_post: jbf_post_mac, 549 pins | finished | +423.0 ps | +30.3 ps | 1,625 um^2, 41% | 0, no unrouted net | 24 minutes, 2.9 GB peak |
 | jbf_post: jbf_post_gain, 157 pins | finished | +160.3 ps | +35.1 ps | 1,383 um^2, 41% | 0, no unrouted net | 27 minutes, 2.7 GB peak |
-| jbf_regs: jbf_regs_position, 1,835 pins | first attempt stopped (see below), second not started yet | | | | | |
+| jbf_regs: jbf_regs_position, 1,835 pins | first attempt stopped (see below), second attempt not finished yet | | | | | |
 | jbf_regs: jbf_regs_gain, 1,643 pins | finished | +21.9 ps | +35.4 ps | 2,624 um^2, 45% | 0, no unrouted net | 51 minutes, 4.4 GB peak |
 | jbf_regs: jbf_regs_channel, 1,131 pins | finished | +54.4 ps | +30.5 ps | 1,739 um^2, 46% | 0, no unrouted net | 34 minutes, 3.2 GB peak |
 | jbf_regs: jbf_regs_table, 1,130 pins | finished | +71.0 ps | +39.4 ps | 1,352 um^2, 45% | 0, no unrouted net | 27 minutes, 2.6 GB peak |
@@ -311,27 +311,28 @@ These earlier or stopped attempts are kept for the record.
 | jbf_delay_load, 8,273 pins, 265 um pin-bound die (first attempt) | second detailed routing pass at 90% (568 violations), stopped | | | 1,756 um^2 of cells, 2.5% | 568 | 2 h 57 min, 10.8 GB |
 | jbf_regs_position, 1,835 pins (first attempt) | second detailed routing pass at 30% (2,873 violations, 4.5 GB), stopped to keep the layouts under 18 GB | | | | 2,873 | 47 minutes |
 
-The rows of this RTL come from `make pnr-unit PNR_UNIT=echo PNR_CORES=2` and
-`make pnr-macro PNR_UNIT=<submodule> PNR_CORES=2` (for example
-`PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on the sparser rail cuts
-below, two or three at a time on six cores, read by `python3 syn/pnr_report.py`, and
-the memory is the peak of detailed routing. The jbf_seq, jbf_demod_mix and
-jbf_post_gain rows were laid out from this version. The other rows were laid
-out from an earlier version whose RTL of those modules, config.mk, SDC and
-power grid script are the same as this version's. The second attempt at
-jbf_delay_load ran detailed routing again, to the end, from the global route
-of its first attempt, and its wall time adds the first attempt's steps up to
-global route to its own (1 h 11 min of detailed routing). The jbf_afe and jbf_recip
-(apod.recip) rows come from earlier runs of the same flow on the platform
-power grid.
-A submodule is timed on its own against the shared SDC (Known issues). The
-own logic of a parent block, for example the line control of jbf_delay, the
-NCO of jbf_demod, the APB decode of jbf_regs and the glue of jbf_tx_prep and
-of the sum lane, is laid out only with its parent, and no parent is
-assembled. The earlier attempts come from `make pnr-unit` on the block (for
-example `PNR_UNIT=post PNR_CORES=3` on the RTL before the split) or from
-`make pnr-macro` on the submodule, and the figures of each unfinished one are
-the flow's own reports at the stage it reached.
+The rows of this RTL come from `make pnr-unit PNR_UNIT=<block> PNR_CORES=2`
+(`echo`, `out` and `seq`) and `make pnr-macro PNR_UNIT=<submodule>
+PNR_CORES=2` (for example `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on
+the sparser rail cuts below, two to four at a time with two cores each, read
+by `python3 syn/pnr_report.py`, and the memory is the peak of detailed
+routing. The jbf_seq, jbf_demod_mix and jbf_post_gain rows were laid out from
+this version. The other rows were laid out from an earlier version whose RTL
+of those modules, SDC and power grid script are the same as this version's,
+and whose config.mk differs only in the name of the file list. The second
+attempt at jbf_delay_load ran detailed routing again, to the end, from the
+global route of its first attempt, and its wall time adds the first
+attempt's steps up to global route to its own (1 h 11 min of detailed
+routing). The jbf_afe and jbf_recip (apod.recip) rows come from earlier runs
+of the same flow on the platform power grid. A submodule is timed on its own
+against the shared SDC (Known issues). The own logic of a parent block, for
+example the line control of jbf_delay, the NCO of jbf_demod, the APB decode
+of jbf_regs and the glue of jbf_tx_prep and of the sum lane, is laid out only
+with its parent, and no parent is assembled. The earlier attempts come from
+`make pnr-unit` on the block (for example `PNR_UNIT=post PNR_CORES=3` on the
+RTL before the split) or from `make pnr-macro` on the submodule, and the
+figures of each unfinished one are the flow's own reports at the stage it
+reached.
 
 Detailed routing keeps a copy of every shape near each worker of a batch
 until the whole batch is written back, so its memory follows the die area and
@@ -405,11 +406,11 @@ listed test that crashes, times out or never starts still fails.
    carries no Clipped flag. `ERR.CLIPPED` records every clamp.
 4. The sine and cosine of jbf_sincos take five double CORDIC steps to keep
    29 cycles of latency, and the apodization lanes an 18 x 20 multiply and
-   the sum lanes a 16 x 18 multiply per stage. jbf_sincos and jbf_apod_lane
-   are routed and timed with +151.8 and +301.8 ps of setup slack at WC, but
-   the modules of the sum lane that hold its multiplies have not been laid
-   out yet, so `make synth` times them before placement with ideal clocks
-   only (see Synthesis).
+   the sum lanes a 16 x 18 multiply per stage. jbf_sincos, jbf_apod_lane and
+   jbf_sum_interp, which holds the sum lane's multiplies, are routed
+   and timed alone with +151.8, +301.8 and +186.5 ps of setup slack at WC,
+   against the shared SDC's input and output delays. No assembled block
+   times them with their neighbours (item 13).
 5. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
    degrees fit every focus at spacing up to 102, but at spacing 255 only a
    focus up to 42 (110 mm). `lag_wide_mla_deep` (spacing 255, 150 mm focus)
@@ -424,18 +425,17 @@ listed test that crashes, times out or never starts still fails.
    compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists only.
 8. The layout is not complete (see Layout and gate level). jbf_seq, jbf_out,
    jbf_afe, the jbf_echo lane, and every submodule of jbf_apod, jbf_tx,
-   jbf_demod and jbf_post are routed and timed with no router violation and
-   positive slack at both corners. jbf_regs has rows for four of its five
-   submodules, jbf_delay for four of its seven (jbf_sincos, jbf_delay_load,
-   jbf_delay_share and jbf_delay_nudge) and the sum lane for jbf_recip.
+   jbf_demod, jbf_post and jbf_delay are routed and timed with no router
+   violation and positive slack at both corners. jbf_regs has rows for four
+   of its five submodules and the sum lane for four of its five.
    jbf_regs_position was stopped in detailed routing on its first attempt to
-   keep the layouts under 18 GB. jbf_delay_beam, jbf_delay_bound_slot,
-   jbf_delay_bound_feed and the four modules of the sum lane other than
-   jbf_recip have not been laid out yet. The smallest setup slacks are those
-   of the scan register tables (+21.9 ps for jbf_regs_gain, +54.4 ps for
-   jbf_regs_channel and +71.0 ps for jbf_regs_table), on the read mux from the
-   word select input to the read-word output, which has no flop in the table
-   and is timed against the shared SDC's input and output delays (item 13).
+   keep the layouts under 18 GB, and its second attempt and the first of
+   jbf_sum_term had not finished when these rows were written. The smallest
+   setup slacks are those of the scan register tables (+21.9 ps for
+   jbf_regs_gain, +54.4 ps for jbf_regs_channel and +71.0 ps for
+   jbf_regs_table), on the read mux from the word select input to the read-
+   word output, which has no flop in the table and is timed against the shared
+   SDC's input and output delays (item 13).
 9. Storage held in flops (391,507 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
