@@ -192,8 +192,7 @@ widens the token queue of jbf_out to 32-bit samples. The clamp flags add 66
 flop bits to jbf_demod. These unit runs are of the RTL before the mixer clamp
 was removed, which drops 16 of those flag bits and one bit of each mixer's
 product register, before the gain stage enables of jbf_post_gain and the slot
-register resets of jbf_seq, and
-they were not run again.
+register resets of jbf_seq, and they were not run again.
 
 | Unit | Cells | Area (um^2) | Flop bits | Macro bits | Cells, change | Area, change | Flop bits, change |
 | --- | --- | --- | --- | --- | --- | --- | --- |
