@@ -702,7 +702,7 @@ Errors
    * - Abort
      - line closed, list restarts at entry 0 of the next frame
      - trailer flag
-   * - Unmapped APB address, partial-strobe table write
+   * - Unmapped APB address, partial-strobe firing-table write
      - no effect
      - ``apb_pslverr``
    * - Invalid configuration at frame start
@@ -718,8 +718,9 @@ Errors
      - line runs, pairs outside the ring flagged
      - ``ERR.LAG_RANGE``, trailer flag
 
-Sticky flags are write-one-to-clear. ``irq`` is high while any flag in ``ERR``
-is set whose bit in ``IRQ_EN`` is set.
+Sticky flags are write-one-to-clear. ``irq`` is a flop. It is high in a
+cycle if and only if, in the cycle before, a flag in ``ERR`` was set whose bit
+in ``IRQ_EN`` was set.
 
 
 Shared resources
@@ -729,9 +730,10 @@ Several requests can meet on one resource. Their outcome is fixed as follows.
 
 Firing-table macros
   The sequencer's reads have priority over the copy-back after a swap. An APB
-  access to the firing table waits (``apb_pready`` low) while the copy-back
-  runs. Otherwise an APB access and the sequencer use different banks and
-  never meet.
+  read or full-strobe write of the firing table waits (``apb_pready`` low)
+  in the cycle in which a swap is applied and while the copy-back runs.
+  Otherwise an APB access and the sequencer use different banks and never
+  meet.
 
 Echo macros
   A baseband write and a window read always meet in the same residue bank but

@@ -50,7 +50,11 @@ module jbf_regs
   localparam int unsigned WordAddrW = ApbAddrW - 2;
   localparam int unsigned CountW = 32;
   localparam int unsigned OowCountW = $clog2(NumLanes + 1);
-  localparam logic [ApbDataW-1:0] IdValue = 32'h4A42_4601;
+  // Block identifier "JBF" and release 1.0
+  localparam logic [23:0] IdBlock = 24'h4A_4246;
+  localparam logic [3:0] IdMajor = 4'd1;
+  localparam logic [3:0] IdMinor = 4'd0;
+  localparam logic [ApbDataW-1:0] IdValue = {IdBlock, IdMajor, IdMinor};
 
   // Word offsets of the control registers
   localparam logic [5:0] IdxId = 6'h00;

@@ -5,8 +5,8 @@
 
 #include <stdint.h>
 
-/* Block identifier */
-#define JBF_ID_VALUE 0x4A424601u
+/* Block identifier and version 1.0 */
+#define JBF_ID_VALUE 0x4A424610u
 
 /* Control and status */
 #define JBF_ID          0x0000u
@@ -74,6 +74,14 @@
 #define JBF_CHAN_MAP_RESET(w)                                                  \
   ((4u * (uint32_t)(w) + 0u) | ((4u * (uint32_t)(w) + 1u) << 8) |              \
    ((4u * (uint32_t)(w) + 2u) << 16) | ((4u * (uint32_t)(w) + 3u) << 24))
+
+/* ID */
+#define JBF_ID_MINOR_SHIFT       0
+#define JBF_ID_MINOR_MASK        0x0000000Fu
+#define JBF_ID_MAJOR_SHIFT       4
+#define JBF_ID_MAJOR_MASK        0x000000F0u
+#define JBF_ID_BLOCK_SHIFT       8
+#define JBF_ID_BLOCK_MASK        0xFFFFFF00u
 
 /* CTRL */
 #define JBF_CTRL_RUN_SHIFT       0
@@ -243,6 +251,10 @@
 /* CHAN_MAP, one element per byte */
 #define JBF_CHAN_MAP_SLOT_SHIFT(j)     (8u * ((uint32_t)(j) & 3u))
 #define JBF_CHAN_MAP_SLOT_MASK(j)      (0x7Fu << JBF_CHAN_MAP_SLOT_SHIFT(j))
+
+/* DEAD_MASK, one element per bit */
+#define JBF_DEAD_MASK_ELEMENT_SHIFT(e) ((uint32_t)(e) & 31u)
+#define JBF_DEAD_MASK_ELEMENT_MASK(e)  (1u << JBF_DEAD_MASK_ELEMENT_SHIFT(e))
 
 /* GAIN_TRIM, two slots per word */
 #define JBF_GAIN_TRIM_EVEN_SHIFT       0

@@ -4,19 +4,22 @@ Registers
 All registers are 32 bits wide at word-aligned byte addresses. Byte strobes
 are honoured on registers, including W1C and W1P bits, which act only where
 their byte is strobed. A read returns the state in the setup cycle of the
-transfer. Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a
+transfer. A sticky flag that is raised in the cycle of its clearing write
+stays set. Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a
 counter clears it, whatever the strobes, and an event in the cycle of the
-clearing write is counted after the clear. Reserved bits
-read as zero and ignore writes. An access to an address not listed below
-completes with ``apb_pslverr`` high and has no effect; a read returns zero.
+clearing write is counted after the clear. Reserved bits read as zero and
+ignore writes. An access to an address not listed below completes with
+``apb_pslverr`` high and has no effect, and a read of it returns zero.
 APB transfers complete in one wait-free access phase, except firing-table
-reads, which take one wait state, and firing-table accesses during the
-copy-back after a swap, which wait until it ends (see Scan control,
-Copy-back). ``sw/jbf_regs.h`` gives every
+reads, which take one wait state. A firing-table read or full-strobe write
+also waits in the cycle in which a swap is applied and until the copy-back
+after it ends (see Scan control, Copy-back). ``sw/jbf_regs.h`` gives every
 address and field below for software.
 
-Access types: RW read-write, RO read-only, WO write-only (reads return zero),
-W1C write one to clear, W1P write one to pulse (reads return zero).
+Access types: RW read-write, RO read-only (a write completes without an error
+and has no effect, except that it clears a counter), WO write-only (reads
+return zero), W1C write one to clear, W1P write one to pulse (reads return
+zero).
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -35,8 +38,9 @@ These registers act directly and are not shadowed.
    * - 0x0000
      - ``ID``
      - RO
-     - 0x4A424601
-     - Block identifier and version
+     - 0x4A424610
+     - [3:0] ``MINOR``: 0. [7:4] ``MAJOR``: 1. [31:8] ``BLOCK``: 0x4A4246
+       (ASCII "JBF"). This release is version 1.0
    * - 0x0004
      - ``CTRL``
      - RW
@@ -147,8 +151,8 @@ otherwise.
    * - 0x0104
      - ``ARRAY``
      - 0x7F00
-     - [1:0] type: 0 linear, 1 curved, 2 phased. [14:8] index of the last
-       element
+     - [1:0] type: 0 linear, 1 curved, 2 phased (3 is reserved). [14:8]
+       index of the last element
    * - 0x0108
      - ``CURVE_RADIUS``
      - 0
@@ -166,8 +170,8 @@ otherwise.
      - ``APOD``
      - 0x20
      - [7:0] receive F-number, unsigned, 4 fraction bits. [9:8] window: 0
-       rectangular, 1 Hann, 2 Tukey. [23:16] Tukey taper, fraction of the
-       aperture tapered, 8 fraction bits
+       rectangular, 1 Hann, 2 Tukey (3 is reserved). [23:16] Tukey taper,
+       fraction of the aperture tapered, 8 fraction bits
    * - 0x0118
      - ``APOD_COS``
      - 0
@@ -180,13 +184,15 @@ otherwise.
    * - 0x0120
      - ``SYS_OFFSET``
      - 0
-     - [23:0] system offset added to every receive delay, fine units
+     - [23:0] system offset added to every receive delay, unsigned fine
+       units
    * - 0x0124
      - ``POST``
      - 0x01000000
-     - [1:0] output decimation, log2 (1, 2, 4 or 8). [8] ``WIDE``: output
-       samples in the wide format (see Output stream). [31:16] output gain,
-       unsigned, 8 fraction bits (1/256 to 255.996)
+     - [1:0] ``decim_log2``: output decimation, log2 (1, 2, 4 or 8). [8]
+       ``WIDE``: output samples in the wide format (see Output stream).
+       [31:16] ``out_gain``: output gain, unsigned, 8 fraction bits (1/256
+       to 255.996)
    * - 0x0128
      - ``TX_APERTURE``
      - 0
@@ -204,8 +210,9 @@ otherwise.
    * - 0x0148 + 16p
      - ``PATTERN_TIME[p]``
      - 0
-     - [5:0] number of half-cycles, 1 to 32 (0 makes the pattern invalid).
-       [25:16] half-cycle length in core cycles, 1 to 1,023
+     - [5:0] number of half-cycles, 1 to 32 (0 makes the pattern invalid,
+       and a larger value plays 32). [25:16] half-cycle length in core
+       cycles, 1 to 1,023, or 0 for 1,024
    * - 0x014C + 16p
      - ``PATTERN_CENTROID[p]``
      - 0
@@ -262,8 +269,9 @@ Sixteen entries of two words at 0x0800 + 8s (word 0) and 0x0804 + 8s (word
      - Beam count less one (1 to 4 beams)
    * - 0
      - 9:2
-     - MLA spacing: linear arrays, lateral, 16 fine units (1/8 RF sample) per
-       step; curved and phased arrays, angular, 1/64 degree per step
+     - MLA spacing, unsigned: linear arrays, lateral, 16 fine units (1/8 RF
+       sample) per step; curved and phased arrays, angular, 1/64 degree per
+       step
    * - 0
      - 21:10
      - Depth: output samples per beam before decimation, 1 to 4,095, less
@@ -301,9 +309,9 @@ a partial-strobe write completes with ``apb_pslverr`` and has no effect.
      - Receive angle, signed, 1/4 degree; for focused firings also the
        transmit angle
    * - 31:25
-     - Focus: focused firings, focal range from the origin; diverging
-       firings, distance of the virtual source behind the origin; units of
-       64 RF samples
+     - Focus, unsigned: focused firings, focal range from the origin;
+       diverging firings, distance of the virtual source behind the origin;
+       units of 64 RF samples
 
 Structure
 ~~~~~~~~~
