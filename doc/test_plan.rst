@@ -153,8 +153,13 @@ Test names are the directory and the name in its list, for example
      - ``tb``: ctl_trigger, ctl_pri_stretch, ctl_freeze, ctl_single_run,
        ctl_abort, ctl_abort_sweep, ctl_invalid; ``unit/seq``
    * - Registers and tables, accesses that meet the sequencer or the copy-back
-     - ``tb``: regs_access, ctl_table_access; ``unit/regs`` (regs_copyback
-       and regs_copyback_2 time the copy-back against its bound)
+     - ``tb``: regs_access, regs_fields (a value of its own in every scan
+       register and firing-table word, read back after all are written,
+       counters that keep no write data and clear on a write of any strobes,
+       byte strobes on ``ERR`` and ``LANE_ERR``, and ``LANE_EN`` taking effect
+       at the next acquisition), ctl_table_access; ``unit/regs``
+       (regs_copyback and regs_copyback_2 time the copy-back against its
+       bound)
    * - Output formats: wide packing, a format change at every phase of a
        line, aborts and copy-backs, saturation, clamp marks
      - ``tb``: stream_format_swap, stream_format_copyback, ctl_abort_format

@@ -37,6 +37,7 @@ int main(int argc, char** argv) {
   auto& tests = tb::test_table();
   tests.emplace("regs_reset", tb::test_regs_reset);
   tests.emplace("regs_access", tb::test_regs_access);
+  tests.emplace("regs_fields", tb::test_regs_fields);
   tests.emplace("model_selftest", tb::test_model_selftest);
   tests.emplace("reset_core", tb::test_reset_core);
   tests.emplace("reset_lane", tb::test_reset_lane);

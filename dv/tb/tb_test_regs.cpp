@@ -1,5 +1,6 @@
 // Register tests through the top
 
+#include <set>
 #include <vector>
 
 #include "../../sw/jbf_regs.h"
@@ -84,6 +85,41 @@ void start_lanes(Env& env, int64_t frames_ahead) {
   }
 }
 
+// Bits that a write with these byte strobes reaches
+uint32_t strobed_bits(unsigned strobe) {
+  uint32_t bits = 0;
+  for (unsigned byte = 0; byte < 4; byte++)
+    if (strobe & (1u << byte)) bits |= 0xFFu << (8 * byte);
+  return bits;
+}
+
+// Spread an address over the word, so that neighbouring registers differ in every field
+uint32_t scramble(uint32_t address, uint32_t salt) {
+  uint32_t value = address * 0x9E3779B1u + salt * 0x85EBCA77u + 0x165667B1u;
+  value ^= value >> 15;
+  value *= 0x2C1B3C6Du;
+  value ^= value >> 12;
+  value *= 0x297A2D39u;
+  value ^= value >> 15;
+  return value;
+}
+
+void check_lane_up(Env& env, uint32_t expected, const char* when) {
+  uint32_t up = JBF_FIELD_GET(JBF_STATUS_LANE_UP, env.read(JBF_STATUS));
+  env.expect(up == expected, "STATUS.LANE_UP 0x%02X %s, expected 0x%02X", up, when, expected);
+}
+
+// Clear ACQ_COUNT, request an acquisition and wait for it to complete
+void reacquire(Env& env, const char* what) {
+  env.write(JBF_ACQ_COUNT, 0);
+  env.write(JBF_CMD, JBF_CMD_REACQUIRE_MASK);
+  check_read(env, "CMD after REACQUIRE", JBF_CMD, 0);
+  env.run_until([&] { return env.read(JBF_ACQ_COUNT) != 0; }, 4000, what);
+  env.cycle(64);
+  check_read(env, "ACQ_COUNT", JBF_ACQ_COUNT, 1);
+  env.expect((env.read(JBF_STATUS) & JBF_STATUS_ACQUIRED_MASK) != 0, "STATUS.ACQUIRED low after %s", what);
+}
+
 }  // namespace
 
 void test_regs_reset(Env& env, const Args&) {
@@ -93,6 +129,10 @@ void test_regs_reset(Env& env, const Args&) {
   // Control block first: LANE_SILENT may rise 1,024 cycles after reset
   std::printf("regs_reset: control registers\n");
   check_read(env, "ID", JBF_ID, JBF_ID_VALUE);
+  uint32_t id = env.read(JBF_ID);
+  env.expect((id & JBF_ID_BLOCK_MASK) >> JBF_ID_BLOCK_SHIFT == 0x4A4246u, "ID.BLOCK 0x%06X, expected JBF", id >> 8);
+  env.expect((id & JBF_ID_MAJOR_MASK) >> JBF_ID_MAJOR_SHIFT == 1u && (id & JBF_ID_MINOR_MASK) >> JBF_ID_MINOR_SHIFT == 0u,
+             "ID version %u.%u, expected 1.0", (id >> 4) & 0xFu, id & 0xFu);
   check_read(env, "CTRL", JBF_CTRL, JBF_CTRL_RESET);
   check_read(env, "CMD", JBF_CMD, 0);
   check_read(env, "STATUS", JBF_STATUS, 0);
@@ -280,6 +320,116 @@ void test_regs_access(Env& env, const Args&) {
   env.expect((env.read(JBF_ERR) & JBF_ERR_ACQUIRED_MASK) != 0, "ERR.ACQUIRED not raised by REACQUIRE");
   env.expect(env.top->irq, "irq low after REACQUIRE with ACQUIRED enabled");
   env.expect((env.read(JBF_STATUS) & JBF_STATUS_ACQUIRED_MASK) != 0, "STATUS.ACQUIRED low after REACQUIRE");
+}
+
+void test_regs_fields(Env& env, const Args&) {
+  silence_lanes(env);
+  env.power_on_reset();
+
+  // Give every scan register and table word its own value before reading any back
+  std::printf("regs_fields: own value in every register and table word\n");
+  std::vector<Register> list = scan_registers();
+  for (unsigned f = 0; f < JBF_FIRING_ENTRIES; f++) list.push_back({"FIRING", JBF_FIRING(f), 0, 0xFFFFFFFFu});
+  std::vector<uint32_t> values;
+  std::set<uint32_t> taken;
+  for (const Register& reg : list) {
+    uint32_t salt = 0;
+    uint32_t value = scramble(reg.address, salt);
+    while (taken.count(value & reg.writable)) value = scramble(reg.address, ++salt);
+    taken.insert(value & reg.writable);
+    values.push_back(value);
+  }
+  for (size_t k = 0; k < list.size(); k++) {
+    bool slverr = env.write(list[k].address, values[k]);
+    env.expect(!slverr, "%s at 0x%04X write raised PSLVERR", list[k].name, list[k].address);
+  }
+  for (size_t k = 0; k < list.size(); k++) check_read(env, list[k].name, list[k].address, values[k] & list[k].writable);
+  for (const Register& reg : list) env.write(reg.address, reg.reset);
+
+  // Write data to every counter, which must keep none of it
+  std::printf("regs_fields: counters ignore write data\n");
+  const Register counters[] = {{"OOW_COUNT", JBF_OOW_COUNT, 0, 0},
+                               {"DROP_COUNT", JBF_DROP_COUNT, 0, 0},
+                               {"TRUNC_COUNT", JBF_TRUNC_COUNT, 0, 0},
+                               {"ACQ_COUNT", JBF_ACQ_COUNT, 0, 0}};
+  for (const Register& counter : counters) {
+    for (unsigned strobe : {0xFu, 0x1u, 0x8u}) {
+      bool slverr = env.write(counter.address, 0xFFFFFFFFu, strobe);
+      env.expect(!slverr, "%s write with strobes 0x%X raised PSLVERR", counter.name, strobe);
+      check_read(env, counter.name, counter.address, 0);
+    }
+  }
+
+  // Acquire with lane 6 disabled: it sends frames but is neither waited for nor taken
+  std::printf("regs_fields: LANE_EN leaves lane 6 out of the acquisition\n");
+  const int lane = 6;
+  const uint32_t all_lanes = JBF_LANE_EN_MASK >> JBF_LANE_EN_SHIFT;
+  const uint32_t without_lane = all_lanes & ~(1u << lane);
+  env.write(JBF_LANE_EN, JBF_FIELD(JBF_LANE_EN, without_lane));
+  check_read(env, "LANE_EN", JBF_LANE_EN, JBF_FIELD(JBF_LANE_EN, without_lane));
+  env.write(JBF_LANE_ERR, 0xFFFFFFFFu);
+  env.write(JBF_LANE_SILENT, JBF_LANE_SILENT_MASK);
+  env.write(JBF_ERR, JBF_ERR_ALL_MASK);
+  start_lanes(env, 2);
+  reacquire(env, "acquisition without lane 6");
+  check_lane_up(env, without_lane, "with lane 6 disabled");
+  uint32_t err = env.read(JBF_ERR);
+  env.expect((err & JBF_ERR_ACQUIRED_MASK) != 0, "ERR.ACQUIRED not raised, ERR 0x%03X", err);
+  env.expect((err & JBF_ERR_SILENT_MASK) == 0, "ERR.SILENT raised by a disabled lane, ERR 0x%03X", err);
+  check_read(env, "LANE_SILENT", JBF_LANE_SILENT, 0);
+
+  // Keep lane 6 sending past a full FIFO: a disabled lane drops its frames and raises nothing
+  env.cycle(600);
+  check_read(env, "LANE_ERR", JBF_LANE_ERR, 0);
+  env.expect((env.read(JBF_ERR) & JBF_ERR_LANE_MASK) == 0, "ERR.LANE raised with lane 6 disabled");
+
+  // Enable lane 6 without an acquisition: nothing changes until the next one
+  std::printf("regs_fields: LANE_EN changes wait for the next acquisition\n");
+  env.write(JBF_LANE_EN, JBF_FIELD(JBF_LANE_EN, all_lanes));
+  env.cycle(600);
+  check_lane_up(env, without_lane, "after enabling lane 6 without an acquisition");
+  check_read(env, "LANE_ERR", JBF_LANE_ERR, 0);
+  reacquire(env, "acquisition with lane 6");
+  check_lane_up(env, all_lanes, "with lane 6 enabled");
+
+  // Disable lane 6 while it is up: it stays up until the next acquisition
+  env.write(JBF_LANE_EN, JBF_FIELD(JBF_LANE_EN, without_lane));
+  env.cycle(600);
+  check_lane_up(env, all_lanes, "after disabling lane 6 without an acquisition");
+  reacquire(env, "second acquisition without lane 6");
+  check_lane_up(env, without_lane, "with lane 6 disabled again");
+  env.write(JBF_LANE_EN, JBF_LANE_EN_RESET);
+  reacquire(env, "acquisition of every lane");
+  check_lane_up(env, all_lanes, "after LANE_EN was restored");
+  check_read(env, "LANE_SILENT", JBF_LANE_SILENT, 0);
+
+  // Clear ACQ_COUNT by writes that strobe no byte or one byte
+  std::printf("regs_fields: counter cleared by any write\n");
+  env.write(JBF_ACQ_COUNT, 0xFFFFFFFFu, 0x0);
+  check_read(env, "ACQ_COUNT", JBF_ACQ_COUNT, 0);
+  reacquire(env, "acquisition before the strobed clear");
+  env.write(JBF_ACQ_COUNT, 0x00010000u, 0x4);
+  check_read(env, "ACQ_COUNT", JBF_ACQ_COUNT, 0);
+
+  // Raise LANE_ERR.MISSING on lane 5 beside ERR.ACQUIRED, then clear them byte by byte
+  std::printf("regs_fields: W1C bits act only where their byte is strobed\n");
+  env.write(JBF_LANE_ERR, 0xFFFFFFFFu);
+  env.frontends.lanes[5].index_shift = 1;
+  env.cycle(400);
+  const uint32_t missing = 1u << (JBF_LANE_ERR_MISSING_SHIFT + 5);
+  check_read(env, "LANE_ERR", JBF_LANE_ERR, missing);
+  env.write(JBF_LANE_ERR, 0xFFFFFFFFu, 0xD);
+  check_read(env, "LANE_ERR", JBF_LANE_ERR, missing);
+  env.write(JBF_LANE_ERR, 0xFFFFFFFFu, 0x2);
+  check_read(env, "LANE_ERR", JBF_LANE_ERR, 0);
+
+  err = env.read(JBF_ERR);
+  const uint32_t both = JBF_ERR_ACQUIRED_MASK | JBF_ERR_LANE_MASK;
+  env.expect((err & both) == both, "ERR 0x%03X lacks ACQUIRED and LANE", err);
+  env.write(JBF_ERR, 0xFFFFFFFFu, 0xD);
+  check_read(env, "ERR", JBF_ERR, err & ~strobed_bits(0xD));
+  env.write(JBF_ERR, 0xFFFFFFFFu, 0x2);
+  check_read(env, "ERR", JBF_ERR, 0);
 }
 
 }  // namespace tb

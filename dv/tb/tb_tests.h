@@ -30,6 +30,7 @@ struct Registration {
 
 void test_regs_reset(Env& env, const Args& args);
 void test_regs_access(Env& env, const Args& args);
+void test_regs_fields(Env& env, const Args& args);
 void test_model_selftest(Env& env, const Args& args);
 void test_reset_core(Env& env, const Args& args);
 void test_reset_lane(Env& env, const Args& args);
