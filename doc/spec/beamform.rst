@@ -531,7 +531,8 @@ indented rows split the error of the integer geometry into its
 weight-averaged mean over the aperture of each beam sample, which is common
 to the channels and does not average out, and the rest. Each figure is the
 worst line and beam, in dB, with one stage in its bit-exact arithmetic and
-every other stage in double precision. A run takes 15 s to 3 minutes on an
+every other stage in double precision. The two rows "All stages but ..."
+reverse this and keep one stage in double precision. A run takes 15 s to 3 minutes on an
 idle machine and up to 15 minutes on a loaded one, so the budgets are long
 runs (``make test-long UNIT=tb TEST='budget_*'``, which measured every figure
 below, at the gain trim of the rule and with the wide output word). Each
@@ -602,6 +603,10 @@ Phased sector, use case 2 (``budget_sector``):
      - 112.3 dB
      - 105.6 dB
      - 114.1 dB
+   * - All stages but the ring rounding
+     - 88.4 dB
+     - 87.5 dB
+     - 90.3 dB
    * - All stages but the output rounding
      - 85.2 dB
      - 84.9 dB
@@ -670,6 +675,10 @@ Plane waves on the linear array, use case 3 (``budget_plane``):
      - 94.5 dB
      - 91.3 dB
      - 97.5 dB
+   * - All stages but the ring rounding
+     - 82.4 dB
+     - 80.2 dB
+     - 85.2 dB
    * - All stages but the output rounding
      - 75.7 dB
      - 77.2 dB
@@ -739,6 +748,10 @@ Diverging waves on the phased array, use case 3 (``budget_diverging``):
      - 98.6 dB
      - 93.4 dB
      - 96.2 dB
+   * - All stages but the ring rounding
+     - 86.0 dB
+     - 82.0 dB
+     - 84.6 dB
    * - All stages but the output rounding
      - 79.7 dB
      - 75.4 dB
@@ -808,6 +821,10 @@ Four MLA beams at the widest spacing, focus at 100 mm, depth 1,300
      - 99.3 dB
      - 97.0 dB
      - 97.7 dB
+   * - All stages but the ring rounding
+     - 83.9 dB
+     - 84.5 dB
+     - 84.6 dB
    * - All stages but the output rounding
      - 70.9 dB
      - 78.8 dB
@@ -877,6 +894,10 @@ Elements entering a Hann aperture at F/1.5 with a dead element, two beams
      - 113.5 dB
      - 107.4 dB
      - 109.2 dB
+   * - All stages but the ring rounding
+     - 81.2 dB
+     - 80.4 dB
+     - 80.7 dB
    * - All stages but the output rounding
      - 80.5 dB
      - 80.1 dB
@@ -946,6 +967,10 @@ Curved array at 60 mm radius (``budget_curved``):
      - 103.2 dB
      - 99.8 dB
      - 108.3 dB
+   * - All stages but the ring rounding
+     - 84.9 dB
+     - 84.3 dB
+     - 86.4 dB
    * - All stages but the output rounding
      - 80.0 dB
      - 81.8 dB
