@@ -10,8 +10,10 @@ tests, proofs and error budgets showed after the units were built. The fourth
 holds the review of the change that added the wide output format and the gain
 trim rule, which was reviewed the same way before its design work. The fifth
 holds the faults found by reading the RTL and checkers of the units that the
-wide format changed. "Not
-covered yet" means that no test of this project exercises the case so far.
+wide format changed. Where part of a case is still open, the row names its
+item under Known issues in README.md. Long runs are named as such, and every
+one of them passes on this RTL but ``usecase_plane_16`` and
+``random_long_17``.
 
 Plan review
 -----------
@@ -100,7 +102,9 @@ Plan review
      - serious
      - Memory is counted as RAM macro capacity; ``make synth`` reports macro
        bits against the limit beside all flop-held storage
-     - ``make synth`` report of the whole design: 1,114,112 macro bits against 1,153,434, flop bits per unit beside it
+     - ``make synth`` of the whole design: 1,114,112 macro bits against
+       1,153,434, flop bits per unit beside it. The 391,411 flop bits are
+       known issue 9 (flop storage above the plan's estimate)
    * - 12
      - One read lag per scan let plane waves at +-45 degrees spread past the
        ring; a 98 mm aperture exceeds it within one sample
@@ -112,14 +116,19 @@ Plan review
      - The two-lane layout at about 100,000 cells needs about 30 GB to route
      - serious
      - ``make pnr`` runs the two-lane build unit by unit
-     - ``make synth`` cell counts; ``make pnr`` is set up for the two-lane build unit by unit and has not yet completed a unit
+     - ``make pnr-unit`` and ``make pnr-macro`` have routed ``jbf_seq``,
+       ``jbf_out``, ``jbf_afe``, the ``jbf_echo`` lane and all 30 submodules
+       of the other units, with at most 11.1 GB at the peak of detailed
+       routing where it was recorded (README.md, Layout and gate level). No
+       parent is assembled from its children: known issue 8 (layout of leaves
+       only) and known issue 12 (parent blocks stop at their power grid)
    * - 14
      - A predicted delay step with bounded correction rang or lost lock near
        the surface
      - serious
      - R is updated each round to the exact floor of the square root by
        conditional-subtract stages over the geometric bound
-     - ``unit/delay`` delay_range_zero, delay_phased, delay_full_depth (every pair against the exact root and the exact geometry); ``tb`` usecase_sector and usecase_sector_30cm (long run), every delay checked from 5 mm
+     - ``unit/delay`` delay_range_zero, delay_phased, delay_full_depth (every pair against the exact root and the exact geometry); ``tb`` usecase_sector and mla_sector_30cm (lines at 0 and +-45 degrees to 30 cm), every delay checked from 5 mm; usecase_sector_30cm (long run)
 
 Second review
 -------------
@@ -153,7 +162,7 @@ Second review
      - serious
      - The receive part of the read lag is computed per firing from its
        origin, angle and the array ends; the programmed lag is a margin
-     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes) and delay_linear (steered lines from random origins); ``tb`` lag_linear_ends (40 mm array, +45 degrees, lines from both ends, no weighted pair lost since row 21; its SNR is a known failure, see README)
+     - ``unit/delay`` delay_full_depth (phased at +-45 degrees to 30 cm in all three modes), delay_linear (steered lines from random origins) and delay_lag_range (lines from both ends of a linear array steered 45 degrees across it and away from it); ``tb`` lag_linear_ends (40 mm array, lines from both ends steered to +45 degrees with a 300 mm focus, to 33 mm, no weighted pair lost and 70 dB on every line and beam); lag_linear_ends_30cm (long run to 30 cm)
    * - 18
      - Plane and diverging firings at -10 and +10 degrees have only one angle,
        so transmit and receive steering cannot differ
@@ -166,7 +175,7 @@ Second review
        slack, clock phase and pointer synchronization are counted
      - serious
      - Eight-frame FIFOs
-     - ``unit/afe`` afe_skew_max_high_1, afe_skew_max_low_1, afe_skew_reacquire_1/2 (two frames of skew each way over clock phases, no frame refused); ``tb`` fault_skew_* (both directions, three clock phases each, and eight more in the long runs)
+     - ``unit/afe`` afe_skew_max_high_1, afe_skew_max_low_1, afe_skew_reacquire_1/2 (two frames of skew each way over clock phases, no frame refused); ``tb`` fault_skew_low_late_1 to fault_skew_low_late_3 and fault_skew_high_late_1 to fault_skew_high_late_3 (both directions, three clock phases each); eight more as long runs
    * - 20
      - Rounding the delay to 1/64 baseband sample costs about 4 dB against the
        70 dB requirement at 20 mm and F/2
@@ -176,7 +185,7 @@ Second review
        rounded without bias from a 1/256 fine-unit delay, the rotation uses
        all 16 phase bits, and the double-precision model keeps every delay
        unrounded
-     - ``unit/sum`` sum_point_snr (81.7 dB), sum_speckle_snr (81.8 dB), sum_sweep (every fraction); ``tb`` bmode_point_1beam (77.8 dB), bmode_point_4beam (77.6 dB), bmode_speckle_4beam (79.4 dB), bmode_budget (the error budget stage by stage)
+     - ``unit/sum`` sum_point_snr (81.7 dB), sum_speckle_snr (81.8 dB), sum_sweep (every fraction); ``tb`` bmode_point_1beam (84.3 dB), bmode_point_4beam (83.4 dB), bmode_speckle_4beam (83.8 dB) on the worst line and beam with the wide word, bmode_budget (the error budget stage by stage)
 
 Findings in verification
 ------------------------
@@ -200,7 +209,7 @@ Findings in verification
        carry weight from above and below at line start. The upper bound sets
        the lag, and a line whose spread does not fit the ring raises
        ``ERR.LAG_RANGE``, the interrupt and the trailer's lag-range flag
-     - ``unit/lag`` (10,000 random legal lines against the exact geometry, worst margin +64.0 fine units above and +64.1 below); ``unit/delay`` delay_lag_boundary, delay_lag_range; ``tb`` usecase_curved, lag_linear_ends, lag_wide_mla (no weighted pair lost), lag_range_report, corner_past_ring
+     - ``unit/lag`` (10,000 random legal lines against the exact geometry, worst margin +64.0 fine units above and +64.1 below); ``unit/delay`` delay_lag_boundary, delay_lag_range; ``tb`` usecase_curved and lag_linear_ends (no weighted pair lost), lag_range_report, corner_past_ring. lag_wide_mla is listed as known issue 1 (16-bit ring rounding below 70 dB on two scenes)
    * - 22
      - A line fired right behind another inherited the out-of-window flag of
        the earlier line's last pairs
@@ -212,7 +221,7 @@ Findings in verification
      - moderate
      - The FIFO passes a Gray count of refused frames to the core side, which
        pulses once for each
-     - ``unit/afe`` afe_overflow_burst_1, _2; ``tb`` receive_overflow (refusals on consecutive frames); ``formal`` fifo overflow8 and overflow16
+     - ``unit/afe`` afe_overflow_burst_1, _2; ``tb`` receive_overflow (refusals on consecutive frames); ``formal`` fifo overflow8 and overflow16 (proved while the core clock is at least as fast as the frame clock, known issue 10, limits of the ring and FIFO proofs)
    * - 24
      - A lost lane stuck on one frame index rejoined for one slot every 256
        frames and injected stale data
@@ -244,7 +253,7 @@ Findings in verification
        centre to the point, through a table of reciprocal roots; the shared
        error of every scan is now 0.032 to 0.041 fine unit rms
      - Replaced by the per-pair correction of row 39, which covers the
-       point's rounding as well; ``unit/delay``; budget_* (``make test-long``); mutant M32
+       point's rounding as well. ``unit/delay`` (every pair bit-exact with the correction); ``tb`` model_selftest (the range with the correction within 0.015 fine unit of the exact distance from 1 mm); mutant M32; budget_* (long runs)
    * - 28
      - Plane firings on a curved array took D_0 from the rounded origins, so
        each beam's transmit time carried a constant error of up to 0.88 fine
@@ -276,7 +285,10 @@ Findings in verification
      - Each unit takes a view of the fields it reads, sliced in jbf_top by
        one package function per unit (jbf_seq has 1,440 pins in the layout
        build)
-     - ``make pnr``; every unit and top-level test unchanged
+     - ``make pnr-unit`` routed ``jbf_seq`` with 1,440 pins, ``jbf_out`` with
+       360 and ``jbf_afe`` with 1,631, each with no router violation and
+       positive slack at both corners (README.md, Layout and gate level); the
+       unit and top-level tests of CI
    * - 32
      - In the search-timeout scenario a lane whose head the search held (at
        T, or more than 8 frames ahead of it) refused a frame during the
@@ -328,7 +340,7 @@ Findings in verification
        directivity limit, counts the elements admitted by that sample, takes
        the arc's nearest point along the beam, bounds a diverging wave with a
        second square-root pass and takes the smaller of two transmit bounds
-     - ``unit/lag`` (2,760 of 10,000 lines reported, 219 of the 7,459 lines that lose no pair, margins +64.0 and +64.1 fine units); ``unit/delay``; ``tb`` lag_*, ring_newest_taps, usecase_*
+     - ``unit/lag`` (2,760 of 10,000 lines reported, 219 of the 7,459 lines that lose no pair, margins +64.0 and +64.1 fine units); ``unit/delay`` (the read lag and report of every line against the bench's model); ``tb`` lag_linear_ends, lag_range_report, ring_newest_taps, mla_sector_30cm, usecase_sector, usecase_curved, usecase_plane, usecase_diverging. The 2.9% of lines still reported misses the aim of under 2%, known issue 6 (read-lag bound reports lines that lose no pair)
    * - 37
      - Use case 2 with four MLA beams at the sector's line pitch had no test
        to 30 cm, and the spacing and focus that fit the ring were not stated
@@ -336,7 +348,7 @@ Findings in verification
      - The limit is stated in Geometry, Accuracy and limits. Four beams at
        spacing 45 with an 80 mm focus fit at 0 and 45 degrees to 30 cm, and
        lag_wide_mla_deep checks the report of a line past the limit
-     - ``tb`` mla_sector_30cm; lag_wide_mla_deep and usecase_sector_30cm (long runs)
+     - ``tb`` mla_sector_30cm (no line reported, no pair lost, every sample bit-exact); lag_wide_mla_deep and usecase_sector_30cm (long runs). The limit at spacing 255 is known issue 5 (ring limits four MLA beams at 30 cm)
    * - 38
      - The demodulator rounded the trimmed sample, the mixer output and the
        first half-band output each to the ring's resolution, which cost 67.8
@@ -347,7 +359,7 @@ Findings in verification
        bits below the ring's LSB, and only the last half-band rounds to 16
        bits. The ring stays at twice the input amplitude per image, because
        both images of a low-carrier echo can pass the filters
-     - ``unit/demod``; ``tb`` bmode_budget (demodulator 99.0 to 99.7 dB); budget_plane and budget_wide_mla (long runs, 91.2 dB or better)
+     - ``unit/demod`` (bit-exact against its model); ``tb`` usecase_plane (a plane-wave point scene, 70 dB on every line and beam with the demodulator in the path), bmode_budget (demodulator 99.0 to 99.7 dB); budget_plane and budget_wide_mla (long runs, 91.2 dB or better). The wide MLA scene, lag_wide_mla, still misses 70 dB on one beam through the ring rounding, known issue 1 (16-bit ring rounding below 70 dB on two scenes)
    * - 39
      - Element positions in whole fine units, a correction of the point's
        rounding shared by the beam and a root to 1/8 fine unit left every
@@ -360,7 +372,7 @@ Findings in verification
        fine unit from the remainder, and the phase is formed from a 1/256 fine
        unit delay including the transmit time. The per-element delay of every
        scan is now 91.6 dB or better, the shared delay 76.0 dB or better
-     - ``unit/delay`` (bit-exact, worst delay 0.0061 RF sample); ``tb`` model_selftest (kappa and the root fraction against their stated bounds); budget_* (``make test-long``); usecase_plane, usecase_sector
+     - ``unit/delay`` (bit-exact, worst delay 0.0008 RF sample); ``tb`` model_selftest (kappa and the root fraction against their stated bounds), usecase_plane and usecase_sector (70 dB on every line and beam); budget_* (long runs)
    * - 40
      - A swap requested during the copy-back of a swap applied at a running
        frame boundary, before that frame's first firing, was applied as soon
@@ -419,8 +431,10 @@ Review of the output word and ring scale
      - serious
      - The output FIFO holds 64 beats, and its coverage is stated per format
        (Output stream)
-     - ``tb`` stream_format_backpressure, stream_bmode_wide_8, bmode_frame64
-       (long run, wide format); ``unit/out`` out_fifo_points
+     - ``tb`` stream_format_backpressure (four beams at decimation 1, TREADY
+       low from before a fire for just under the FIFO's cover in each format
+       gives a complete packet, just over it a marked truncation),
+       stream_bmode_wide_8; bmode_frame64 (long run, wide format); ``unit/out`` out_fifo_points
    * - 45
      - An abort with a pending format change applies it while samples of the
        aborted line are still in ``jbf_sum``, ``jbf_post`` and a half-filled
