@@ -1,4 +1,4 @@
-# Juterbog-BF
+# Juterbog-BF 1.0
 
 Juterbog-BF is a 128-channel digital ultrasound transmit and receive
 beamformer for the imaging ASIC of a handheld probe. It takes eight 16-channel
@@ -21,6 +21,40 @@ ASAP7 by the OpenROAD flow, with the core clock at 600 MHz.
                       |          sqrt unit      renormalization         rotate, sum  gain         FIFO, truncation
                       +-------> jbf_tx ---> 128 pulser pairs
 ```
+
+## Release 1.0
+
+Version 1.0 is the first release of the block, and the `ID` register reads
+0x4A424610 (block "JBF", version 1.0). It contains the RTL of every unit
+(rtl/, listed in rtl/jbf.f), the C++ Verilator testbench with its
+transaction-level model, unit benches, proofs and deliberate test bugs
+(dv/), the specification (doc/interface.rst and doc/spec/), the test plan and
+design review table (doc/), the register header sw/jbf_regs.h, and the
+synthesis and layout set-up for the OpenROAD flow (syn/). Every feature of
+the requirements is built. The table gives each acceptance figure of the
+requirements beside the figure measured on this release and the make target
+that measured it. Three scenes miss the 70 dB figure, two by the rounding of
+the 16-bit ring sample and one random configuration by the rounding of its
+weights, and the layout is of leaves only. The Known issues list states
+these with the rest of what is open.
+
+| Acceptance figure | Measured on 1.0 | Measured by |
+| --- | --- | --- |
+| Use case 1: beamformed IQ equals the double-precision model at 70 dB SNR or better on point targets and speckle | 83.4 to 85.5 dB on the worst line and beam of the four B-mode scenes, every sample bit-exact against the bit-exact model | `make test UNIT=tb TEST='bmode_*'` |
+| Use case 1: no sample dropped over a 64-line frame of continuous input | 64 complete packets at TREADY 60%, 143,360 samples bit-exact, 84.5 dB on the worst line | `make test-long UNIT=tb TEST=bmode_frame64` |
+| Use case 2: every delay within 1/16 RF sample (8 fine units) of the exact geometry from 5 mm, to +-45 degrees and 30 cm | worst 0.053 fine units (0.0004 RF sample) in the 30 cm sector scans through jbf_top, 0.0008 RF sample in the unit sweeps | `make test UNIT=tb TEST=mla_sector_30cm`, `make test-long UNIT=tb TEST='usecase_sector_30cm'`, `make test UNIT=delay` |
+| Use case 3: plane and diverging waves at up to 16 angles meet the same bounds | worst delay 0.041 fine units; 70 dB met on every line but one of the 16-angle plane frame (68.4 dB, Known issues 1) | `make test-long UNIT=tb TEST='usecase_*_16'`, `TEST='usecase_*_deep'` |
+| Use case 3: a firing-list swap issued mid-scan takes effect at the next frame, never within one | every swap at the next frame, at a random point, on the last line, during the copy-back and twice in one frame | `make test UNIT=tb TEST='stream_swap*'` |
+| Use case 4: on-chip memory at most 1.1 Mbit, reported with per-unit cell area | 1,114,112 bits in 136 macros, per-unit cells and area in Synthesis | `make synth` |
+| Scenes judged at 70 dB beyond the use cases | every one passes but `lag_wide_mla` (69.6 dB on one outer beam, Known issues 1) and the long run `random_long_17` (47.9 dB on its worst line and beam, Known issues 20) | `make test UNIT=tb`, `make test-long UNIT=tb` |
+| Coverage: 90% of lines and branches, and every cover point of the test plan | 98.7% of lines, 98.2% of branches, 61 of 61 cover points | `make coverage` |
+| Mutants: 30 one-line faults, each caught or proved equivalent, at most two waived | 31 caught, M23 proved equivalent by eqy, none waived (32 in the table) | `make mutants` |
+| Proofs of the sample path, each property also run in simulation | all 19 proofs and the 10 simulations of their properties pass | `make formal-ci` |
+| Lint and elaboration clean on every build | clean, every waiver with its reason | `make lint`, `make elab` |
+| Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz (WC), +20.9 ps hold (BC), no failing endpoint | `make synth` |
+| Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane and the 30 submodule layouts of the other units, smallest setup slack +21.9 ps (WC) and hold +12.2 ps (BC); no parent assembled from its children (Known issues 8 and 12) | `make pnr-unit`, `make pnr-macro` |
+| Synthesized netlist passes one top-level test and leaves reset with every control output known from X in Icarus | not met for the whole design (Known issues 7); four unit netlists of the two-lane build equal their RTL from unknown flops | `make gate` |
+| CI within half an hour | 18 minutes on eight cores, 59 minutes on two | `.ci/run` |
 
 ## Features
 
@@ -120,7 +154,10 @@ bit-exact model. Beside them it reports the 16-bit format's figures from the
 bit-exact model of the same frame, which are not judged: the whole output, and
 the worst line and beam before the 16-bit word and with it. The echo levels
 and output gains of the test scenes are those of doc/spec/beamform.rst, Test
-scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
+scenes. The CI figures below are from `make test UNIT=tb` on the 1.0 RTL,
+and every long run (`make test-long UNIT=tb`, 53 runs in dv/tb/long*.txt) was
+run again on it. They give the same figures as before, and all pass but
+`usecase_plane_16` and `random_long_17` (Known issues 1 and 20).
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -137,7 +174,7 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Swap requested while the scan is idle | applied in the third cycle after the write completes, reads set up from the fourth show the swap done, copy-back ends after cycle 261, as specified; after an idle swap, SINGLE and SWAP in one write (or SWAP then RUN) apply the swap with the same timing and the frame runs on the new list, and a swap requested during the idle swap's copy-back waits for the end of the frame that swap opened | doc/spec/control.rst, Swap while idle | `make test UNIT=tb TEST=stream_swap_idle`, `TEST='swap_*'` |
 | Firing-table copy-back | 258 to 259 cycles over 26 copy-backs through jbf_top, every register read during it as specified | at most 264 cycles | `make test UNIT=tb TEST=stream_copyback`, `make test UNIT=regs` |
 | Read lag against the weighted aperture, 10,000 random legal lines, and 2,500 lines near the lag limit | the bound is at least every weighted pair's delay excess, worst margin +64.0 fine units above the largest and +64.1 below the smallest; 2,760 of the 10,000 lines reported as not fitting, 2,541 of which lose pairs; 219 of the 7,459 lines that lose no pair are still reported (2.9%); all 1,174 lines whose lag is clipped at 4,095 reported | no weighted pair lost unreported; aim under 2% of the lines that lose no pair | `make test UNIT=lag` |
-| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
+| Read lag through jbf_top | no weighted pair lost on usecase_curved, lag_linear_ends, lag_wide_mla and mla_sector_30cm; ring_newest_taps (lag 4,113 before the clip) is reported, and its 113 lost pairs all lie on the reported line; lag_wide_mla_deep (spacing 255, 150 mm focus, past the ring limit that the specification states) reports its 30 degree line with ERR.LAG_RANGE, the interrupt and the trailer flag, and its 1,428 lost pairs all lie on that line | no pair lost unreported | `make test UNIT=tb TEST='lag_*'`, `usecase_curved`, `mla_sector_30cm`, `ring_newest_taps`; `make test-long UNIT=tb TEST=lag_wide_mla_deep` |
 | System offset calibration at 0, +-20 and +-45 degrees, linear and phased | calibrated minus predicted -11 to +38 fine units through jbf_top, -8 to +37 in the model alone | 51.2 fine units | `make test UNIT=tb TEST='calibrate*'` |
 | Worst delay error against exact geometry, unit sweeps | 0.0008 RF sample from range zero and from 5 mm, over linear, curved and phased arrays, all three modes, +-45 degrees, 30 cm and 4,095-sample lines | 1/16 RF sample | `make test UNIT=delay` |
 | Error budgets of the scans, point and speckle scenes, stage by stage | every scan reaches 70 dB on its worst line in the bit-exact model: sector 85.2 / 84.9 dB, curved 80.0 / 81.8, plane 75.7 / 77.2, diverging 79.7 / 75.4, wide MLA 70.9 / 78.8, aperture entry 80.5 / 80.1 (points / speckle) | 70 dB | `make test-long UNIT=tb TEST='budget_*'` |
@@ -145,18 +182,18 @@ scenes. The scene figures below are from `make test UNIT=tb` on this RTL.
 | Demodulator response, 1 to 10 MHz | passband within 0.0028 dB, rejection at least 73.9 dB | 0.05 dB, 70 dB | `make test UNIT=demod` (demod_response) |
 | Post filter centring at the top level | a reflector at baseband sample 192 peaks at output 191.997, 95.999, 47.999 and 23.999 at decimation 1, 2, 4 and 8, packets bit-exact | r / D | `make test UNIT=tb TEST=post_centre` |
 | Output formats through jbf_top | every packet parsed by its own header and equal to the bit-exact model in its own format, with format changes requested before a fire, during a line, in its last samples, before an abort, twice in one frame and during a copy-back (38 packets, 20 16-bit and 18 wide), and with aborts at five points of a line with a change pending; with TREADY low from before a fire, complete 320-sample packets below each format's coverage and a marked truncated packet of 124 samples (16-bit) or 62 samples (wide) above it; samples clamped at exactly -32,768 and 32,767 LSB in both formats | no packet packed in one format and labelled with the other; coverage as doc/interface.rst states | `make test UNIT=tb TEST='stream_format_*'`, `ctl_abort_format`; `make test UNIT=out` (out_fifo_points), `make test UNIT=post` (post_clamp_limits) |
-| Gain trim from the probe's band, and the demodulator clamps | full-scale tones that start abruptly at the band's lowest frequency, with f_lo + fc at 6.1 and 4.5 MHz, at the rule's trims of 1,563 and 1,092: largest ring values 25,146 and 28,305, no clamp and ERR.CLIPPED clear; the lower band's tone at the higher band's trim clamps the ring word (40,515 before the clamp), sets ERR.CLIPPED and the interrupt and marks the open line; a front-end offset of 300, 1,500 or 2,500 LSB with the DC removal off on a tone up to full scale: no clamp, largest 32,532; in double precision, abrupt full-scale tones over four bands peak 1.01 to 1.44 dB below the top of the ring at the rule's trim | about 1 dB below the top; no overload silent | `make test UNIT=tb TEST='headroom_*'`, `model_selftest`; `make test UNIT=demod` (demod_clip_*) |
+| Gain trim from the probe's band, and the demodulator clamps | full-scale tones that start abruptly at the band's lowest frequency, with f_lo + fc at 6.1 and 4.5 MHz, at the rule's trims of 1,563 and 1,092: ERR.CLIPPED clear and no Clipped flag, as the model predicts (largest ring values 25,146 and 28,305, reported); the lower band's tone at the higher band's trim clamps the ring word (40,515 before the clamp), sets ERR.CLIPPED and the interrupt and marks the open line; a front-end offset of 300, 1,500 or 2,500 LSB with the DC removal off on a tone up to full scale: no clamp, largest 32,532; in double precision, abrupt full-scale tones over four bands peak 1.01 to 1.44 dB below the top of the ring at the rule's trim | about 1 dB below the top; no overload silent | `make test UNIT=tb TEST='headroom_*'`, `model_selftest`; `make test UNIT=demod` (demod_clip_*) |
 | Output stream under backpressure | every fired line is a complete packet, a marked truncated packet or a counted drop | no line lost silently | `make test UNIT=tb TEST=stream_backpressure` |
 | Receive faults through jbf_top | 9 refused frames give 9 overflow pulses, 3 of them on consecutive frames; a lane stuck on one index for 12 index wraps never rejoins; a lost lane stuck for 10 wraps refuses 63 frames, sets LANE_ERR.OVERFLOW, ERR.LANE and the interrupt, and marks none of its 6 lines; a recovering lane rejoins at the model's release, checked by the rejoin assertion as well | every refused frame counted, no line marked by a down lane | `make test UNIT=tb TEST='receive_*'` |
-| Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 9 of the two-channel build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` |
+| Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 8 of the two-lane build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
 | Coverage of the RTL over the whole suite | 98.7% of lines, 98.2% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
 | Mutants (deliberate test bugs) | 31 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
-| CI run on eight cores | not measured on this build; the previous build passed in 20 minutes on eight shared cores | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | passed in 61 minutes (3,655 s) on a clean clone with an empty HOME, on cores 0 and 1 while layout runs used the other six; 355 tests pass and 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, alone on the machine; 356 tests pass and the 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations pass, coverage as above | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
+| CI run on two cores | passed in 59 minutes (3,547 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 while the other cores were mostly idle; 356 tests pass and the 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
@@ -168,45 +205,33 @@ placement. The SDC drops only the paths from each reset to the asynchronous
 reset pins of the front-end FIFOs' reset synchronizers in the other clock
 domain, and every other path from either reset is timed.
 
-The timing rows below come from one full `make synth SYNTH_JOBS=3` of the RTL
-before the wide output format and the demodulator clamp flags (70 minutes on
-shared cores). The five units that this RTL changes (jbf_demod, jbf_out,
-jbf_post, jbf_regs and jbf_seq) were synthesized again alone with `make
-synth-unit`, and the memory, flop and cell rows add their change to the full
-run's figures. The whole netlist of this RTL has not been stitched and timed.
+Every figure below comes from one `make synth SYNTH_JOBS=2` of the 1.0 RTL
+(58 minutes on shared cores).
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
-| Storage held in flops | 391,507 bits, no latches (389,142 in the full run, plus 2,365 from the five units) | reported |
-| Cells and area | 3,080,019 cells, 453,767 um^2 (3,068,233 cells and 451,915 um^2 in the full run) | reported |
-| Worst setup, clk at 600 MHz (WC), full run | +318.4 ps, between flops from the half-band valid of jbf_demod into the half-band line of a demodulator lane; +809.3 ps on the front-end FIFOs' read side | no negative slack |
-| Worst setup, clk at 600 MHz (WC), the five units alone | +229.7 ps jbf_demod (HB2 step control into a half-band line), +459.1 ps jbf_regs, +622.5 ps jbf_seq, +631.0 ps jbf_post, +828.5 ps jbf_out | no negative slack |
-| Worst setup, frame clocks at 37.5 MHz (WC) | +1,382 ps, inside each front-end FIFO from its read-side reset synchronizer | no negative slack |
-| Worst hold (BC) | +20.9 ps in the full run, echo read address to the macro; +30.8 ps or more in the five units alone | no negative slack |
-| Failing endpoints | none, setup or hold, in the full run and in each unit run | none |
+| Storage held in flops | 391,411 bits, no latches | reported |
+| Cells and area | 3,078,302 cells, 453,594 um^2 | reported |
+| Worst setup, clk at 600 MHz (WC) | +200.7 ps, from the half-band step control of jbf_demod into the multiply-accumulate of a half-band line; +809.3 ps on the front-end FIFOs' read side | no negative slack |
+| Worst setup, frame clocks at 37.5 MHz (WC) | +1,382.1 ps, inside each front-end FIFO from its read-side reset synchronizer | no negative slack |
+| Worst hold (BC) | +20.9 ps on clk, echo read address to the macro; +30.8 ps on each frame clock | no negative slack |
+| Failing endpoints | none, setup or hold | none |
 
-The change columns compare each unit with the full run. The wide output
-format doubles the output FIFO to 64 beats of 64 bits (2,080 flop bits) and
-widens the token queue of jbf_out to 32-bit samples. The clamp flags add 66
-flop bits to jbf_demod. These unit runs are of the RTL before the mixer clamp
-was removed, which drops 16 of those flag bits and one bit of each mixer's
-product register, before the gain stage enables of jbf_post_gain and the slot
-register resets of jbf_seq, and they were not run again.
-
-| Unit | Cells | Area (um^2) | Flop bits | Macro bits | Cells, change | Area, change | Flop bits, change |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| jbf_demod | 718,827 | 117,886 | 177,331 | 0 | +1,189 | +238 | +66 |
-| jbf_delay | 728,362 | 90,833 | 74,498 | 0 | 0 | 0 | 0 |
-| jbf_sum | 706,016 | 77,677 | 20,386 | 0 | 0 | 0 | 0 |
-| jbf_echo | 88,367 | 55,776 | 13,273 | 1,048,576 | 0 | 0 | 0 |
-| jbf_apod | 321,794 | 39,030 | 29,112 | 0 | 0 | 0 | 0 |
-| jbf_tx | 170,140 | 20,032 | 12,709 | 0 | 0 | 0 | 0 |
-| jbf_regs | 121,714 | 19,589 | 22,074 | 65,536 | +34 | +5 | +4 |
-| jbf_post | 113,758 | 16,111 | 19,158 | 0 | +387 | +55 | +108 |
-| jbf_afe | 84,695 | 12,988 | 17,813 | 0 | 0 | 0 | 0 |
-| jbf_out | 22,046 | 3,317 | 4,661 | 0 | +10,185 | +1,555 | +2,186 |
-| jbf_seq | 4,291 | 527 | 488 | 0 | -9 | -1 | +1 |
+| Unit | Cells | Area (um^2) | Flop bits | Macro bits |
+| --- | --- | --- | --- | --- |
+| jbf_demod | 716,704 | 117,706 | 177,299 | 0 |
+| jbf_delay | 728,362 | 90,833 | 74,498 | 0 |
+| jbf_sum | 706,016 | 77,677 | 20,386 | 0 |
+| jbf_echo | 88,367 | 55,776 | 13,273 | 1,048,576 |
+| jbf_apod | 321,794 | 39,030 | 29,112 | 0 |
+| jbf_tx | 170,140 | 20,032 | 12,709 | 0 |
+| jbf_regs | 121,715 | 19,591 | 22,074 | 65,536 |
+| jbf_post | 114,398 | 16,151 | 19,158 | 0 |
+| jbf_afe | 84,695 | 12,988 | 17,813 | 0 |
+| jbf_out | 22,046 | 3,317 | 4,661 | 0 |
+| jbf_seq | 4,056 | 492 | 424 | 0 |
+| top level | 9 | 2 | 4 | 0 |
 
 ## Layout and gate level
 
@@ -278,7 +303,7 @@ laid out once.
 | jbf_sum: jbf_sum_coef, 89 pins | finished | +280.8 ps | +48.4 ps | 696 um^2, 41% | 0, no unrouted net | 42 minutes, 4.2 GB peak |
 | jbf_sum: jbf_sum_interp, 172 pins | finished | +186.5 ps | +45.7 ps | 1,873 um^2, 41% | 0, no unrouted net | 30 minutes, 3.4 GB peak |
 | jbf_sum: jbf_sum_rotate, 70 pins | finished | +141.4 ps | +43.3 ps | 1,342 um^2, 41% | 0, no unrouted net | 26 minutes, 2.7 GB peak |
-| jbf_sum: jbf_sum_term, 161 pins | first attempt in its first detailed routing pass, not finished yet | | | | | |
+| jbf_sum: jbf_sum_term, 161 pins | finished | +123.8 ps | +43.5 ps | 2,954 um^2, 41% | 0, no unrouted net | 55 minutes, 4.7 GB peak |
 | jbf_sum: jbf_recip (sum.recip), 241 pins | finished | +518.9 ps | +37.1 ps | 1,657 um^2, 41% | 0, no unrouted net | 25 minutes, 3.0 GB peak |
 | jbf_demod: jbf_demod_trim, 237 pins | finished | +446.6 ps | +25.9 ps | 745 um^2, 42% | 0, no unrouted net | 13 minutes, 2.1 GB peak |
 | jbf_demod: jbf_demod_mix, 58 pins | finished | +270.2 ps | +51.2 ps | 491 um^2, 41% | 0, no unrouted net | 11 minutes, 1.7 GB peak |
@@ -288,7 +313,7 @@ laid out once.
 | jbf_post: jbf_post_beam, 261 pins | finished | +461.1 ps | +38.8 ps | 3,342 um^2, 42% | 0, no unrouted net | 60 minutes, 4.9 GB peak |
 | jbf_post: jbf_post_mac, 549 pins | finished | +423.0 ps | +30.3 ps | 1,625 um^2, 41% | 0, no unrouted net | 24 minutes, 2.9 GB peak |
 | jbf_post: jbf_post_gain, 157 pins | finished | +160.3 ps | +35.1 ps | 1,383 um^2, 41% | 0, no unrouted net | 27 minutes, 2.7 GB peak |
-| jbf_regs: jbf_regs_position, 1,835 pins | first attempt stopped (see below), second attempt not finished yet | | | | | |
+| jbf_regs: jbf_regs_position, 1,835 pins (second attempt) | finished | +26.2 ps | +36.1 ps | 2,951 um^2, 45% | 0, no unrouted net | 1 h 14 min, 4.7 GB peak |
 | jbf_regs: jbf_regs_gain, 1,643 pins | finished | +21.9 ps | +35.4 ps | 2,624 um^2, 45% | 0, no unrouted net | 51 minutes, 4.4 GB peak |
 | jbf_regs: jbf_regs_channel, 1,131 pins | finished | +54.4 ps | +30.5 ps | 1,739 um^2, 46% | 0, no unrouted net | 34 minutes, 3.2 GB peak |
 | jbf_regs: jbf_regs_table, 1,130 pins | finished | +71.0 ps | +39.4 ps | 1,352 um^2, 45% | 0, no unrouted net | 27 minutes, 2.6 GB peak |
@@ -319,10 +344,11 @@ The rows of this RTL come from `make pnr-unit PNR_UNIT=<block> PNR_CORES=2`
 PNR_CORES=2` (for example `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on
 the sparser rail cuts below, two to four at a time with two cores each, read
 by `python3 syn/pnr_report.py`, and the memory is the peak of detailed
-routing. The jbf_seq, jbf_demod_mix and jbf_post_gain rows were laid out from
-this version. The other rows were laid out from an earlier version whose RTL
-of those modules, SDC and power grid script are the same as this version's,
-and whose config.mk differs only in the name of the file list. The second
+routing. The jbf_regs_position and jbf_sum_term rows were laid out from the
+1.0 RTL with `make pnr-unit PNR_UNIT=regs_position` and `PNR_UNIT=sum_term`,
+side by side with `make synth`. The other rows were laid out from earlier
+versions whose RTL of those modules, SDC and power grid script are the same as
+1.0's, and whose config.mk differs at most in the name of the file list. The second
 attempt at jbf_delay_load ran detailed routing again, to the end, from the
 global route of its first attempt, and its wall time adds the first
 attempt's steps up to global route to its own (1 h 11 min of detailed
@@ -364,9 +390,9 @@ that the RTL drives to a known value.
 | jbf_out netlist, both output formats | 17,658, 29 packets (14 of 16 bits, 15 wide), 441 beats (181 and 260) | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
-Every row comes from one `make gate` run on this RTL, on a clean clone and
-two cores (29 minutes with the synthesis of the four netlists, of which the
-regs and seq bench took 20 in Icarus). The jbf_out bench fires 32 lines, 17 of them wide and 22 in another
+Every row comes from one `make gate` of the 1.0 RTL, on a clone of it
+beside other runs (28 minutes with the synthesis of the four netlists, of
+which the regs and seq bench took 20 in Icarus). The jbf_out bench fires 32 lines, 17 of them wide and 22 in another
 format than the line before, with the format toggled while lines are open,
 aborts and empty lines in each format, and a stall that truncates a line of
 each format. It also checks the RTL's header bit 61, trailer bit 24 and beat
@@ -388,32 +414,31 @@ listed test that crashes, times out or never starts still fails.
    (`make test-long UNIT=tb TEST='scene_budget_lag_wide_mla'` and
    `TEST='scene_budget_plane_16'`) the ring rounding alone costs 70.0 and
    68.8 dB on the worst line, and every other stage together 83.7 and
-   77.9 dB, so the ring rounding carries about nine tenths of the error
-   power. The front-end noise already decorrelates the rounding errors of
-   the channels, so they average over the aperture. An estimate on a scratch
-   copy of the model (not in the repository) put a 16-bit code with one
-   exponent bit and a 14-bit mantissa per component, which stores values
-   below 8,192 LSB at half an LSB, at about 75.8 and 72.6 dB on these lines,
-   and a dither or error feedback at the ring write lower. That code replaces
-   the linear 16+16-bit ring sample of the requirements and has not been
-   built. The trim is fixed by the rule and the echo levels by the test
+   77.9 dB, so the ring rounding carries 0.96 and 0.89 of the error power.
+   The front-end noise already decorrelates the rounding errors of the
+   channels, so they average over the aperture, and a dither or error
+   feedback at the ring write would not help. A 16-bit code per component
+   with one exponent bit and a 14-bit mantissa, which stores values below
+   8,192 LSB at half an LSB, would replace the linear 16+16-bit ring sample
+   of the requirements. It has not been built or measured in this
+   repository. The trim is fixed by the rule and the echo levels by the test
    scenes. `usecase_plane` passes with 0.6 dB to spare.
 2. The gain trim rule bounds a full-scale tone whose envelope steps once,
    with both images, 1 dB below the top of the ring. It does not bound every
    envelope or an echo outside the band, and the 1 dB leaves room for a
-   front-end offset of about 2,500 LSB on a tone that reaches full scale
-   (`headroom_offset_2500`, largest ring value 32,532). Such an overload is
-   flagged, not prevented.
+   front-end offset of about 2,500 LSB on a tone that, with the offset,
+   reaches full scale (`headroom_offset_2500`, largest ring value 32,532).
+   Such an overload is flagged, not prevented.
 3. A demodulator clamp marks the lines that are open when its event reaches
    jbf_out. A line fired later that reads the clamped samples from the ring
    carries no Clipped flag. `ERR.CLIPPED` records every clamp.
 4. The sine and cosine of jbf_sincos take five double CORDIC steps to keep
-   29 cycles of latency, and the apodization lanes an 18 x 20 multiply and
-   the sum lanes a 16 x 18 multiply per stage. jbf_sincos, jbf_apod_lane and
-   jbf_sum_interp, which holds the sum lane's multiplies, are routed
-   and timed alone with +151.8, +301.8 and +186.5 ps of setup slack at WC,
-   against the shared SDC's input and output delays. No assembled block
-   times them with their neighbours (item 13).
+   29 cycles of latency, the apodization lanes an 18 x 20 multiply per stage,
+   and the sum lanes 16 x 18 multiplies in jbf_sum_interp, jbf_sum_rotate and
+   jbf_sum_term. These leaves are routed and timed alone with +151.8, +301.8,
+   +186.5, +141.4 and +123.8 ps of setup slack at WC against the shared
+   SDC's input and output delays. No assembled block times them with their
+   neighbours (item 13).
 5. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
    degrees fit every focus at spacing up to 102, but at spacing 255 only a
    focus up to 42 (110 mm). `lag_wide_mla_deep` (spacing 255, 150 mm focus)
@@ -421,38 +446,38 @@ listed test that crashes, times out or never starts still fails.
 6. The read-lag bound still reports 219 of the 7,459 random lines that lose no
    pair (2.9%, aim under 2%), 4.6% on curved arrays and 46% of the lines near
    the lag limit (`make test UNIT=lag`).
-7. `make synth` times the netlist before placement with ideal clocks only,
-   and no test has been run on the synthesized whole design. The whole
-   netlist of this RTL has not been stitched and timed: jbf_demod, jbf_out,
-   jbf_post, jbf_regs and jbf_seq were synthesized again alone. `make gate`
-   compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists only.
-8. The layout is not complete (see Layout and gate level). jbf_seq, jbf_out,
-   jbf_afe, the jbf_echo lane, and every submodule of jbf_apod, jbf_tx,
-   jbf_demod, jbf_post and jbf_delay are routed and timed with no router
-   violation and positive slack at both corners. jbf_regs has rows for four
-   of its five submodules and the sum lane for four of its five.
-   jbf_regs_position was stopped in detailed routing on its first attempt to
-   keep the layouts under 18 GB, and its second attempt and the first of
-   jbf_sum_term had not finished when these rows were written. The smallest
-   setup slacks are those of the scan register tables (+21.9 ps for
-   jbf_regs_gain, +54.4 ps for jbf_regs_channel and +71.0 ps for
-   jbf_regs_table), on the read mux from the word select input to the read-
-   word output, which has no flop in the table and is timed against the shared
-   SDC's input and output delays (item 13).
-9. Storage held in flops (391,507 bits, see Synthesis) is far above the
+7. `make synth` times the netlist before placement with ideal clocks only.
+   No top-level test has been run on a synthesized netlist, and no netlist
+   of the whole design has been started from unknown flops in Icarus, which
+   a release asks for: the whole netlist has about three million cells.
+   `make gate` compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists
+   of the two-lane build with their RTL only.
+8. The layout is of leaves only (see Layout and gate level). jbf_seq,
+   jbf_out, jbf_afe, the jbf_echo lane and every submodule of jbf_apod,
+   jbf_tx, jbf_demod, jbf_post, jbf_delay, jbf_sum and jbf_regs are routed
+   and timed with no router violation and positive slack at both corners, but
+   no parent is assembled from its children (item 12), so the own logic of a
+   parent (the line control of jbf_delay, the NCO of jbf_demod, the APB
+   decode of jbf_regs, the glue of jbf_tx_prep and of the sum lane) has not
+   been laid out. The smallest setup slacks are those of the scan register
+   tables (+21.9 ps for jbf_regs_gain, +26.2 ps for jbf_regs_position,
+   +54.4 ps for jbf_regs_channel and +71.0 ps for jbf_regs_table), on the
+   read mux from the word select input to the read-word output, which has no
+   flop in the table and is timed against the shared SDC's input and output
+   delays (item 13).
+9. Storage held in flops (391,411 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
-10. The ring proofs carry two bits each of I and Q and follow one tracked
-    sample, not two, and the index is the product's 16 bits, because the
-    ring needs an index wider than its depth. A formal cover reaches a read
-    of a lapped index only on the 8-sample ring (`ring lap_cover`, searched
-    at step 104 alone); at 256 samples it would take about 2,100 steps, and
-    `path_ring_wrap` reaches it in simulation. The FIFO's
-    overflow count is proved only while the core clock is at least as fast as
-    the frame clock.
+10. The ring proofs carry two bits each of I and Q, follow one tracked sample
+    where the requirements name two, and use the product's 16-bit index. A
+    formal cover reaches a read of a lapped index only on the 8-sample ring
+    (`ring lap_cover`, searched at step 104 alone); at 256 samples it would
+    take about 2,100 steps, and `path_ring_wrap` reaches it in simulation.
+    The FIFO's overflow count is proved only while the core clock is at least
+    as fast as the frame clock.
 11. The receive front's marking pulse is checked cycle by cycle in the afe
-    unit benches and through jbf_top, but no proof or gate-level bench covers
-    it.
+    unit benches and through jbf_top, and the jbf_afe gate bench compares it
+    on every cycle, but no proof covers it and the gate bench forces no mark.
 12. A block with child macros stops at its power grid. On a trial of jbf_apod
     with early abstracts of its children, `check_power_grid` in
     syn/pdn_check.tcl failed on VDD and VSS, with over 1,000 standard and tap
@@ -471,25 +496,53 @@ listed test that crashes, times out or never starts still fails.
     cells (7,513 to 9,224 um^2, and 68,195 cells when the split RTL is
     flattened), the demodulator from 645,310 to 717,638 cells (110,434 to
     117,648 um^2) and jbf_regs from 110,183 to 121,680 cells, with the same
-    flop bits (`make synth-unit`). In the full build the eight beamforming
-    lane glues (about 2,900 cells each) fall under the flow's keep size and are
-    flattened into jbf_sum, whose own logic is then 50,143 cells; the
-    one-lane slice has 21,359.
+    flop bits (`make synth-unit` on an RTL before the demodulator clamp
+    flags). In the full build the eight beamforming lane glues (about 2,900
+    cells each) fall under the flow's keep size and are flattened into
+    jbf_sum, whose own logic is then 50,143 cells; the one-lane slice has
+    21,359.
 15. The transmit unit bench cannot see a sine or cosine error of 2^-25 (it
     passed with the CORDIC cut to 29 steps) nor a wrong square root (its
     stand-in and its model share one root function). `sincos_exhaustive`,
     the sqrt bench and `delay_linear` catch both (`make test UNIT=sqrt`,
     `UNIT=delay`).
 16. The layout scripts have rough edges. `syn/pnr_params.py` accepts only
-    numeric parameters, and `make -n` on the pnr targets still runs their
-    recursive makes, which lay out or reuse the children. Where the flow is not
-    a git checkout, a child's key takes the flow version from OpenROAD's and
-    Yosys's version strings, which miss an edit of the flow scripts.
-17. `jbf_out_checker` checks TLAST, the FIFO room rules and the header and
-    trailer fields against its own record of fires, post tokens and
-    transfers, but trailer flags 18 to 23 (lane event, out of window,
-    saturated, acquired, lag range and clipped) are checked only by the
-    benches. It stops comparing headers with fires until the next reset
-    after a drop count of 255 or with more than 256 lines waiting, and
-    `a_truncate_room` checks that the room ran short while the packet was
-    open, not on the beat that was cut.
+    numeric parameters. `make -n` on the pnr targets passes -n to their
+    recursive makes, so it lays out nothing, but for a child whose key no
+    longer matches it deletes the child's key and abstract and then stops
+    with an error. Where the flow is not a git checkout, a child's key takes
+    the flow version from OpenROAD's and Yosys's version strings, which miss
+    an edit of the flow scripts.
+17. `jbf_out_checker` checks trailer flags 18 to 23 from its own record of
+    the event inputs of jbf_out, but it takes those inputs as the events. It
+    cannot see whether a lane was up, a pair really missed, a line really
+    does not fit the ring or a sample was really clamped, which the other
+    checkers and the benches judge. It accepts an event either way between a
+    line's closing token and the end of the line, and at the top level every
+    out-of-window event fell on the younger or only line, so the 512-cycle
+    rule is exercised only in `make test UNIT=out`. No test drops 255 lines
+    in a row, so the drop count's cap was seen only on a scratch profile
+    outside the repository.
+18. The outstanding-line counter of jbf_seq is 3 bits wide, one more than
+    its bound of two lines needs (asserted in jbf_seq_checker), so one flop
+    is spare.
+19. The C++ model saturates the mixer output to 20 bits and counts it as a
+    clamp, where the RTL has no mixer clamp. The clamp can never act (the
+    product is bounded at +-524,284, asserted by `a_mix_range`), so the model
+    stays bit-exact.
+20. The long run `random_long_17` (`make test-long UNIT=tb
+    TEST=random_long_17`, a curved array with 95 elements, five dead, seed
+    2017) is bit-exact against the bit-exact model with every delay within
+    0.04 fine units, but reaches only 59.1 dB against the double-precision
+    model over the whole output and 47.9 dB on its worst line and beam. The
+    other nine long random runs pass. The model's stage budget of the frame
+    puts the loss in the pair term: the weight is folded into the rotation
+    with a fixed step of 2^-15 (doc/spec/beamform.rst, Weighting), and where
+    dead elements leave a beam sample to one or two live edge pairs of a
+    small shallow aperture (weights of 1 to 57 LSB), renormalization scales
+    that pair's rounding up to the size of the sample. The pair-term row
+    costs 47.3 dB on line 2.2 beam 1 and every other stage 84.1 dB or more.
+    Both models follow the specification, so the specified arithmetic cannot
+    reach 70 dB there. A fix would carry the folded weight with more bits
+    relative to the weight, in jbf_sum and the bit-exact model, and has not
+    been made.
