@@ -120,9 +120,7 @@ module jbf_afe_lane
   logic        [    SampleW-1:0]              stage1_sample_q;
   logic                                       stage1_dead;
 
-  // A front-end reset clears the core side of the FIFO asynchronously, so the
-  // lane logic may sample its outputs as they change. The damage is confined
-  // to that cycle, because the lane is declared lost at its next release.
+  // Frame FIFO
   jbf_afifo #(
       .Width($bits(frame_t)),
       .Depth(FifoFrames)

@@ -30,6 +30,7 @@ module jbf_afifo #(
 
   logic                 wr_side_rst_n;
   logic                 rd_side_rst_n;
+  logic                 rd_far_rst_n;
   logic                 wr_far_up;
   logic                 wr_accept;
   logic                 wr_full;
@@ -85,19 +86,29 @@ module jbf_afifo #(
     $error("jbf_afifo: Depth must be a power of two");
   end
 
-  // Reset both sides whenever either domain is in reset. Both sides are
-  // cleared asynchronously at the same instant, so neither keeps a pointer
-  // from before the reset. Each side is released in its own clock.
+  // Clear the write side at once on either reset. Every flop of the front-end
+  // domain is cleared together, and a core reset holds the core in reset too.
   jbf_rst_sync u_wr_rst_sync (
       .clk       (wr_clk),
       .rst_n     (wr_rst_n & rd_rst_n),
       .rst_n_sync(wr_side_rst_n)
   );
 
-  jbf_rst_sync u_rd_rst_sync (
+  // Stretch a front-end reset of any width until the core clock has seen it
+  jbf_rst_sync u_rd_far_rst_hold (
       .clk       (rd_clk),
-      .rst_n     (rd_rst_n & wr_rst_n),
-      .rst_n_sync(rd_side_rst_n)
+      .rst_n     (wr_rst_n),
+      .rst_n_sync(rd_far_rst_n)
+  );
+
+  // Enter and leave the core side's reset on core clock edges. The core side
+  // feeds core logic that a front-end reset leaves running, so it must never
+  // change between two core clock edges.
+  jbf_sync u_rd_rst_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    (rd_far_rst_n),
+      .q    (rd_side_rst_n)
   );
 
   // Hear that the far side has left reset

@@ -93,11 +93,11 @@ for {set lane 0} {$lane < $lanes} {incr lane} {
 }
 
 # Drop the checks of each reset into the other domain at the asynchronous
-# reset pins of the FIFOs' reset synchronizers, where the front-end reset and
-# the core reset meet the other clock. The synchronizers release two edges
-# later. Any other path from either reset stays timed. Without this the
-# crossing bound above also took the 8 ns input delay of afe_rst_n and failed
-# by 6.3 ns at the read-side synchronizer.
+# reset pins where it meets the other clock: the core side's stretcher of the
+# front-end reset and the write side's reset synchronizer. Both are sampled
+# two edges before they act. Any other path from either reset stays timed.
+# Without this the crossing bound above also took the 8 ns input delay of
+# afe_rst_n and failed by 6.3 ns on the core side.
 proc sync_reset_pins {pattern} {
   set pins {}
   foreach cell [get_cells -quiet -hierarchical $pattern] {
@@ -112,7 +112,7 @@ proc sync_reset_pins {pattern} {
 
 set front_resets [bus_bits afe_rst_n]
 if {[llength $front_resets] > 0} {
-  set read_sync_pins [sync_reset_pins *u_rd_rst_sync*]
+  set read_sync_pins [sync_reset_pins *u_rd_far_rst_hold*]
   set write_sync_pins [sync_reset_pins *u_wr_rst_sync*]
   # Leave the crossings timed where the synchronizers are not in this netlist
   # (the top-level glue, with the units as black boxes)
