@@ -22,7 +22,7 @@ module jbf_sum_checker
     input logic         [     Lanes-1:0]            lane_data,
     input logic         [     Lanes-1:0]            lane_abort,
     input logic         [     Lanes-1:0][BeamW-1:0] lane_beam,
-    input logic                                     root_token,
+    input logic                                     root_data,
     input logic         [WeightSumW-1:0]            root_all,
     input logic         [WeightSumW-1:0]            root_live
 );
@@ -99,7 +99,9 @@ module jbf_sum_checker
   else $error("sum: slot total and abort in one cycle");
 
   // Check live weight bound
-  assert property (@(posedge clk) disable iff (!rst_n) root_token |-> root_live <= root_all)
+  // Bound slot totals only. An abort token carries whatever the unreset lane
+  // weight sums last held, which is arbitrary before the first slot.
+  assert property (@(posedge clk) disable iff (!rst_n) root_data |-> root_live <= root_all)
   else $error("sum: live weight %0d above aperture weight %0d", root_live, root_all);
 
   // Check token conservation
@@ -144,7 +146,7 @@ bind jbf_sum jbf_sum_checker #(
     .lane_data        (lane_data),
     .lane_abort       (lane_abort),
     .lane_beam        (lane_beam),
-    .root_token       (tree_token_q[TreeLevels].kind != BeamIdle),
+    .root_data        (tree_token_q[TreeLevels].kind == BeamData),
     .root_all         (tree_q[0].all),
     .root_live        (tree_q[0].live)
 );

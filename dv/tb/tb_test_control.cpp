@@ -384,6 +384,103 @@ void test_ctl_abort_sweep(Env& env, const Args& args) {
   finish(scan);
 }
 
+// Abort a single frame's only line one cycle after its first pulser edge, before its first slot is summed,
+// then scan the next frame whole
+void test_ctl_abort_first_slot(Env& env, const Args&) {
+  jbf::Config list = control_list(1, 60, 0);
+  list.scan[0].beams = 3;
+  set_pri(list, 6);
+  ScanCheck scan(env);
+  scan.align_round0 = false;
+  start_scan(scan, list);
+  jbf::Line line = make_line(list, 0, 0);
+  env.expect(line.firing.mode == jbf::kFocused && line.scan.beams == 3 && line.scan.depth == 60,
+             "entry 0 is mode %u with %u beams to depth %u", line.firing.mode, line.scan.beams, line.scan.depth);
+
+  // Time the first edge from the fire
+  const jbf::Pattern& pattern = list.pattern[line.scan.pattern];
+  jbf::TxPlan plan = jbf::transmit_plan(list, line);
+  int64_t earliest = INT64_MAX;
+  for (int e = 0; e < kElements; e++)
+    if (plan.delay[e] >= 0) earliest = std::min(earliest, plan.delay[e]);
+  unsigned first_on = 0;
+  while (first_on < pattern.length && (pattern.level[first_on] == 0 || pattern.level[first_on] == 3)) first_on++;
+  int64_t half = pattern.half_cycle ? pattern.half_cycle : 1024;
+  int64_t fire_to_edge = plan.fire_to_edge + earliest + int64_t(first_on) * half;
+
+  // Complete CMD.SINGLE in cycle 40 of a round. The frame starts the preparation of entry 0, which takes
+  // about 375 cycles on an idle unit, so the line fires at the seventh round boundary with half a round of
+  // margin on either side.
+  env.run_until([&] { return env.afe_model.sched().run && env.afe_model.sched().cycle == 38; }, 200,
+                "cycle 38 of a round");
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  int written = env.afe_model.sched().cycle;
+  uint64_t fire = env.cycle_count + uint64_t(7 * afe::kRoundCycles + 1 - written);
+  uint64_t edge = fire + uint64_t(fire_to_edge);
+  std::printf("ctl_abort_first_slot: line 0.0 due to fire in cycle %llu, first pulser edge in cycle %llu\n",
+              static_cast<unsigned long long>(fire), static_cast<unsigned long long>(edge));
+
+  // Set the abort up so that it completes one cycle after the first edge
+  env.cycle(edge - 1 - env.cycle_count);
+  env.expect(env.firings.empty(), "pulsers fired before cycle %llu", static_cast<unsigned long long>(edge));
+  scan.abort();
+  env.cycle(2);
+  env.expect(!env.pulses_active(), "pulsers active in the third cycle after the abort write");
+  uint64_t seen = env.firings.empty() ? 0 : env.firings[0].first_edge_cycle;
+  std::printf("ctl_abort_first_slot: first pulser edge in cycle %llu, abort completed in cycle %llu\n",
+              static_cast<unsigned long long>(seen), static_cast<unsigned long long>(scan.abort_cycles.back()));
+  env.expect(!env.firings.empty() && seen == edge, "aim missed: first pulser edge in cycle %llu, expected in %llu",
+             static_cast<unsigned long long>(seen), static_cast<unsigned long long>(edge));
+  env.expect(!env.firings.empty() && scan.abort_cycles.back() == seen + 1,
+             "aim missed: abort completed in cycle %llu, not one cycle after the first pulser edge",
+             static_cast<unsigned long long>(scan.abort_cycles.back()));
+  scan.wait_packets(1, 40000);
+  scan.wait_idle(40000);
+
+  // Scan the next frame whole
+  std::printf("ctl_abort_first_slot: CMD.SINGLE for line 1.0\n");
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  scan.wait_packets(2, 200000);
+  finish(scan);
+  env.expect(env.firings.size() == 2 && env.parser.packets.size() == 2 && scan.records.size() == 2,
+             "%zu firings, %zu packets, %zu judged; expected two of each", env.firings.size(),
+             env.parser.packets.size(), scan.records.size());
+  if (env.parser.packets.size() != 2 || scan.records.size() != 2) return;
+
+  // Expect a header and an aborted trailer, with no sample
+  const jbf::Packet& aborted = env.parser.packets[0];
+  const jbf::PacketTrailer& trailer = aborted.trailer;
+  bool unfit = jbf::LineGeometry(list, line, plan.t0, 0).unfit();
+  std::printf("ctl_abort_first_slot: packet 0 line %u.%u, %zu samples, trailer 0x%016llX\n",
+              aborted.header.frame_index, aborted.header.firing_index, aborted.i.size(),
+              static_cast<unsigned long long>(jbf::encode_trailer(trailer)));
+  env.expect(aborted.header.frame_index == 0 && aborted.header.firing_index == 0 && aborted.header.dropped == 0,
+             "packet 0 header is line %u.%u after %u drops", aborted.header.frame_index,
+             aborted.header.firing_index, aborted.header.dropped);
+  env.expect(aborted.i.empty() && trailer.sample_count == 0, "aborted packet carries %zu samples, trailer count %u",
+             aborted.i.size(), trailer.sample_count);
+  env.expect(trailer.aborted && !trailer.truncated, "packet 0 trailer aborted %d, truncated %d", trailer.aborted,
+             trailer.truncated);
+  env.expect(!trailer.out_of_window && !trailer.saturated && !trailer.lane_event && !trailer.acquired,
+             "packet 0 trailer out of window %d, saturated %d, lane event %d, acquired %d", trailer.out_of_window,
+             trailer.saturated, trailer.lane_event, trailer.acquired);
+  env.expect(trailer.lag_range == unfit, "packet 0 lag-range flag %d, model %d", trailer.lag_range, unfit);
+  env.expect(trailer.wide == list.out_wide && aborted.header.wide == list.out_wide && trailer.frame_index == 0 &&
+                 trailer.firing_index == 0,
+             "packet 0 wide %d in the header and %d in the trailer, trailer line %u.%u", aborted.header.wide,
+             trailer.wide, trailer.frame_index, trailer.firing_index);
+  env.expect(scan.records[0].firing_record == 0, "the aborted packet does not own the first firing");
+
+  // Expect line 1.0 whole and equal to the model
+  const PacketRecord& whole = scan.records[1];
+  env.expect(whole.frame == 1 && whole.firing == 0 && whole.list == 0 && !whole.aborted && !whole.truncated,
+             "packet 1 is line %u.%u, list %d, aborted %d, truncated %d", whole.frame, whole.firing, whole.list,
+             whole.aborted, whole.truncated);
+  env.expect(whole.samples == whole.expected_samples && scan.samples_compared == whole.expected_samples,
+             "packet 1 sent %zu of %zu samples, %llu compared with the model", whole.samples,
+             whole.expected_samples, static_cast<unsigned long long>(scan.samples_compared));
+}
+
 void test_ctl_abort_swap(Env& env, const Args&) {
   jbf::Config list_a = control_list(4, 48, 0);
   jbf::Config list_b = control_list(3, 40, 1);
@@ -683,6 +780,7 @@ static Registration freeze("ctl_freeze", test_ctl_freeze);
 static Registration single_run("ctl_single_run", test_ctl_single_run);
 static Registration abort_line("ctl_abort", test_ctl_abort);
 static Registration abort_sweep("ctl_abort_sweep", test_ctl_abort_sweep);
+static Registration abort_first_slot("ctl_abort_first_slot", test_ctl_abort_first_slot);
 static Registration abort_swap("ctl_abort_swap", test_ctl_abort_swap);
 static Registration abort_format("ctl_abort_format", test_ctl_abort_format);
 static Registration invalid("ctl_invalid", test_ctl_invalid);
