@@ -534,18 +534,30 @@ def readme_document(source, path):
 # Lists under dv
 
 def known_failure_references(source, path):
-    """Take the first field of each line as the runner does, and the underscore names of its reason."""
+    """Take the first field of each line as the runner does, and the underscore names of its reason.
+
+    The second field must name check tags that the top-level testbench prints.
+    """
     run_tests.KNOWN_FAILURES = path
     known = run_tests.read_known_failures()
+    printed = set()
+    for code in sorted((ROOT / "dv" / "tb").glob("*.cpp")):
+        printed.update(re.findall(r'expect_tagged\(\s*"([\w-]+)"', code.read_text()))
     references = []
+    problems = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        label, _, reason = line.strip().partition(" ")
-        if label not in known:
+        fields = line.split(None, 2)
+        if not fields or fields[0] not in known:
             continue
+        label, tags, reason = (fields + ["", ""])[:3]
         references.append(label_reference(source, number, label))
+        for tag in tags.split(","):
+            if tag not in printed:
+                problems.append(f"{source}:{number}: {label} is listed for check tag '{tag}', "
+                                "which no top-level check prints")
         for name in re.findall(r"(?<![\w./+-])" + NAME + r"(?![\w/])", reason):
             references.append(Reference(source, number, name, name, ("any",)))
-    return references, []
+    return references, problems
 
 
 def mutant_references(table, catchers):

@@ -31,6 +31,8 @@ LONG_TIMEOUT = 4 * 3600
 # stretch, and in wall-clock time at this multiple, for a test that waits
 WALL_FACTOR = 4
 LOG_TAIL = 20
+# A failed check of the top-level testbench, with the tag that a listing can name
+FAILED_CHECK = re.compile(r"\s*check failed(?: \[(?P<tag>[\w-]+)\])? at cycle \d+: (?P<message>.*)$")
 
 VERILATOR = [
     "verilator", "--cc", "--exe", "--build", "--assert", "-Wno-fatal",
@@ -100,13 +102,14 @@ def find_dirs(long_runs=False):
 
 
 def read_known_failures():
+    """Return {test: (tags of the checks it is listed for, reason)}."""
     known = {}
     if KNOWN_FAILURES.exists():
         for line in KNOWN_FAILURES.read_text().splitlines():
             line = line.strip()
             if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+                name, tags, reason = (line.split(None, 2) + ["", ""])[:3]
+                known[name] = (set(tags.split(",")), reason)
     return known
 
 
@@ -295,12 +298,32 @@ def build_plan(cores):
     return jobs, max(1, cores // jobs)
 
 
-def checks_failed(log_path):
-    """Tell whether a test ran to its verdict and failed only on its own checks."""
+def unlisted_failure(log_path, tags):
+    """Tell why a listed test's failure is not the one it is listed for, or return None when it is.
+
+    The test must have run to its count of failed checks, and every failed check
+    must carry one of the listed tags.
+    """
     if log_path is None or not Path(log_path).exists():
-        return False
+        return "it left no log"
     lines = Path(log_path).read_text(errors="replace").splitlines()
-    return any(re.match(r"FAIL \S+: \d+ checks? failed$", line) for line in lines[-LOG_TAIL:])
+    verdicts = [re.match(r"FAIL \S+: (\d+) checks? failed$", line) for line in lines[-LOG_TAIL:]]
+    counts = [int(match.group(1)) for match in verdicts if match]
+    if not counts:
+        return "it did not run to its count of failed checks"
+    failed = [match for match in map(FAILED_CHECK.match, lines) if match]
+    others = [match.group("message") for match in failed if match.group("tag") not in tags]
+    if others:
+        more = f" and {len(others) - 1} more" if len(others) > 1 else ""
+        return f"'{others[0]}'{more} also failed"
+    if not failed or len(failed) != counts[-1]:
+        return f"its verdict counts {counts[-1]} failed checks and its log prints {len(failed)}"
+    return None
+
+
+def listed_for(tags):
+    names = sorted(tags)
+    return " and ".join(names) + (" checks" if len(names) > 1 else " check")
 
 
 def log_tail(log_path):
@@ -344,10 +367,14 @@ def main():
     def report(test_dir, name, status, detail, log_path=None):
         with lock:
             label = f"{test_dir.name}/{name}"
-            reason = known.get(label, known.get(name))
-            if reason is not None and status != "pass" and not checks_failed(log_path):
-                # A listed test that crashed, timed out or never started is a failure
-                reason = None
+            listing = known.get(label, known.get(name))
+            reason = listing[1] if listing else None
+            if listing and status != "pass":
+                # A listed test fails on any check but its own, and when it crashed, timed out or never started
+                unlisted = unlisted_failure(log_path, listing[0])
+                if unlisted:
+                    detail += f": listed for the {listed_for(listing[0])}, but {unlisted}"
+                    reason = None
             if reason is not None:
                 if status == "pass":
                     counts["known_passed"] += 1

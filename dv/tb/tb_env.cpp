@@ -89,13 +89,28 @@ void Env::set_lane_phase(int lane, int64_t ticks) {
 
 void Env::expect(bool condition, const char* format, ...) {
   if (condition) return;
-  failures++;
-  char buffer[512];
   va_list args;
   va_start(args, format);
-  std::vsnprintf(buffer, sizeof(buffer), format, args);
+  report_failure(nullptr, format, args);
   va_end(args);
-  std::printf("  check failed at cycle %llu: %s\n", static_cast<unsigned long long>(cycle_count), buffer);
+}
+
+void Env::expect_tagged(const char* tag, bool condition, const char* format, ...) {
+  if (condition) return;
+  va_list args;
+  va_start(args, format);
+  report_failure(tag, format, args);
+  va_end(args);
+}
+
+// Print one line per failed check, which the runner reads to match a listed failure
+void Env::report_failure(const char* tag, const char* format, va_list args) {
+  failures++;
+  char buffer[512];
+  std::vsnprintf(buffer, sizeof(buffer), format, args);
+  std::string label = tag ? std::string(" [") + tag + "]" : std::string();
+  std::printf("  check failed%s at cycle %llu: %s\n", label.c_str(), static_cast<unsigned long long>(cycle_count),
+              buffer);
   std::fflush(stdout);
 }
 

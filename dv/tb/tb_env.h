@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <array>
+#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -125,9 +126,12 @@ class Env {
   // Checks
   int failures = 0;
   void expect(bool condition, const char* format, ...);
+  // A tagged check prints its tag, which dv/known_failures.txt can name
+  void expect_tagged(const char* tag, bool condition, const char* format, ...);
   bool assertion_fired() const;
 
  private:
+  void report_failure(const char* tag, const char* format, va_list args);
   void pre_posedge();
   void post_posedge();
   void lane_rise(int lane);

@@ -117,15 +117,18 @@ void SceneJudge::judge(Env& env, bool check) const {
   if (!check) return;
 
   env.expect(measured > 0, "no line and beam to measure the SNR on");
-  env.expect(whole >= kSceneSnrDb, "SNR %.1f dB over the whole output, below %.0f dB", whole, kSceneSnrDb);
+  env.expect_tagged("snr-whole", whole >= kSceneSnrDb, "SNR %.1f dB over the whole output, below %.0f dB", whole,
+                    kSceneSnrDb);
   unsigned failed = 0;
   for (const Entry& entry : entries_) {
     if (entry.error.signal <= 0.0 || entry.error.word_db() >= kSceneSnrDb) continue;
     if (failed++ < 8)
-      env.expect(false, "%s: SNR %.1f dB with the %s output word, below %.0f dB (%.0f LSB RMS)", entry.where.c_str(),
-                 entry.error.word_db(), entry.error.wide ? "wide" : "16-bit", kSceneSnrDb, entry.error.rms());
+      env.expect_tagged("snr-beam", false, "%s: SNR %.1f dB with the %s output word, below %.0f dB (%.0f LSB RMS)",
+                        entry.where.c_str(), entry.error.word_db(), entry.error.wide ? "wide" : "16-bit", kSceneSnrDb,
+                        entry.error.rms());
   }
-  if (failed > 8) env.expect(false, "%u lines and beams below %.0f dB with the output word", failed, kSceneSnrDb);
+  if (failed > 8)
+    env.expect_tagged("snr-beam", false, "%u lines and beams below %.0f dB with the output word", failed, kSceneSnrDb);
 }
 
 }  // namespace tb

@@ -38,8 +38,8 @@ class SceneJudge {
  public:
   explicit SceneJudge(std::string name) : name_(std::move(name)) {}
   void add(const std::string& where, const std::vector<BeamError>& beams);
-  // Print the figures; with check, require 70 dB over the whole output and on every line and beam, each with the
-  // packets' output word
+  // Print the figures; with check, require 70 dB over the whole output (tag snr-whole) and on every line and beam
+  // (tag snr-beam), each with the packets' output word
   void judge(Env& env, bool check) const;
   double whole_db() const;
   double whole16_db() const;

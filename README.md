@@ -402,8 +402,9 @@ either format sends no sample beat. These benches compare each netlist with its 
 ## Known issues
 
 Each line is one open item, with its reason. Failing tests listed here are
-also in dv/known_failures.txt, so they run in CI without failing it, and a
-listed test that crashes, times out or never starts still fails.
+also in dv/known_failures.txt with the tag of the check they fail, so they run
+in CI without failing it, and a listed test still fails when any other check
+fails or when it crashes, times out or never starts.
 
 1. The 16-bit ring sample rounds weak echoes below 70 dB on two scenes in the
    wide format, with every sample bit-exact: `lag_wide_mla` (line 0 beam 0 at
