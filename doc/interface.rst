@@ -174,18 +174,21 @@ Core reset
 
 Front-end reset
   A reset of front end i alone empties lane i's FIFO. The core side of that
-  FIFO is held in reset until the front-end side confirms, so the FIFO never
-  restarts with a pointer from before the reset. While it is down the lane is
-  treated as lost: it contributes zero frames and raises its lost flag. It
-  rejoins when its frames come back inside the index window (see Receive
-  front). A front-end reset never resets anything in the core domain.
+  FIFO enters reset on a core clock edge and is held in reset until the
+  front-end side confirms, so the FIFO never restarts with a pointer from
+  before the reset. While it is down the lane is treated as lost: it
+  contributes zero frames and raises its lost flag. It rejoins when its frames
+  come back inside the index window (see Receive front). The core side of
+  lane i's FIFO is the only part of the core domain that a front-end reset
+  resets, and it does so on a core clock edge, never between two.
 
 FIFO reset handshake
   Each FIFO is reset as a whole whenever either of its domains is in reset.
-  The reset of each side is synchronized into the other side, which clears its
-  own pointer and its copy of the far pointer. The write side accepts no frame
-  until the core side has left reset, and the core side reads nothing until
-  the write side has left reset.
+  A core reset clears both sides at once. A front-end reset clears the write
+  side at once and reaches the core side through a synchronizer on ``clk``.
+  Each side clears its own pointer and its copy of the far pointer. The write
+  side accepts no frame until the core side has left reset, and the core side
+  reads nothing until the write side has left reset.
 
 No port accepts a transfer while the logic behind it is in reset. A frame
 presented while lane i's FIFO is in reset is discarded. An APB transfer during
@@ -282,10 +285,10 @@ Steady state
   A lost lane delivers zero frames and raises no ``SLIP``, ``MISSING`` or
   ``LOST`` event. Between releases it drops every head that is behind the
   expected index or more than 8 ahead of it, and keeps a head from d = 0 to
-  8. A head that is ahead waits until the
-  expected index reaches it, so a lane rejoins without ``MISSING`` events even
-  though its first frames after a front-end reset are ahead of the cadence by
-  the slack. A lane whose front end is in reset is lost at the next release.
+  8. A head that is ahead waits until the expected index reaches it, so a
+  lane rejoins without ``MISSING`` events even though its first frames after
+  a front-end reset are ahead of the cadence by the slack. A lane whose front
+  end is in reset is lost at the first release decided once its FIFO is down.
 
 Rejoin
   A lost lane rejoins only after a run of frames in sequence, so that a lane
@@ -404,13 +407,18 @@ Timing of the receive front
        - at the second frame clock edge after ``afe_rst_n[i]`` and the core
          reset are both high
      * - FIFO core side leaves reset
-       - at the second core clock edge after both are high
+       - at the second core clock edge after the core reset is high or the
+         fourth after ``afe_rst_n[i]`` is high, whichever is later
      * - Write side accepts frames
        - from the third frame clock edge after both sides have left reset
      * - Core side reports the FIFO up
        - from the second core clock edge after the write side has left reset
-     * - Either reset asserted
+     * - Core reset asserted
        - both sides cleared at once, FIFO down
+     * - ``afe_rst_n[i]`` asserted
+       - write side cleared at once. The core side keeps its state until the
+         second core clock edge after ``afe_rst_n[i]`` falls, and is cleared,
+         with the FIFO down, from that edge. A pulse of any width is taken
      * - Frame written on a frame clock edge
        - at the head of the FIFO from the second core clock edge after it
      * - Write side's view of the read position

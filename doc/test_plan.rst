@@ -133,7 +133,7 @@ Test names are the directory and the name in its list, for example
        ``LANE_ERR.OVERFLOW``, ``ERR.LANE`` and the interrupt but marks no
        line, while the other lanes stay bit-exact), receive_recover (a
        recovered lane rejoins after the specified run);
-       ``unit/afe`` (48 tests against a model of the receive front, overflow
+       ``unit/afe`` (52 tests against a model of the receive front, overflow
        bursts, stuck lanes and disagreeing indices among them, with the
        ``event.mark`` pulse of every lane compared cycle by cycle; the
        search_timeout seeds 5, 11, 15, 17 and 26 refuse a frame during the
@@ -145,13 +145,21 @@ Test names are the directory and the name in its list, for example
    * - Resets of each domain alone, in mid-traffic, and an access in the first
        cycle after each
      - ``tb``: reset_core, reset_lane, reset_lane_0, reset_lane_7, regs_reset;
-       ``unit/afe`` afe_core_reset_*, afe_fe_reset_*; ``unit/out``
+       ``unit/afe`` afe_core_reset_*, afe_fe_reset_*, afe_fe_reset_midcycle_*
+       (a front-end reset between two core edges changes no core-domain state
+       before the next one), afe_fe_reset_short_* (a front-end reset pulse
+       that no core edge sees empties the lane's FIFO and loses the lane);
+       ``unit/out``
        out_reset_mid_packet; ``unit/echo`` echo_reset; ``unit/demod``
        demod_reset
    * - Sequencer: trigger, PRI, freeze, single frame, run, abort, invalid
        configuration
      - ``tb``: ctl_trigger, ctl_pri_stretch, ctl_freeze, ctl_single_run,
-       ctl_abort, ctl_abort_sweep, ctl_invalid; ``unit/seq``
+       ctl_abort, ctl_abort_sweep, ctl_abort_first_slot_* (an abort that
+       completes one cycle after the first pulser edge of a single frame's
+       only line, from six random power-up states: the packet must be a
+       header and an aborted trailer with no sample, and the next frame's
+       line must equal the model), ctl_invalid; ``unit/seq``
    * - Registers and tables, accesses that meet the sequencer or the copy-back
      - ``tb``: regs_access, regs_fields (a value of its own in every scan
        register and firing-table word, read back after all are written,

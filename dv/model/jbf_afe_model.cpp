@@ -17,13 +17,16 @@ bool inside(int value, int low, int high) { return value >= low && value <= high
 
 Model::Model(const Inputs &in) : in_(in) {
   clear_core();
-  for (int i = 0; i < kLanes; i++) clear_fifo(i);
+  for (int i = 0; i < kLanes; i++) {
+    clear_write_side(i);
+    clear_core_side(i);
+  }
 }
 
+// The core side keeps the FIFO up, whatever the write side does, until a reset clears it
 bool Model::fifo_up(int i, int64_t cycle) const {
   const Fifo &f = fifos_[i];
-  return f.pins_high && f.write_out && f.read_release_edge >= 0 && cycle >= f.read_release_edge &&
-         f.up_edge >= 0 && cycle >= f.up_edge;
+  return f.read_out && f.up_edge >= 0 && cycle >= f.up_edge;
 }
 
 int Model::visible_count(int i, int64_t cycle) const {
@@ -46,16 +49,24 @@ void Model::pop(int i, bool released) {
   }
 }
 
-void Model::clear_fifo(int i) {
+// Write side: its pointer, its copy of the read pointer and its release count
+void Model::clear_write_side(int i) {
   Fifo &f = fifos_[i];
   f.frame_edges_since_pins = 0;
   f.write_out = false;
-  f.read_release_edge = -1;
   f.frame_edges_since_release = 0;
-  f.up_edge = -1;
   f.write_count = 0;
-  f.read_count = 0;
   f.read_seen[0] = f.read_seen[1] = 0;
+}
+
+// Core side: its pointer, its copy of the write pointer and its view of the write side. A
+// release already scheduled by pins that rose again after a front-end reset is kept.
+void Model::clear_core_side(int i) {
+  Fifo &f = fifos_[i];
+  f.read_out = false;
+  if (!f.started) f.read_release_edge = -1;
+  if (!f.write_out) f.up_edge = -1;
+  f.read_count = 0;
   f.entries.clear();
   lanes_[i].presented = false;
 }
@@ -102,27 +113,58 @@ void Model::apply_resets() {
     core_release_edge_ = edge_ + 2;
   }
 
-  // Each FIFO is in reset while either pin is low, and starts once the core reset is released
+  // Each FIFO is in reset while either pin is low, and starts once the core reset is released.
+  // The core reset clears both sides at once. A front-end reset clears the write side at once,
+  // and reaches the core side through a synchronizer: the core side keeps its state until the
+  // second core edge after the pin falls, and is cleared from that edge.
   for (int i = 0; i < kLanes; i++) {
     Fifo &f = fifos_[i];
-    bool high = in_.rst_n && in_.afe_rst_n[i];
-    if (!high) {
-      clear_fifo(i);
+    bool afe_high = in_.afe_rst_n[i];
+    if (afe_high && !f.afe_pin_high) f.afe_rise_edge = edge_;
+    if (!in_.rst_n) {
+      clear_write_side(i);
+      f.pins_high = false;
+      f.started = false;
+      f.clear_edges.clear();
+      clear_core_side(i);
+    } else if (!afe_high) {
+      if (f.afe_pin_high) {
+        clear_write_side(i);
+        f.clear_edges.push_back(edge_ + 2);
+      }
       f.pins_high = false;
       f.started = false;
     } else if (!f.pins_high) {
       f.pins_high = true;
       if (core_pin_high_ && edge_ >= core_release_edge_) start_fifo(i);
     }
+    f.afe_pin_high = afe_high;
   }
 }
 
-// Both resets count as high from now: the core side and the write side count their edges
+// Both resets count as high from now: the write side counts its frame edges, and the core side
+// leaves reset on the second core edge after the core reset or the fourth after the front-end
+// pin rose, whichever is later
 void Model::start_fifo(int i) {
   Fifo &f = fifos_[i];
   f.started = true;
-  f.read_release_edge = edge_ + 2;
+  f.read_release_edge = std::max(edge_ + 2, f.afe_rise_edge + 4);
   f.frame_edges_since_pins = 0;
+}
+
+// What the core side does on a core edge, for the cycle that the edge starts
+void Model::fifo_core_edge() {
+  for (int i = 0; i < kLanes; i++) {
+    Fifo &f = fifos_[i];
+    while (!f.clear_edges.empty() && f.clear_edges.front() <= edge_) {
+      f.clear_edges.pop_front();
+      clear_core_side(i);
+    }
+    if (f.read_release_edge >= 0 && edge_ >= f.read_release_edge) {
+      f.read_out = true;
+      f.read_release_edge = -1;
+    }
+  }
 }
 
 void Model::frame_edge(int i) {
@@ -141,7 +183,8 @@ void Model::frame_edge(int i) {
     f.write_out = true;
     f.up_edge = edge_ + 2;
   }
-  bool read_out = f.read_release_edge >= 0 && edge_ >= f.read_release_edge;
+  // The core side has left reset only once a front-end reset has reached it
+  bool read_out = f.read_out && f.clear_edges.empty();
   if (read_out && f.write_out && !write_released) f.frame_edges_since_release++;
   bool accept = f.frame_edges_since_release >= 3;
 
@@ -301,6 +344,12 @@ void Model::decide(int64_t cycle, Stage &stage) {
 
 void Model::core_edge() {
   edge_++;
+  core_cycle();
+  fifo_core_edge();
+}
+
+// Evaluate the cycle that the core edge ends, and register its outputs
+void Model::core_cycle() {
   if (!core_pin_high_ || edge_ < core_release_edge_) return;
   if (edge_ == core_release_edge_) {
     // Cycle 0 after the reset: the first acquisition starts and the FIFOs leave reset

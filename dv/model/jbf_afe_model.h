@@ -134,18 +134,27 @@ class Model {
     int64_t visible;  // first core cycle in which the core side sees it
   };
 
-  // One lane's FIFO, tracked by the edges of both clocks
+  // One lane's FIFO, tracked by the edges of both clocks. A core reset clears
+  // both sides at once. A front-end reset clears the write side at once and
+  // the core side on the second core edge after the pin falls.
   struct Fifo {
-    bool pins_high = false;
-    bool started = false;  // both resets released
+    // Reset pins and the write side
+    bool afe_pin_high = false;
+    int64_t afe_rise_edge = -8;  // core edges before the front-end pin last rose
+    bool pins_high = false;  // both pins high
+    bool started = false;    // both resets released
     int frame_edges_since_pins = 0;
     bool write_out = false;
-    int64_t read_release_edge = -1;
     int frame_edges_since_release = 0;
-    int64_t up_edge = -1;
     int64_t write_count = 0;
-    int64_t read_count = 0;
     int64_t read_seen[2] = {0, 0};
+    // Core side, as it is in the current core cycle
+    bool read_out = false;
+    int64_t read_release_edge = -1;  // core edge at which the core side leaves reset
+    std::deque<int64_t> clear_edges;  // core edges at which a front-end reset clears it
+    int64_t up_edge = -1;
+    int64_t read_count = 0;
+    // Frames in the FIFO, each visible to the core side from its own cycle
     std::deque<Entry> entries;
   };
 
@@ -177,8 +186,11 @@ class Model {
   bool fifo_up(int i, int64_t cycle) const;
   int visible_count(int i, int64_t cycle) const;
   void pop(int i, bool released);
-  void clear_fifo(int i);
+  void clear_write_side(int i);
+  void clear_core_side(int i);
   void start_fifo(int i);
+  void fifo_core_edge();
+  void core_cycle();
   void clear_core();
   void start_wait(uint8_t lanes);
   void decide(int64_t cycle, Stage &stage);

@@ -9,6 +9,8 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "../../model/jbf_afe_model.h"
@@ -49,6 +51,95 @@ uint32_t get(const VlWide<N> &port, int lsb, int width) {
   return uint32_t(unit_bench::get_bits(port.data(), lsb, width));
 }
 
+// The value of a port of any width as 32-bit words, to compare it at two instants
+template <typename T>
+void append_words(std::vector<uint32_t> &words, const T &port) {
+  uint64_t value = uint64_t(port);
+  words.push_back(uint32_t(value));
+  words.push_back(uint32_t(value >> 32));
+}
+
+template <std::size_t N>
+void append_words(std::vector<uint32_t> &words, const VlWide<N> &port) {
+  for (std::size_t k = 0; k < N; k++) words.push_back(port.data()[k]);
+}
+
+// The core side of one lane's FIFO, from the tb_fifo_* outputs of tb_afe. A top that
+// wraps tb_afe without them (the two-lane build) has no tap.
+template <typename T, typename = void>
+struct HasFifoTap : std::false_type {};
+
+template <typename T>
+struct HasFifoTap<T, std::void_t<decltype(std::declval<T &>().tb_fifo_up)>> : std::true_type {};
+
+struct FifoTap {
+  bool available = false;
+  bool up = false, valid = false, overflow = false;
+  uint32_t count = 0;
+  std::array<uint32_t, 8> head{};
+};
+
+template <typename Top>
+FifoTap read_fifo_tap(Top &dut, int lane) {
+  FifoTap tap;
+  if constexpr (HasFifoTap<Top>::value) {
+    tap.available = true;
+    tap.up = get(dut.tb_fifo_up, lane, 1);
+    tap.valid = get(dut.tb_fifo_valid, lane, 1);
+    tap.overflow = get(dut.tb_fifo_overflow_q, lane, 1);
+    tap.count = get(dut.tb_fifo_count, 8 * lane, 8);
+    for (int w = 0; w < 8; w++) tap.head[w] = get(dut.tb_fifo_head, 256 * lane + 32 * w, 32);
+  }
+  return tap;
+}
+
+// One named piece of core-domain state, as words
+struct Probe {
+  std::string name;
+  std::vector<uint32_t> words;
+};
+
+// A front-end reset that fell between two core edges, followed over the next ones
+struct HoldWatch {
+  int lane;
+  int64_t fall_cycle;  // core edges before the fall
+  bool done = false;
+};
+
+// A front-end reset to place, once the release cadence is known, in the cycle that lies a given
+// number of cycles before a release decision, at a fraction of the core period
+struct PlannedHold {
+  int64_t plan_cycle;
+  int lane;
+  double fraction;
+  int64_t jitter_ps;
+  int before_decision;
+};
+
+// A front-end reset pulse of an up lane, short enough to lie between two core edges or to
+// straddle one, followed until the lane rejoins
+struct ResetPulse {
+  int64_t plan_cycle;
+  int lane;
+  int64_t width_ps;
+  int edges_low;  // core edges that must see the pin low
+  double fraction;
+  int before_decision;
+  int64_t fall_time = -1, rise_time = -1;
+  int64_t fall_frame = -1;  // last frame number driven before the fall
+  int64_t lost_cycle = -1, rejoin_cycle = -1;
+  int64_t first_frame = -1;  // first frame delivered after the rejoin
+};
+
+// A reset pin change as applied, with the core edges and the lane's frames before it
+struct ResetRecord {
+  int64_t time;
+  int lane;
+  bool value;
+  int64_t cycle;
+  int64_t frame;
+};
+
 // What one lane presents on one frame clock edge
 struct FrameStim {
   bool valid = true;
@@ -70,11 +161,13 @@ struct Scenario {
   std::function<std::string(Tb &)> check;
 };
 
-// A reset pin change at any time; lane -1 is the core reset
+// A reset pin change at any time; lane -1 is the core reset. With hold_check, a front-end
+// reset that falls must change no core-domain state before the next core edge.
 struct AsyncReset {
   int64_t time;
   int lane;
   bool value;
+  bool hold_check = false;
 };
 
 class Tb {
@@ -123,6 +216,8 @@ class Tb {
   std::array<int, kLanes> skew{};
   uint8_t base = 0;
   std::vector<AsyncReset> async_resets;
+  std::vector<ResetRecord> reset_log;
+  std::array<int64_t, kLanes> frame_number{};
   int64_t cycle = 0;
   std::mt19937 rng;
 
@@ -139,10 +234,32 @@ class Tb {
   std::array<int64_t, kLanes> overflow_cycle{};
   int overflow_back_to_back = 0;
 
+  // Front-end resets checked between two core edges
+  std::vector<PlannedHold> hold_plan;
+  int planned_holds = 0;
+  int hold_checks = 0;
+  std::array<int, kLanes> hold_resets{};
+  std::vector<HoldWatch> hold_watches;
+  std::vector<std::string> hold_errors;
+
+  // Short front-end reset pulses, and the frames each lane delivered
+  std::vector<ResetPulse> pulses;
+  std::array<std::array<uint16_t, kChannels>, kLanes> slot_samples{};
+  std::array<int, kLanes> slot_real{};
+  std::array<int64_t, kLanes> delivered_frame{};
+  std::array<int64_t, kLanes> delivered_cycle{};
+
+  void hold_error(const std::string &why);
+
  private:
   void drive_frame(int lane, int64_t n);
   void drive_dut();
   bool compare();
+  std::vector<Probe> core_probes();
+  void start_hold(int lane, int64_t time);
+  void check_hold(const std::vector<Probe> &before, const std::vector<int> &lanes, int64_t time,
+                  bool on_edge);
+  void follow_holds();
 
   const Scenario &scenario_;
   int mismatches_ = 0;
@@ -271,6 +388,145 @@ bool Tb::compare() {
   return true;
 }
 
+// Every core-domain output of the bench, and the core side of every lane's FIFO
+std::vector<Probe> Tb::core_probes() {
+  std::vector<Probe> probes;
+  auto add = [&probes](const std::string &name, const auto &port) {
+    Probe probe{name, {}};
+    append_words(probe.words, port);
+    probes.push_back(probe);
+  };
+  add("tb_sched_run", dut->tb_sched_run);
+  add("tb_sched_cycle", dut->tb_sched_cycle);
+  add("tb_sched_round", dut->tb_sched_round);
+  add("tb_sample_valid", dut->tb_sample_valid);
+  add("tb_sample_zeroed", dut->tb_sample_zeroed);
+  add("tb_sample_channel", dut->tb_sample_channel);
+  add("tb_sample_value", dut->tb_sample_value);
+  add("tb_event_slip", dut->tb_event_slip);
+  add("tb_event_missing", dut->tb_event_missing);
+  add("tb_event_lost", dut->tb_event_lost);
+  add("tb_event_overflow", dut->tb_event_overflow);
+  add("tb_event_silent", dut->tb_event_silent);
+  add("tb_event_mark", dut->tb_event_mark);
+  add("tb_event_acquired", dut->tb_event_acquired);
+  add("tb_lane_up", dut->tb_lane_up);
+  for (int i = 0; i < kLanes; i++) {
+    FifoTap tap = read_fifo_tap(*dut, i);
+    if (!tap.available) break;
+    std::string lane = "lane " + std::to_string(i) + " ";
+    probes.push_back({lane + "fifo_up", {tap.up}});
+    probes.push_back({lane + "fifo_valid", {tap.valid}});
+    probes.push_back({lane + "fifo_count", {tap.count}});
+    probes.push_back({lane + "fifo_head", std::vector<uint32_t>(tap.head.begin(), tap.head.end())});
+    probes.push_back({lane + "fifo_overflow_q", {tap.overflow}});
+  }
+  return probes;
+}
+
+void Tb::hold_error(const std::string &why) {
+  printf("[afe] cycle %lld: %s\n", (long long)cycle, why.c_str());
+  hold_errors.push_back(why);
+}
+
+// The lane must be up with frames in its FIFO when its front end goes into reset
+void Tb::start_hold(int lane, int64_t time) {
+  FifoTap tap = read_fifo_tap(*dut, lane);
+  bool up = (dut->tb_lane_up >> lane) & 1;
+  bool model_up = (model.lane_up() >> lane) & 1;
+  if (!up || !model_up || (tap.available && (!tap.up || tap.count == 0))) {
+    char buf[200];
+    snprintf(buf, sizeof buf,
+             "lane %d not up with frames in its FIFO at its front-end reset at %lld ps "
+             "(lane_up %d, model %d, fifo_up %d, fifo_count %u)",
+             lane, (long long)time, up, model_up, tap.up, tap.count);
+    hold_error(buf);
+  }
+  hold_watches.push_back({lane, cycle});
+  hold_checks++;
+}
+
+// Nothing in the core domain changes between the fall of a front-end reset and the next core edge
+void Tb::check_hold(const std::vector<Probe> &before, const std::vector<int> &lanes, int64_t time,
+                    bool on_edge) {
+  char buf[400];
+  int64_t into = time % kCorePs;
+  if (on_edge) {
+    snprintf(buf, sizeof buf, "front-end reset at %lld ps falls on a clock edge", (long long)time);
+    hold_error(buf);
+    return;
+  }
+  std::vector<Probe> after = core_probes();
+  bool held = true;
+  for (size_t k = 0; k < before.size() && k < after.size(); k++) {
+    if (before[k].words == after[k].words) continue;
+    held = false;
+    std::string values;
+    if (before[k].words.size() <= 2) {
+      auto value = [](const Probe &probe) {
+        return probe.words[0] | (probe.words.size() > 1 ? uint64_t(probe.words[1]) << 32 : 0);
+      };
+      uint64_t was = value(before[k]);
+      uint64_t now = value(after[k]);
+      snprintf(buf, sizeof buf, " from 0x%llx to 0x%llx", (unsigned long long)was, (unsigned long long)now);
+      values = buf;
+    }
+    snprintf(buf, sizeof buf,
+             "front-end reset of lane %d at %lld ps, %lld ps (%.2f of the core period) after core edge "
+             "%lld: %s changed%s before the next core edge",
+             lanes.front(), (long long)time, (long long)into, double(into) / kCorePs, (long long)cycle,
+             before[k].name.c_str(), values.c_str());
+    hold_error(buf);
+  }
+  if (held) {
+    printf("[afe] cycle %lld: front-end reset of lane %d at %.2f of the core period, core domain held\n",
+           (long long)cycle, lanes.front(), double(into) / kCorePs);
+  }
+}
+
+// After the fall, the core side keeps its state over the first core edge and is cleared, with the
+// FIFO down, from the second. The lane is lost at the first release decided from then on.
+void Tb::follow_holds() {
+  char buf[300];
+  for (HoldWatch &watch : hold_watches) {
+    if (watch.done) continue;
+    int lane = watch.lane;
+    int64_t after = cycle - watch.fall_cycle;
+    FifoTap tap = read_fifo_tap(*dut, lane);
+    if (tap.available && after == 1 && !tap.up) {
+      snprintf(buf, sizeof buf, "lane %d: FIFO down at the first core edge after its front-end reset", lane);
+      hold_error(buf);
+    }
+    if (tap.available && after == 2 && (tap.up || tap.valid || tap.count != 0)) {
+      snprintf(buf, sizeof buf,
+               "lane %d: FIFO core side not cleared at the second core edge after its front-end reset "
+               "(fifo_up %d, fifo_valid %d, fifo_count %u)",
+               lane, tap.up, tap.valid, tap.count);
+      hold_error(buf);
+    }
+    // A release decided in cycle D shows its event in cycle D + 3, and the first release that
+    // finds the core side cleared is decided from the second edge after the fall
+    bool lost = (dut->tb_event_lost >> lane) & 1;
+    bool slot_start = dut->tb_sched_run && dut->tb_sched_cycle % kSlotCycles == 0;
+    if (after < 2 + kOutputDelay && lost) {
+      snprintf(buf, sizeof buf, "lane %d lost at a release decided before its FIFO core side was cleared",
+               lane);
+      hold_error(buf);
+      watch.done = true;
+    } else if (after >= 2 + kOutputDelay && slot_start) {
+      if (!lost) {
+        snprintf(buf, sizeof buf,
+                 "lane %d not lost at the first release decided after its FIFO core side was cleared", lane);
+        hold_error(buf);
+      } else {
+        printf("[afe] cycle %lld: lane %d lost %lld cycles after its front-end reset\n", (long long)cycle,
+               lane, (long long)after);
+      }
+      watch.done = true;
+    }
+  }
+}
+
 bool Tb::run() {
   if (scenario_.setup) {
     scenario_.setup(*this);
@@ -288,7 +544,9 @@ bool Tb::run() {
   // Start in reset with every clock low
   in.rst_n = false;
   in.afe_rst_n.fill(false);
-  std::array<int64_t, kLanes> frame_number{};
+  frame_number.fill(0);
+  delivered_frame.fill(-1);
+  delivered_cycle.fill(-1);
   for (int i = 0; i < kLanes; i++) {
     drive_frame(i, 0);
     // Hold each front end in reset over two of its clock edges
@@ -325,6 +583,18 @@ bool Tb::run() {
     }
     time = next;
 
+    // Front-end resets checked between two core edges: take the core domain just before
+    std::vector<int> held_lanes;
+    for (const AsyncReset &r : async_resets) {
+      if (r.time == time && r.hold_check && r.lane >= 0 && !r.value) held_lanes.push_back(r.lane);
+    }
+    std::vector<Probe> held_before;
+    if (!held_lanes.empty()) {
+      dut->eval();
+      held_before = core_probes();
+      for (int lane : held_lanes) start_hold(lane, time);
+    }
+
     // Asynchronous front-end resets
     for (const AsyncReset &r : async_resets) {
       if (r.time == time) {
@@ -332,14 +602,17 @@ bool Tb::run() {
           in.rst_n = r.value;
         } else {
           in.afe_rst_n[r.lane] = r.value;
+          reset_log.push_back({time, r.lane, r.value, cycle, frame_number[r.lane]});
         }
         model.apply_resets();
       }
     }
 
     // Frame clock edges
+    bool frame_edge_now = false;
     for (int i = 0; i < kLanes; i++) {
       if (time < phase[i] || (time - phase[i]) % (kFramePs / 2) != 0) continue;
+      frame_edge_now = true;
       bool rising = ((time - phase[i]) / (kFramePs / 2)) % 2 == 0;
       if (rising) {
         frame_clk |= uint8_t(1u << i);
@@ -372,10 +645,20 @@ bool Tb::run() {
     drive_dut();
     dut->eval();
 
+    // With the reset applied and no clock edge, the core domain is as it was
+    if (!held_lanes.empty()) {
+      check_hold(held_before, held_lanes, time, frame_edge_now || time % (kCorePs / 2) == 0);
+    }
+
     if (core_rise) {
       cycle++;
+      follow_holds();
       if (!compare()) {
         if (++mismatches_ >= kMaxMismatches) {
+          if (!hold_errors.empty()) {
+            printf("FAIL %s: %s\n", scenario_.name.c_str(), hold_errors.front().c_str());
+            return false;
+          }
           printf("FAIL %s: design differs from the reference at cycle %lld\n",
                  scenario_.name.c_str(), (long long)cycle);
           return false;
@@ -394,6 +677,10 @@ bool Tb::run() {
     }
   }
 
+  if (!hold_errors.empty()) {
+    printf("FAIL %s: %s\n", scenario_.name.c_str(), hold_errors.front().c_str());
+    return false;
+  }
   if (mismatches_ > 0) {
     printf("FAIL %s: %d cycles differ from the reference\n", scenario_.name.c_str(), mismatches_);
     return false;
@@ -476,6 +763,78 @@ std::string nothing_lost(Tb &tb, int64_t acquisitions) {
     }
   }
   return "";
+}
+
+// Decode the frame each lane delivered in the slot that ends in this cycle, from its samples,
+// and check it against the frames its front end presented
+void follow_delivery(Tb &tb, int64_t cycle) {
+  char buf[300];
+  for (int i = 0; i < kLanes; i++) {
+    if (!get(tb.dut->tb_sample_valid, i, 1)) continue;
+    int channel = int(get(tb.dut->tb_sample_channel, 4 * i, 4));
+    if (channel == 0) tb.slot_real[i] = 0;
+    if (get(tb.dut->tb_sample_zeroed, i, 1) || channel >= kChannels) continue;
+    tb.slot_samples[i][channel] = uint16_t(get(tb.dut->tb_sample_value, 14 * i, 14));
+    tb.slot_real[i]++;
+    if (channel != kChannels - 1 || tb.slot_real[i] != kChannels) continue;
+
+    // Search the lane's last 256 frames
+    int64_t slot_start = cycle - (kChannels - 1);
+    int64_t found = -1;
+    for (int64_t n = tb.frame_number[i]; n >= 0 && n > tb.frame_number[i] - 256 && found < 0; n--) {
+      uint32_t seq = (uint32_t(i) << 24) | uint32_t(n & 0xFFFFFF);
+      bool match = true;
+      for (int c = 0; c < kChannels && match; c++) match = frame_sample(i, seq, c) == tb.slot_samples[i][c];
+      if (match) found = n;
+    }
+    if (found < 0) {
+      snprintf(buf, sizeof buf, "lane %d delivered a frame its front end did not present, in the slot from cycle %lld",
+               i, (long long)slot_start);
+      tb.hold_error(buf);
+      continue;
+    }
+
+    // Frames delivered in consecutive slots follow each other
+    if (tb.delivered_cycle[i] == slot_start - kSlotCycles && found != tb.delivered_frame[i] + 1) {
+      snprintf(buf, sizeof buf, "lane %d delivered frame %lld after frame %lld, in the slot from cycle %lld", i,
+               (long long)found, (long long)tb.delivered_frame[i], (long long)slot_start);
+      tb.hold_error(buf);
+    }
+    tb.delivered_frame[i] = found;
+    tb.delivered_cycle[i] = slot_start;
+
+    // Nothing presented before a reset is delivered once the lane is lost
+    for (ResetPulse &pulse : tb.pulses) {
+      if (pulse.lane != i || pulse.lost_cycle < 0 || slot_start < pulse.lost_cycle) continue;
+      if (found <= pulse.fall_frame) {
+        snprintf(buf, sizeof buf,
+                 "lane %d delivered frame %lld in the slot from cycle %lld, presented before its front-end reset "
+                 "at %lld ps (frame %lld)",
+                 i, (long long)found, (long long)slot_start, (long long)pulse.fall_time,
+                 (long long)pulse.fall_frame);
+        tb.hold_error(buf);
+      }
+      if (pulse.rejoin_cycle == slot_start) pulse.first_frame = found;
+    }
+  }
+}
+
+// Note when each pulsed lane is lost and when it comes up again
+void follow_pulses(Tb &tb, int64_t cycle) {
+  for (ResetPulse &pulse : tb.pulses) {
+    int lane = pulse.lane;
+    if (pulse.fall_time < 0 || cycle * kCorePs < pulse.fall_time) continue;
+    if (pulse.lost_cycle < 0 && get(tb.dut->tb_event_lost, lane, 1)) {
+      pulse.lost_cycle = cycle;
+      for (const ResetRecord &record : tb.reset_log) {
+        if (record.lane == lane && record.time == pulse.fall_time && !record.value) pulse.fall_frame = record.frame;
+      }
+    } else if (pulse.lost_cycle >= 0 && pulse.rejoin_cycle < 0 && get(tb.dut->tb_lane_up, lane, 1)) {
+      pulse.rejoin_cycle = cycle;
+      printf("[afe] cycle %lld: lane %d up again, %lld cycles after it was lost\n", (long long)cycle, lane,
+             (long long)(cycle - pulse.lost_cycle));
+    }
+  }
 }
 
 std::vector<Scenario> make_scenarios(const std::string &name) {
@@ -952,6 +1311,192 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     return all_lanes_up(tb);
   };
   list.push_back(fe_reset);
+
+  // Front-end resets that fall at several fractions of the core period, between two core edges,
+  // while the lane is up and delivering frames. Nothing in the core domain changes before the
+  // next core edge, the FIFO core side is cleared from the second, and the lane is lost at the
+  // first release decided from then on, once per reset, and rejoins.
+  Scenario midcycle;
+  midcycle.name = "fe_reset_midcycle";
+  midcycle.cycles = 10000;
+  midcycle.setup = [](Tb &tb) {
+    random_skews(tb);
+    std::vector<double> fractions = {0.03, 0.14, 0.26, 0.37, 0.48, 0.59, 0.71, 0.83, 0.95};
+    // Cycles from the fall to the next release decision: 0 and 1 decide while the core side
+    // still holds its state, 2 is the first decision that finds it cleared
+    std::vector<int> before_decision = {0, 1, 2, 3, 0, 1, 2, 7, 15};
+    std::shuffle(fractions.begin(), fractions.end(), tb.rng);
+    std::shuffle(before_decision.begin(), before_decision.end(), tb.rng);
+    std::vector<int> lanes(kLanes);
+    for (int i = 0; i < kLanes; i++) lanes[i] = i;
+    std::shuffle(lanes.begin(), lanes.end(), tb.rng);
+    for (size_t k = 0; k < fractions.size(); k++) {
+      int lane = lanes[k % kLanes];
+      int64_t jitter = int64_t(tb.rng() % 41) - 20;
+      tb.hold_plan.push_back({2600 + 800 * int64_t(k), lane, fractions[k], jitter, before_decision[k]});
+      tb.planned_holds++;
+      tb.hold_resets[lane]++;
+    }
+  };
+  midcycle.on_cycle = [](Tb &tb, int64_t cycle) {
+    for (const PlannedHold &plan : tb.hold_plan) {
+      if (plan.plan_cycle != cycle) continue;
+      // The outputs of cycle n show the slot position of the release decided in cycle n - 3
+      if (!tb.dut->tb_sched_run) continue;
+      int64_t position = tb.dut->tb_sched_cycle % kSlotCycles;
+      int64_t decision = cycle - position - kOutputDelay;
+      while (decision - plan.before_decision <= cycle) decision += kSlotCycles;
+      int64_t fall_cycle = decision - plan.before_decision;
+      int64_t at = tb.off_edges(fall_cycle * kCorePs + int64_t(plan.fraction * kCorePs) + plan.jitter_ps);
+      AsyncReset fall{at, plan.lane, false};
+      fall.hold_check = true;
+      tb.async_resets.push_back(fall);
+      int64_t release = tb.off_edges(frame_edge_after(tb, plan.lane, at, 3) - 150);
+      tb.async_resets.push_back({release, plan.lane, true});
+    }
+  };
+  midcycle.check = [](Tb &tb) {
+    if (tb.hold_checks != tb.planned_holds) return std::string("not every front-end reset was checked");
+    for (const HoldWatch &watch : tb.hold_watches) {
+      if (!watch.done) {
+        return "lane " + std::to_string(watch.lane) + " never reached a release after its reset";
+      }
+    }
+    for (int i = 0; i < kLanes; i++) {
+      if (tb.seen_lost[i] != tb.hold_resets[i]) {
+        return "lane " + std::to_string(i) + " lost " + std::to_string(tb.seen_lost[i]) + " times for " +
+               std::to_string(tb.hold_resets[i]) + " resets";
+      }
+    }
+    if (tb.seen_acquired != 1) return std::string("expected one acquisition");
+    if (total(tb.seen_overflow) + total(tb.seen_slip) + total(tb.seen_missing) != 0) {
+      return std::string("unexpected overflow, slip or missing frame");
+    }
+    return all_lanes_up(tb);
+  };
+  list.push_back(midcycle);
+
+  // Front-end reset pulses of an up lane whose FIFO holds frames: shorter than a core period and
+  // lying between two core edges, so that no edge sees the pin low, or about a period long
+  // across one edge. Each one empties the FIFO and loses the lane at its next release, and the
+  // lane rejoins with frames presented after the reset.
+  Scenario short_pulse;
+  short_pulse.name = "fe_reset_short";
+  short_pulse.cycles = 10000;
+  short_pulse.setup = [](Tb &tb) {
+    random_skews(tb);
+    // Width (ps) and the core edges that see the pin low
+    std::vector<std::pair<int64_t, int>> shapes = {{300, 0}, {300, 0}, {600, 0},  {900, 0},
+                                                   {900, 0}, {1500, 1}, {1666, 1}, {1800, 1}};
+    std::vector<int> before_decision = {0, 1, 2, 3, 5, 9, 12, 15};
+    std::shuffle(shapes.begin(), shapes.end(), tb.rng);
+    std::shuffle(before_decision.begin(), before_decision.end(), tb.rng);
+    std::vector<int> lanes(kLanes);
+    for (int i = 0; i < kLanes; i++) lanes[i] = i;
+    std::shuffle(lanes.begin(), lanes.end(), tb.rng);
+
+    // Keep both pin changes 60 ps clear of the core edges, which allows for off_edges
+    const int64_t margin = 60;
+    for (size_t k = 0; k < shapes.size(); k++) {
+      int64_t width = shapes[k].first;
+      int edges = shapes[k].second;
+      int64_t low = std::max(margin, edges * kCorePs - width + margin);
+      int64_t high = std::min(kCorePs - margin, (edges + 1) * kCorePs - width - margin);
+      int64_t offset = low + int64_t(tb.rng() % uint32_t(high - low + 1));
+      ResetPulse pulse{2600 + 800 * int64_t(k), lanes[k % kLanes], width, edges, double(offset) / kCorePs,
+                       before_decision[k]};
+      tb.pulses.push_back(pulse);
+      tb.planned_holds++;
+      tb.hold_resets[pulse.lane]++;
+    }
+  };
+  short_pulse.on_cycle = [](Tb &tb, int64_t cycle) {
+    follow_delivery(tb, cycle);
+    follow_pulses(tb, cycle);
+    for (ResetPulse &pulse : tb.pulses) {
+      if (pulse.plan_cycle != cycle) continue;
+      if (!tb.dut->tb_sched_run) {
+        tb.hold_error("lane " + std::to_string(pulse.lane) + ": no release cadence to place its reset pulse on");
+        continue;
+      }
+
+      // Fall the given number of cycles before a release decision
+      int64_t position = tb.dut->tb_sched_cycle % kSlotCycles;
+      int64_t decision = cycle - position - kOutputDelay;
+      while (decision - pulse.before_decision <= cycle) decision += kSlotCycles;
+      int64_t fall_cycle = decision - pulse.before_decision;
+      pulse.fall_time = tb.off_edges(fall_cycle * kCorePs + int64_t(pulse.fraction * kCorePs));
+      pulse.rise_time = tb.off_edges(pulse.fall_time + pulse.width_ps);
+      AsyncReset fall{pulse.fall_time, pulse.lane, false};
+      fall.hold_check = true;
+      tb.async_resets.push_back(fall);
+      tb.async_resets.push_back({pulse.rise_time, pulse.lane, true});
+
+      // Refuse a pulse that does not lie as intended against the core edges
+      int edges = int(pulse.rise_time / kCorePs - pulse.fall_time / kCorePs);
+      char buf[300];
+      snprintf(buf, sizeof buf,
+               "lane %d: reset pulse from %lld to %lld ps (%.2f of the core period) spans %d core edges, "
+               "expected %d",
+               pulse.lane, (long long)pulse.fall_time, (long long)pulse.rise_time,
+               double(pulse.fall_time % kCorePs) / kCorePs, edges, pulse.edges_low);
+      if (edges != pulse.edges_low || pulse.fall_time % kCorePs == 0 || pulse.rise_time % kCorePs == 0) {
+        tb.hold_error(buf);
+      } else {
+        printf("[afe] cycle %lld: lane %d reset for %lld ps from %lld ps, %.2f of the core period, across %d "
+               "core edges, %d cycles before a release decision\n",
+               (long long)cycle, pulse.lane, (long long)(pulse.rise_time - pulse.fall_time),
+               (long long)pulse.fall_time, double(pulse.fall_time % kCorePs) / kCorePs, edges,
+               pulse.before_decision);
+      }
+    }
+  };
+  short_pulse.check = [](Tb &tb) {
+    for (const ResetPulse &pulse : tb.pulses) {
+      std::string lane = "lane " + std::to_string(pulse.lane);
+      if (pulse.fall_time < 0) return lane + ": its reset pulse was never placed";
+
+      // Count the core edges that saw the pin low, as applied
+      const ResetRecord *fall = nullptr;
+      const ResetRecord *rise = nullptr;
+      for (const ResetRecord &record : tb.reset_log) {
+        if (record.lane != pulse.lane) continue;
+        if (record.time == pulse.fall_time && !record.value) fall = &record;
+        if (record.time == pulse.rise_time && record.value) rise = &record;
+      }
+      if (!fall || !rise) return lane + ": its reset pulse was not applied";
+      if (rise->cycle - fall->cycle != pulse.edges_low) {
+        return lane + ": reset pulse of " + std::to_string(pulse.rise_time - pulse.fall_time) + " ps seen low by " +
+               std::to_string(rise->cycle - fall->cycle) + " core edges, expected " +
+               std::to_string(pulse.edges_low);
+      }
+      if (pulse.lost_cycle < 0) return lane + " not lost after its reset pulse";
+      if (pulse.rejoin_cycle < 0) return lane + " did not rejoin after its reset pulse";
+      if (pulse.first_frame < 0) return lane + " delivered no frame in the slot it rejoined with";
+      printf("[afe] lane %d: pulse of %lld ps, lost at cycle %lld, rejoined at cycle %lld with frame %lld, "
+             "last frame before the reset %lld\n",
+             pulse.lane, (long long)(pulse.rise_time - pulse.fall_time), (long long)pulse.lost_cycle,
+             (long long)pulse.rejoin_cycle, (long long)pulse.first_frame, (long long)pulse.fall_frame);
+    }
+    if (tb.hold_checks != tb.planned_holds) return std::string("not every front-end reset was checked");
+    for (const HoldWatch &watch : tb.hold_watches) {
+      if (!watch.done) {
+        return "lane " + std::to_string(watch.lane) + " never reached a release after its reset";
+      }
+    }
+    for (int i = 0; i < kLanes; i++) {
+      if (tb.seen_lost[i] != tb.hold_resets[i]) {
+        return "lane " + std::to_string(i) + " lost " + std::to_string(tb.seen_lost[i]) + " times for " +
+               std::to_string(tb.hold_resets[i]) + " resets";
+      }
+    }
+    if (tb.seen_acquired != 1) return std::string("expected one acquisition");
+    if (total(tb.seen_overflow) + total(tb.seen_slip) + total(tb.seen_missing) != 0) {
+      return std::string("unexpected overflow, slip or missing frame");
+    }
+    return all_lanes_up(tb);
+  };
+  list.push_back(short_pulse);
 
   // Frames presented right after each reset ends, and a core clock that
   // stops while the core reset is released, so the write side leaves reset first

@@ -34,7 +34,15 @@ module tb_afe
     output logic [   NumLanes-1:0]               tb_event_silent,
     output logic [   NumLanes-1:0]               tb_event_mark,
     output logic                                 tb_event_acquired,
-    output logic [   NumLanes-1:0]               tb_lane_up
+    output logic [   NumLanes-1:0]               tb_lane_up,
+
+    // Core side of each lane's FIFO, for the checks around a front-end reset.
+    // The count and the head are widened to fixed sizes for the harness.
+    output logic [Lanes-1:0]                     tb_fifo_up,
+    output logic [Lanes-1:0]                     tb_fifo_valid,
+    output logic [Lanes-1:0][              7:0]  tb_fifo_count,
+    output logic [Lanes-1:0][            255:0]  tb_fifo_head,
+    output logic [Lanes-1:0]                     tb_fifo_overflow_q
 );
 
   cfg_t                    cfg;
@@ -104,6 +112,13 @@ module tb_afe
     assign tb_sample_zeroed[lane]  = afe_demod_sample_q[lane].zeroed;
     assign tb_sample_channel[lane] = afe_demod_sample_q[lane].channel;
     assign tb_sample_value[lane]   = afe_demod_sample_q[lane].sample;
+
+    // Outputs of the lane's FIFO instance (u_fifo), by hierarchical reference
+    assign tb_fifo_up[lane]         = u_afe.g_lane[lane].u_lane.fifo_up;
+    assign tb_fifo_valid[lane]      = u_afe.g_lane[lane].u_lane.fifo_valid;
+    assign tb_fifo_count[lane]      = 8'(u_afe.g_lane[lane].u_lane.fifo_count);
+    assign tb_fifo_head[lane]       = 256'(u_afe.g_lane[lane].u_lane.fifo_head);
+    assign tb_fifo_overflow_q[lane] = u_afe.g_lane[lane].u_lane.fifo_overflow_q;
   end
 
   assign tb_event_slip     = afe_all_event_q.slip;

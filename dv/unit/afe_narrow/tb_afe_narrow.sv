@@ -67,7 +67,12 @@ module tb_afe_narrow
       .tb_event_silent   (tb_event_silent),
       .tb_event_mark     (tb_event_mark),
       .tb_event_acquired (tb_event_acquired),
-      .tb_lane_up        (tb_lane_up)
+      .tb_lane_up        (tb_lane_up),
+      .tb_fifo_up        (),
+      .tb_fifo_valid     (),
+      .tb_fifo_count     (),
+      .tb_fifo_head      (),
+      .tb_fifo_overflow_q()
   );
 
 endmodule
