@@ -24,6 +24,10 @@ Ports
 
 Every port of ``jbf_top`` is listed below. ``L`` is the lane count (8 in the
 full build, 2 in the layout build) and ``C`` the channel count per lane (16).
+The formal build, with two lanes of two channels and two beams, serves the
+proofs of the receive front and the echo ring. No line may be fired in it,
+because its round of 8 cycles is shorter than the delay unit and ``jbf_post``
+need. A line fired there writes its header and never ends.
 
 .. list-table::
    :header-rows: 1
@@ -157,10 +161,11 @@ Clocks and resets
      - ``afe_rst_n[i]``
      - write side of lane i's FIFO
 
-The frame clocks are frequency-locked to ``clk``/16 with unknown and unequal
-phase. Every reset is asserted asynchronously and released synchronously in
-its own domain, two clock edges after the pin rises. The only crossings are
-the eight front-end FIFOs, each FIFO's reset handshake, and ``trig_in``.
+The frame clocks are frequency-locked to ``clk``/C (``clk``/16, or ``clk``/2
+in the formal build) with unknown and unequal phase. Every reset is asserted
+asynchronously and released synchronously in its own domain, two clock edges
+after the pin rises. The only crossings are the eight front-end FIFOs, each
+FIFO's reset handshake, and ``trig_in``.
 
 Core reset
   Every unit returns to idle and every pipeline is cleared. ``tx_pulse_p``
@@ -246,8 +251,9 @@ Acquisition
   The cadence starts with two frames of slack: the first release takes place
   two frame periods later and releases index k. Every acquisition increments
   ``ACQ_COUNT``, sets ``STATUS.ACQUIRED`` and raises the ``ACQUIRED`` sticky
-  flag, because the firing-to-sample latency can differ by one core cycle
-  after a re-acquisition (see Limits).
+  flag when it completes, with ``event.acquired`` (the first sample of round
+  0). You are told of each one because the firing-to-sample latency can
+  differ by one core cycle after a re-acquisition (see Limits).
 
 Steady state
   One frame per lane is released every 16 core cycles. For each lane, with d
@@ -433,7 +439,8 @@ Timing of the receive front
      * - First acquisition after the core reset
        - starts in cycle 0, the first cycle after the reset is released. The
          wait begins in cycle 1
-     * - ``REACQUIRE`` in cycle n
+     * - ``REACQUIRE`` in cycle n, the cycle after the ``CMD`` write
+         completes
        - every lane is down from cycle n+1, so a release decided in cycle n+1
          delivers zero frames and raises no event, while a slot already
          being presented keeps its frame. During a wait or search, cycle n+1
@@ -469,15 +476,16 @@ Timing of the receive front
      acquisition, and a FIFO going into reset clears this. The wait ends, and
      the search begins in the next cycle, when every lane still taking part
      has presented and has held at most one frame in some cycle of the wait.
-  #. Search. A target index T is kept. Each lane registers its head index
-     and whether the head is ahead of T by 1 to 8 frames (any head counts
-     while T is not set) or equal to it. In a cycle in which T did not change
-     in the previous cycle, T takes the registered head of the first lane
-     that is ahead, counting upwards from lane F and wrapping. F is zero at
-     the start of every acquisition. A lane drops its head in every cycle in
-     which the head is behind T. The comparisons are of the 8-bit difference
-     read as a signed number. A head more than 8 frames ahead of T neither
-     moves T nor is dropped.
+  #. Search. A target index T is kept. In every cycle of the acquisition,
+     the wait included, each lane registers its head index, as the head
+     stands before that cycle's drop, and whether the head is ahead of T by 1
+     to 8 frames (any head counts while T is not set) or equal to it. In a
+     cycle in which T did not change in the previous cycle, T takes the
+     registered head of the first lane that is ahead, counting upwards from
+     lane F and wrapping. F is zero at the start of every acquisition. A
+     lane drops its head in every cycle in which the head is behind T. The
+     comparisons are of the 8-bit difference read as a signed number. A head
+     more than 8 frames ahead of T neither moves T nor is dropped.
   #. Match. The match cycle is a search cycle in which T is set, T did not
      change in the previous cycle, and every lane's registered head equals T.
      The expected index becomes T.

@@ -57,7 +57,10 @@ Frame boundary and swap
   before that frame's first firing (during its fetch or its copy-back) waits
   for the end of that frame. Only an abort, an invalid entry that stops the
   scan, or a scan that goes idle before the first firing ends the frame
-  earlier.
+  earlier. Until the first firing of a frame that no swap opened (while the
+  scan is frozen or waits for its PRI or trigger), the scan rests at the
+  frame boundary, so a swap requested then is applied before that firing and
+  the frame runs on the new list.
 
 Swap while idle
   The scan is idle when no frame is in progress (``RUN`` is clear and no

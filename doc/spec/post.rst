@@ -233,7 +233,8 @@ can wait for their samples.
 
 The unit needs at least 16 cycles between two input samples and one sample per
 beam per round (64 cycles between two samples of the same beam), which is what
-the beamformer delivers. An abort token can follow a sample by a single cycle.
+the beamformer delivers in the full and layout builds (see Ports for the
+formal build). An abort token can follow a sample by a single cycle.
 The output keeps the same spacing, and ``jbf_out`` queues two tokens so that
 an abort right behind a sample is never lost.
 

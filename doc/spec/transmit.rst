@@ -151,6 +151,10 @@ at the fire and holds the engines in four instances of ``jbf_tx_pulse_group``
 with the same parameters, each for 32 adjacent elements (elements 0 to 31 in
 the first). Every pulser output is a flop of its group.
 
+A fire in cycle ``f`` stops every engine. A pattern still playing from the
+previous fire shows until cycle ``f + 1``, and the pair is low from cycle
+``f + 2`` until its new half-cycles start.
+
 Abort and reset
 ~~~~~~~~~~~~~~~
 
