@@ -103,7 +103,7 @@ Plan review
      - Memory is counted as RAM macro capacity; ``make synth`` reports macro
        bits against the limit beside all flop-held storage
      - ``make synth`` of the whole design: 1,114,112 macro bits against
-       1,153,434, flop bits per unit beside it. The 391,411 flop bits are
+       1,153,434, flop bits per unit beside it. The 391,427 flop bits are
        known issue 9 (flop storage above the plan's estimate)
    * - 12
      - One read lag per scan let plane waves at +-45 degrees spread past the

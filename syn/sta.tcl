@@ -3,13 +3,77 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(JBF_STA_DESIGN) $::env(JBF_STA_SDC)
 
-# Time a layout with its extracted parasitics and propagated clocks. Leave out
-# recovery and removal before placement, because the reset tree is not buffered.
+# Time a layout with its extracted parasitics and propagated clocks
+set sta_recovery_removal_checks_enabled 1
 if {[info exists ::env(JBF_STA_SPEF)]} {
   read_spef $::env(JBF_STA_SPEF)
   set_propagated_clock [all_clocks]
-} else {
-  set sta_recovery_removal_checks_enabled 0
+}
+
+# Budget each reset tree before placement. A net that drives more than 64
+# asynchronous reset or set pins is not buffered yet, so its driver is given
+# the delay of a buffered tree: at most 500 ps and at least 83 ps, the input
+# delays of rst_n in the SDC, with a 60 ps transition at every pin. The same
+# budget is what every layout takes for its rst_n port.
+set reset_tree_min_pins 64
+set reset_tree_max 500
+set reset_tree_min 83
+set reset_tree_slew 60
+
+proc budget_reset_trees {} {
+  set driver_of [dict create]
+  set drivers [dict create]
+  set count [dict create]
+  foreach pin [concat [get_pins -hierarchical -quiet */RESETN] [get_pins -hierarchical -quiet */SETN]] {
+    set net [$pin net]
+    if {$net eq "NULL"} {
+      continue
+    }
+    set key [get_full_name $net]
+    if {![dict exists $driver_of $key]} {
+      set driver {}
+      set iter [$net connected_pin_iterator]
+      while {[$iter has_next]} {
+        set other [$iter next]
+        if {[$other is_driver] && [$other is_leaf]} {
+          set driver $other
+        }
+      }
+      $iter finish
+      dict set driver_of $key $driver
+    }
+    set driver [dict get $driver_of $key]
+    if {$driver ne {}} {
+      set name [get_full_name $driver]
+      dict set drivers $name $driver
+      dict incr count $name
+    }
+  }
+  set trees 0
+  set sinks 0
+  dict for {name pins} $count {
+    if {$pins <= $::reset_tree_min_pins} {
+      continue
+    }
+    set driver [dict get $drivers $name]
+    set inputs [get_pins -of_objects [get_cells -of_objects $driver] -filter "direction == input"]
+    if {[llength $inputs] == 0} {
+      continue
+    }
+    foreach scene [get_scenes] {
+      set_assigned_delay -scene $scene -cell -max -from $inputs -to $driver $::reset_tree_max
+      set_assigned_delay -scene $scene -cell -min -from $inputs -to $driver $::reset_tree_min
+      set_assigned_transition -scene $scene -max $::reset_tree_slew $driver
+      set_assigned_transition -scene $scene -min $::reset_tree_slew $driver
+    }
+    incr trees
+    incr sinks $pins
+  }
+  puts "jbf_reset_trees $trees $sinks"
+}
+
+if {![info exists ::env(JBF_STA_SPEF)]} {
+  budget_reset_trees
 }
 
 # Print one line per path for the summary
@@ -32,6 +96,20 @@ foreach {tag corner delay} {jbf_setup WC max jbf_hold BC min} {
       continue
     }
     print_paths $tag $corner $delay $name $paths
+  }
+}
+
+# Report the worst recovery check at the slow corner, removal at the fast one
+set async_pins [all_registers -async_pins]
+foreach {tag corner delay} {jbf_recovery WC max jbf_removal BC min} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -to $async_pins]
+  if {[llength $paths] == 0} {
+    puts "$tag $corner none"
+    continue
+  }
+  foreach path $paths {
+    set clock [get_name [get_property $path endpoint_clock]]
+    print_paths $tag $corner $delay $clock [list $path]
   }
 }
 

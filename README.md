@@ -51,7 +51,7 @@ these with the rest of what is open.
 | Mutants: 30 one-line faults, each caught or proved equivalent, at most two waived | 31 caught, M23 proved equivalent by eqy, none waived (32 in the table) | `make mutants` |
 | Proofs of the sample path, each property also run in simulation | all 19 proofs and the 10 simulations of their properties pass | `make formal-ci` |
 | Lint and elaboration clean on every build | clean, every waiver with its reason | `make lint`, `make elab` |
-| Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz (WC), +20.9 ps hold (BC), no failing endpoint | `make synth` |
+| Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz and +1,051.8 ps recovery (WC), +20.9 ps hold and +55.6 ps removal (BC), with the core reset tree at a stated budget; no failing endpoint | `make synth` |
 | Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane and the 30 submodule layouts of the other units, smallest setup slack +21.9 ps (WC) and hold +12.2 ps (BC); no parent assembled from its children (Known issues 8 and 12) | `make pnr-unit`, `make pnr-macro` |
 | Synthesized netlist passes one top-level test and leaves reset with every control output known from X in Icarus | not met for the whole design (Known issues 7); four unit netlists of the two-lane build equal their RTL from unknown flops | `make gate` |
 | CI within half an hour | 18 minutes on eight cores, 34 minutes on two | `.ci/run` |
@@ -199,24 +199,36 @@ run again on it. They give the same figures as before, and all pass but
 
 `make synth` synthesizes each unit of the full build (8 lanes, 16 channels, 4
 beams) to its own netlist, a few at a time, stitches the netlists under
-jbf_top, and times the whole netlist in OpenSTA with the one SDC, setup at the
-slow corner (WC) and hold at the fast corner (BC), with ideal clocks before
-placement. The SDC drops only the paths from each reset to the asynchronous
-reset pins of the front-end FIFOs' reset synchronizers in the other clock
-domain, and every other path from either reset is timed.
+jbf_top, and times the whole netlist in OpenSTA with the one SDC, setup and
+recovery at the slow corner (WC) and hold and removal at the fast corner (BC),
+with ideal clocks before placement. The SDC drops only the paths from each
+reset into the other clock domain, at the asynchronous reset pins of each
+front-end FIFO's write-side reset synchronizer and of its core side's
+stretcher of the front-end reset, and every other path from either reset is
+timed. The reset nets are not buffered before placement, so `syn/sta.tcl`
+takes every net that drives more than 64 asynchronous reset or set pins as a
+buffered tree: its driver switches at most 500 ps and at least 83 ps after its
+input (the SDC's input delays of `rst_n`, which every layout takes for its
+reset port), with a 60 ps transition at every pin. In the full netlist that
+is the core reset from the synchronizer in jbf_top to its 38,807 pins, and
+every other reset net is timed with the load it drives.
 
-Every figure below comes from one `make synth SYNTH_JOBS=2` of the 1.0 RTL
-(58 minutes on shared cores).
+Every figure below comes from one synthesis of the 1.0 RTL: `make synth
+SYNTH_JOBS=3` synthesized the units in 16 minutes, and its timing step, which
+stopped on an error in the reset budget of `syn/sta.tcl`, was run again with
+`make synth-stitch` once the script was mended (5 minutes).
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
-| Storage held in flops | 391,411 bits, no latches | reported |
-| Cells and area | 3,078,302 cells, 453,594 um^2 | reported |
-| Worst setup, clk at 600 MHz (WC) | +200.7 ps, from the half-band step control of jbf_demod into the multiply-accumulate of a half-band line; +809.3 ps on the front-end FIFOs' read side | no negative slack |
-| Worst setup, frame clocks at 37.5 MHz (WC) | +1,382.1 ps, inside each front-end FIFO from its read-side reset synchronizer | no negative slack |
+| Storage held in flops | 391,427 bits, no latches | reported |
+| Cells and area | 3,078,345 cells, 453,632 um^2 | reported |
+| Worst setup, clk at 600 MHz (WC) | +200.7 ps, from the half-band step control of jbf_demod into the multiply-accumulate of a half-band line; +825.8 ps on the front-end FIFOs' core side | no negative slack |
+| Worst recovery, clk (WC) | +1,077.5 ps, the core reset tree at its budget | no negative slack |
+| Worst setup and recovery, frame clocks at 37.5 MHz (WC) | +1,051.8 ps, the core reset into each front-end FIFO's write-side reset synchronizer, bounded to one core period | no negative slack |
 | Worst hold (BC) | +20.9 ps on clk, echo read address to the macro; +30.8 ps on each frame clock | no negative slack |
-| Failing endpoints | none, setup or hold | none |
+| Worst removal (BC) | +63.4 ps on clk, inside each front-end FIFO's core side; +55.6 ps on each frame clock, inside its write side | no negative slack |
+| Failing endpoints | none, setup, hold, recovery or removal | none |
 
 | Unit | Cells | Area (um^2) | Flop bits | Macro bits |
 | --- | --- | --- | --- | --- |
@@ -228,7 +240,7 @@ Every figure below comes from one `make synth SYNTH_JOBS=2` of the 1.0 RTL
 | jbf_tx | 170,140 | 20,032 | 12,709 | 0 |
 | jbf_regs | 121,715 | 19,591 | 22,074 | 65,536 |
 | jbf_post | 114,398 | 16,151 | 19,158 | 0 |
-| jbf_afe | 84,695 | 12,988 | 17,813 | 0 |
+| jbf_afe | 84,738 | 13,025 | 17,829 | 0 |
 | jbf_out | 22,046 | 3,317 | 4,661 | 0 |
 | jbf_seq | 4,056 | 492 | 424 | 0 |
 | top level | 9 | 2 | 4 | 0 |
@@ -466,7 +478,7 @@ fails or when it crashes, times out or never starts.
    read mux from the word select input to the read-word output, which has no
    flop in the table and is timed against the shared SDC's input and output
    delays (item 13).
-9. Storage held in flops (391,411 bits, see Synthesis) is far above the
+9. Storage held in flops (391,427 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
 10. The ring proofs carry two bits each of I and Q, follow one tracked sample
