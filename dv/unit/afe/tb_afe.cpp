@@ -726,6 +726,28 @@ std::string all_lanes_up(Tb &tb) {
   return expect(tb.lane_up == kAllLanes, "not every lane up at the end");
 }
 
+// Check every front-end reset of a run: each was checked at its fall and reached a release, each
+// lost its lane once, and the run kept its one acquisition with no other event
+std::string check_held_resets(Tb &tb) {
+  if (tb.hold_checks != tb.planned_holds) return std::string("not every front-end reset was checked");
+  for (const HoldWatch &watch : tb.hold_watches) {
+    if (!watch.done) {
+      return "lane " + std::to_string(watch.lane) + " never reached a release after its reset";
+    }
+  }
+  for (int i = 0; i < kLanes; i++) {
+    if (tb.seen_lost[i] != tb.hold_resets[i]) {
+      return "lane " + std::to_string(i) + " lost " + std::to_string(tb.seen_lost[i]) + " times for " +
+             std::to_string(tb.hold_resets[i]) + " resets";
+    }
+  }
+  if (tb.seen_acquired != 1) return std::string("expected one acquisition");
+  if (total(tb.seen_overflow) + total(tb.seen_slip) + total(tb.seen_missing) != 0) {
+    return std::string("unexpected overflow, slip or missing frame");
+  }
+  return all_lanes_up(tb);
+}
+
 // Skew every lane by up to the largest skew
 void random_skews(Tb &tb) {
   for (int i = 0; i < kLanes; i++) tb.skew[i] = int(tb.rng() % (kMaxSkew + 1));
@@ -1356,23 +1378,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
     }
   };
   midcycle.check = [](Tb &tb) {
-    if (tb.hold_checks != tb.planned_holds) return std::string("not every front-end reset was checked");
-    for (const HoldWatch &watch : tb.hold_watches) {
-      if (!watch.done) {
-        return "lane " + std::to_string(watch.lane) + " never reached a release after its reset";
-      }
-    }
-    for (int i = 0; i < kLanes; i++) {
-      if (tb.seen_lost[i] != tb.hold_resets[i]) {
-        return "lane " + std::to_string(i) + " lost " + std::to_string(tb.seen_lost[i]) + " times for " +
-               std::to_string(tb.hold_resets[i]) + " resets";
-      }
-    }
-    if (tb.seen_acquired != 1) return std::string("expected one acquisition");
-    if (total(tb.seen_overflow) + total(tb.seen_slip) + total(tb.seen_missing) != 0) {
-      return std::string("unexpected overflow, slip or missing frame");
-    }
-    return all_lanes_up(tb);
+    return check_held_resets(tb);
   };
   list.push_back(midcycle);
 
@@ -1478,23 +1484,7 @@ std::vector<Scenario> make_scenarios(const std::string &name) {
              pulse.lane, (long long)(pulse.rise_time - pulse.fall_time), (long long)pulse.lost_cycle,
              (long long)pulse.rejoin_cycle, (long long)pulse.first_frame, (long long)pulse.fall_frame);
     }
-    if (tb.hold_checks != tb.planned_holds) return std::string("not every front-end reset was checked");
-    for (const HoldWatch &watch : tb.hold_watches) {
-      if (!watch.done) {
-        return "lane " + std::to_string(watch.lane) + " never reached a release after its reset";
-      }
-    }
-    for (int i = 0; i < kLanes; i++) {
-      if (tb.seen_lost[i] != tb.hold_resets[i]) {
-        return "lane " + std::to_string(i) + " lost " + std::to_string(tb.seen_lost[i]) + " times for " +
-               std::to_string(tb.hold_resets[i]) + " resets";
-      }
-    }
-    if (tb.seen_acquired != 1) return std::string("expected one acquisition");
-    if (total(tb.seen_overflow) + total(tb.seen_slip) + total(tb.seen_missing) != 0) {
-      return std::string("unexpected overflow, slip or missing frame");
-    }
-    return all_lanes_up(tb);
+    return check_held_resets(tb);
   };
   list.push_back(short_pulse);
 
