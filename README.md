@@ -189,7 +189,7 @@ run again on it. They give the same figures as before, and all pass but
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
 | Coverage of the RTL over the whole suite | 98.7% of lines, 98.2% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
 | Mutants (deliberate test bugs) | 31 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
-| Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16; every refused frame pulses once, proved while the core clock is at least as fast as the frame clock | proof | `make formal-ci` |
+| Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16 for any phase of the two clocks with the frame clock no faster than the core clock, and for resets of any width at any time: every accepted frame is read once and in order, a front-end reset puts the core side in reset at its second core clock edge and no frame is accepted before then; every refused frame pulses once, proved at depths 8 and 16 | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
 | CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, alone on the machine; 356 tests pass and the 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations pass, coverage as above | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
@@ -291,7 +291,7 @@ Four blocks are laid out whole.
 | --- | --- | --- | --- | --- | --- | --- |
 | jbf_seq, 1,440 pins | finished | +411.5 ps | +37.9 ps | 623 um^2, 31% | 0, no unrouted net | 14 minutes, 1.8 GB peak |
 | jbf_out, 360 pins | finished | +386.6 ps | +37.3 ps | 3,475 um^2, 42% | 0, no unrouted net | 1 h 34 min, 5.3 GB peak |
-| jbf_afe, 1,631 pins | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
+| jbf_afe, 1,631 pins | finished | +297.2 ps | +17.4 ps | 3,480 um^2, 41% | 0, no unrouted net | 36 minutes, 5.6 GB peak |
 | jbf_echo, one lane, 437 pins (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
 
 The other blocks are laid out by their submodules, one row per submodule.
@@ -344,6 +344,7 @@ These earlier or stopped attempts are kept for the record.
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
 | jbf_demod, one lane, whole | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
 | jbf_regs, whole | stopped in synthesis on an earlier run | | | | | |
+| jbf_afe, 1,631 pins, RTL before the front-end reset entered the core side on a clock edge, platform grid | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
 | jbf_seq, 1,440 pins, RTL before the wide output format, platform grid | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
 | jbf_out, 317 pins, RTL before the wide output format, platform grid | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
 | jbf_demod_mix, 59 pins, RTL with the mixer clamp | finished | +281.2 ps | +44.4 ps | 500 um^2, 41% | 0, no unrouted net | 8 minutes, 1.6 GB peak |
@@ -356,16 +357,20 @@ The rows of this RTL come from `make pnr-unit PNR_UNIT=<block> PNR_CORES=2`
 PNR_CORES=2` (for example `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on
 the sparser rail cuts below, two to four at a time with two cores each, read
 by `python3 syn/pnr_report.py`, and the memory is the peak of detailed
-routing. The jbf_regs_position and jbf_sum_term rows were laid out from the
-1.0 RTL with `make pnr-unit PNR_UNIT=regs_position` and `PNR_UNIT=sum_term`,
-side by side with `make synth`. The other rows were laid out from earlier
-versions whose RTL of those modules, SDC and power grid script are the same as
-1.0's, and whose config.mk differs at most in the name of the file list. The second
+routing. The jbf_afe row was laid out from the 1.0 RTL with `make pnr-unit
+PNR_UNIT=afe PNR_CORES=3`, side by side with `make synth`, and the
+jbf_regs_position and jbf_sum_term rows from an earlier version whose RTL of
+those modules is the same, with `make pnr-unit PNR_UNIT=regs_position` and
+`PNR_UNIT=sum_term`. The other rows were laid out from earlier
+versions whose RTL of those modules and power grid script are the same as
+1.0's, whose SDC differs only in the front-end reset's false path, which
+names cells that only jbf_afe has, and whose config.mk differs at most in the
+name of the file list. The second
 attempt at jbf_delay_load ran detailed routing again, to the end, from the
 global route of its first attempt, and its wall time adds the first
 attempt's steps up to global route to its own (1 h 11 min of detailed
-routing). The jbf_afe and jbf_recip (apod.recip) rows come from earlier runs
-of the same flow on the platform power grid. A submodule is timed on its own
+routing). The jbf_recip (apod.recip) row comes from an earlier run of the same
+flow on the platform power grid. A submodule is timed on its own
 against the shared SDC (Known issues). The own logic of a parent block, for
 example the line control of jbf_delay, the NCO of jbf_demod, the APB decode
 of jbf_regs and the glue of jbf_tx_prep and of the sum lane, is laid out only
