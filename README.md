@@ -407,9 +407,13 @@ that the RTL drives to a known value.
 | jbf_out netlist, both output formats | 17,658, 29 packets (14 of 16 bits, 15 wide), 441 beats (181 and 260) | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
-Every row comes from one `make gate` of the 1.0 RTL, on a clone of it
-beside other runs (28 minutes with the synthesis of the four netlists, of
-which the regs and seq bench took 20 in Icarus). The jbf_out bench fires 32 lines, 17 of them wide and 22 in another
+The jbf_afe row comes from the jbf_afe bench alone on the 1.0 RTL
+(`python3 dv/gate/run.py --bench afe` on the netlist of `make pnr-unit
+PNR_UNIT=afe`, 31 s). The other rows come from one `make gate` of an earlier
+version whose jbf_regs, jbf_seq and jbf_out are the same as 1.0's, on a clone
+of it beside other runs (28 minutes with the synthesis of the four netlists,
+of which the regs and seq bench took 20 in Icarus). The jbf_out bench fires
+32 lines, 17 of them wide and 22 in another
 format than the line before, with the format toggled while lines are open,
 aborts and empty lines in each format, and a stall that truncates a line of
 each format. It also checks the RTL's header bit 61, trailer bit 24 and beat
