@@ -19,6 +19,8 @@ module jbf_afifo_checker #(
     input logic [PtrW-1:0] wr_ptr_gray_q,
     input logic [PtrW-1:0] wr_rd_ptr_gray,
     input logic            rd_clk,
+    input logic            rd_rst_n,
+    input logic            rd_far_rst_n,
     input logic            rd_side_rst_n,
     input logic            rd_pop,
     input logic            rd_up,
@@ -50,8 +52,9 @@ module jbf_afifo_checker #(
   logic [TallyW-1:0] wr_refused_q;
   logic [TallyW-1:0] rd_reported_q;
   logic [TallyW-1:0] unreported;
+  logic              rd_far_rst_prev_q;
 
-  // Keep the previous pointers
+  // Keep the previous pointers and stretched reset
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
     if (!wr_side_rst_n) begin
       wr_ptr_gray_prev_q <= '0;
@@ -65,6 +68,14 @@ module jbf_afifo_checker #(
       rd_ptr_gray_prev_q <= '0;
     end else begin
       rd_ptr_gray_prev_q <= rd_ptr_gray_q;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_far_rst_prev_q <= 1'b0;
+    end else begin
+      rd_far_rst_prev_q <= rd_far_rst_n;
     end
   end
 
@@ -123,15 +134,26 @@ module jbf_afifo_checker #(
   assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
       rd_ptr_gray_q == (rd_ptr_bin_q ^ (rd_ptr_bin_q >> 1)));
 
-  // Across both sides, the writer never overruns the reader
+  // Across both sides, the writer never overruns the reader. The core side
+  // keeps its pointer and its tally for two core clock edges after a
+  // front-end reset has cleared the write side, so the sides are compared
+  // only while no front-end reset is on its way to the core side.
   a_no_overrun :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n)
-      true_count <= PtrW'(Depth));
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n ||
+      !rd_far_rst_n) true_count <= PtrW'(Depth));
 
   // Pulses never outrun the refused frames, and the count never laps
   a_overflow_counted :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n)
-      unreported < TallyW'((1 << OverflowW) - 1));
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !wr_side_rst_n ||
+      !rd_far_rst_n) unreported < TallyW'((1 << OverflowW) - 1));
+
+  // Front-end reset into the core side
+  a_far_reset_taken :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_far_rst_n |-> ##2 !rd_side_rst_n);
+
+  a_far_reset_late :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_side_rst_n && rd_far_rst_prev_q |=> rd_side_rst_n);
 
 endmodule
 

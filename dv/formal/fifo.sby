@@ -14,6 +14,7 @@ depth 2
 smtbmc boolector
 
 [script]
+read_verilog -formal jbf_formal_step.v
 prove_four: read_slang --top jbf_formal_fifo -G Depth=4 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
 prove_eight: read_slang --top jbf_formal_fifo -G Depth=8 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
 prove_sixteen: read_slang --top jbf_formal_fifo -G Depth=16 jbf_afifo.sv jbf_sync.sv jbf_rst_sync.sv jbf_formal_fifo.sv
@@ -26,3 +27,4 @@ prep -top jbf_formal_fifo
 ../../rtl/jbf_sync.sv
 ../../rtl/jbf_rst_sync.sv
 jbf_formal_fifo.sv
+jbf_formal_step.v

@@ -5,9 +5,12 @@
 // color that the harness places in sample 0 as {color, 4'b0, index}, so every
 // other data bit reads back as zero. A frame enters in any cycle in which
 // wr_valid is high and the queue is up, and the queue comes up in a cycle of
-// its own choosing (wr_clk high) after both resets have ended. The queue is
-// cut to Capacity entries to keep the proof small, because the lane only
-// compares the count with one and with full.
+// its own choosing (wr_clk high) after both resets have ended. A core reset
+// empties the queue at once. A front-end reset of any width stops new frames
+// at once and empties the queue at the second read clock edge after it, so
+// the entries before it can still be read until then. The queue is cut to
+// Capacity entries to keep the proof small, because the lane only compares
+// the count with one and with full.
 module jbf_afifo #(
     parameter  int unsigned Width = 32,
     parameter  int unsigned Depth = 8,
@@ -42,6 +45,8 @@ module jbf_afifo #(
   } entry_t;
 
   logic              flush_n;
+  logic   [     1:0] far_hold_q;
+  logic   [     1:0] far_taken_q;
   logic              up_q;
   logic   [CapW-1:0] wr_ptr_q;
   logic   [CapW-1:0] rd_ptr_q;
@@ -50,14 +55,31 @@ module jbf_afifo #(
   logic              wr_accept;
   logic              wr_drop;
   logic              rd_take;
-  entry_t            mem_q     [Capacity];
+  entry_t            mem_q       [Capacity];
   entry_t            head;
 
-  assign flush_n = rd_rst_n && wr_rst_n;
+  // Stretch a front-end reset and take it on the second read clock edge
+  always_ff @(posedge rd_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      far_hold_q <= '0;
+    end else begin
+      far_hold_q <= {far_hold_q[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      far_taken_q <= '0;
+    end else begin
+      far_taken_q <= {far_taken_q[0], far_hold_q[1]};
+    end
+  end
+
+  assign flush_n = far_taken_q[1];
   assign count = wr_ptr_q - rd_ptr_q;
   assign full = count == CapW'(Capacity);
-  assign wr_accept = wr_valid && up_q && !full;
-  assign wr_drop = wr_valid && up_q && full;
+  assign wr_accept = wr_valid && up_q && far_hold_q[1] && !full;
+  assign wr_drop = wr_valid && up_q && far_hold_q[1] && full;
   assign rd_take = rd_pop && rd_valid;
 
   // Come up after the reset, at a time the solver picks

@@ -64,6 +64,43 @@ module jbf_formal_fifo #(
   assign wr_accept = u_fifo.wr_accept;
   assign rd_take = rd_pop && rd_valid;
 
+  // Find the clock edges of each solver step
+  logic wr_clk_low_was;
+  logic rd_clk_low_was;
+  logic wr_rise;
+  logic rd_rise;
+
+  jbf_formal_step u_wr_clk_low_was (
+      .d(!wr_clk),
+      .q(wr_clk_low_was)
+  );
+
+  jbf_formal_step u_rd_clk_low_was (
+      .d(!rd_clk),
+      .q(rd_clk_low_was)
+  );
+
+  assign wr_rise = wr_clk && wr_clk_low_was;
+  assign rd_rise = rd_clk && rd_clk_low_was;
+
+  // Hold the clocks to their clock relation, with the frame clock never
+  // faster than the core clock. Every frame clock period holds a core clock
+  // edge, which may coincide with the frame clock edge that opens the period
+  // but not with the one that closes it.
+  logic rd_owed_q;
+  logic rd_owed;
+
+  assign rd_owed = wr_rise ? !rd_rise : (rd_owed_q && !rd_rise);
+
+  jbf_formal_step u_rd_owed (
+      .d(rd_owed),
+      .q(rd_owed_q)
+  );
+
+  always_comb begin
+    if (wr_rise) assume (!rd_owed_q);
+  end
+
   // Hold both resets until each clock has ticked once
   logic wr_ticked_q = 1'b0;
   logic rd_ticked_q = 1'b0;
@@ -82,9 +119,11 @@ module jbf_formal_fifo #(
     if (second_written_q || !first_written_q) assume (wr_data != ColorSecond);
   end
 
-  // Number the accepted writes since the last reset
-  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-    if (!wr_side_rst_n) begin
+  // Number the accepted writes since the core side's last reset. The core
+  // side may still read older entries for two core clock edges after a
+  // front-end reset, so their numbers must outlast the write side's reset.
+  always_ff @(posedge wr_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
       wr_count_q       <= '0;
       first_written_q  <= 1'b0;
       second_written_q <= 1'b0;
@@ -118,7 +157,7 @@ module jbf_formal_fifo #(
 
   // Check each read against the write numbering
   always_ff @(posedge rd_clk) begin
-    if (rd_side_rst_n && wr_side_rst_n) begin
+    if (rd_side_rst_n) begin
       if (rd_take && rd_data == ColorFirst) begin
         a_first_once : assert (first_written_q && !first_read_q && rd_count_q == first_slot_q);
       end
@@ -135,6 +174,52 @@ module jbf_formal_fifo #(
       a_count_exact : assert (!rd_up || rd_count <= PtrW'(Depth));
       a_valid_count : assert (rd_valid == (rd_count != '0));
     end
+  end
+
+  // Take a front-end reset into the core side on core clock edges
+  logic rd_side_was;
+  logic far_low_q;
+  logic far_low;
+  logic far_low_before_q;
+  logic far_low_before;
+
+  jbf_formal_step u_rd_side_was (
+      .d(rd_side_rst_n),
+      .q(rd_side_was)
+  );
+
+  // Note whether the front-end reset was low since the last core clock edge
+  // and in the core clock period before it. A reset released on the edge
+  // itself still counts, because the flops keep their reset value then.
+  logic wr_rst_low_was;
+
+  jbf_formal_step u_wr_rst_low_was (
+      .d(!wr_rst_n),
+      .q(wr_rst_low_was)
+  );
+
+  assign far_low = rd_rise ? (!wr_rst_n || wr_rst_low_was) : (far_low_q || !wr_rst_n);
+  assign far_low_before = rd_rise ? far_low_q : far_low_before_q;
+
+  jbf_formal_step u_far_low (
+      .d(far_low),
+      .q(far_low_q)
+  );
+
+  jbf_formal_step u_far_low_before (
+      .d(far_low_before),
+      .q(far_low_before_q)
+  );
+
+  always_comb begin
+    a_core_reset_on_edge : assert (rd_side_rst_n == rd_side_was || rd_rise || !rd_rst_n);
+    if (rd_rise && far_low_before_q) begin
+      a_far_reset_taken : assert (!rd_side_rst_n);
+    end
+    if (rd_rise && rd_rst_n && rd_side_was && !far_low_before_q) begin
+      a_far_reset_late : assert (rd_side_rst_n);
+    end
+    a_write_waits : assert (!(wr_accept && (far_low || far_low_before)));
   end
 
   // Lemmas that make the properties inductive at any depth
@@ -161,6 +246,8 @@ module jbf_formal_fifo #(
   logic [PtrW-1:0] second_ahead;
   logic            first_live;
   logic            second_live;
+  logic            far_window;
+  logic            far_first;
 
   assign wr_ptr = u_fifo.wr_ptr_bin_q;
   assign rd_ptr = u_fifo.rd_ptr_bin_q;
@@ -168,11 +255,15 @@ module jbf_formal_fifo #(
   assign rd_seen = gray_to_bin(u_fifo.rd_wr_ptr_gray);
   assign wr_seen_meta = gray_to_bin(u_fifo.u_rd_ptr_sync.meta_q);
   assign wr_seen = gray_to_bin(u_fifo.wr_rd_ptr_gray);
-  assign fill = wr_ptr - rd_ptr;
+  assign fill = wr_count_q - rd_ptr;
   assign first_ahead = first_slot_q - rd_ptr;
   assign second_ahead = second_slot_q - rd_ptr;
   assign first_live = first_written_q && !first_read_q;
   assign second_live = second_written_q && !second_read_q;
+
+  // Core side still running after a front-end reset, before or after its first edge
+  assign far_window = rd_side_rst_n && !u_fifo.rd_far_rst_n;
+  assign far_first = far_window && u_fifo.u_rd_rst_sync.meta_q;
 
   always_comb begin
     // Pointers and their Gray copies agree
@@ -183,29 +274,56 @@ module jbf_formal_fifo #(
     // Each synchronizer passes a rising level through its first stage
     l_sync_order :
     assert ((!wr_side_rst_n || u_fifo.u_wr_rst_sync.meta_q) &&
-        (!rd_side_rst_n || u_fifo.u_rd_rst_sync.meta_q) &&
+        (!u_fifo.rd_far_rst_n || u_fifo.u_rd_far_rst_hold.meta_q) &&
+        (!rd_side_rst_n || u_fifo.u_rd_rst_sync.meta_q || far_window) &&
         (!u_fifo.wr_far_up || u_fifo.u_wr_up_sync.meta_q) &&
-        (!rd_up || u_fifo.u_rd_up_sync.meta_q));
+        (!rd_up || u_fifo.u_rd_up_sync.meta_q || (far_window && !far_first)));
+
+    // Tie the stretcher and the core side's first stage to the front-end
+    // reset of the last two core clock periods
+    l_far_low :
+    assert ((u_fifo.u_rd_far_rst_hold.meta_q || far_low) &&
+        (u_fifo.rd_far_rst_n || !u_fifo.u_rd_far_rst_hold.meta_q || far_low_before) &&
+        (!far_low || (!u_fifo.rd_far_rst_n && !u_fifo.u_rd_far_rst_hold.meta_q)) &&
+        (!far_low_before || !u_fifo.u_rd_rst_sync.meta_q) && (!far_first || far_low) &&
+        (!far_window || far_first || far_low_before));
+
+    // Until the core side has taken a front-end reset, the write side stays
+    // in reset or at most waits to hear the core side
+    l_far_write :
+    assert (!(far_low || far_low_before) || (wr_ptr == '0 && !u_fifo.u_wr_up_sync.meta_q &&
+        !u_fifo.wr_far_up && u_fifo.u_rd_ptr_sync.meta_q == '0 && u_fifo.wr_rd_ptr_gray == '0));
+    l_far_write_reset :
+    assert ((!far_low || (!wr_side_rst_n && (!u_fifo.u_wr_rst_sync.meta_q || rd_owed))) &&
+        (!far_low_before || !wr_side_rst_n || rd_owed));
+    l_far_read :
+    assert (!far_window || far_first ||
+        (u_fifo.u_wr_ptr_sync.meta_q == '0 && !u_fifo.u_rd_up_sync.meta_q));
 
     // Each side is up only while the other has left reset
     l_up :
     assert ((!u_fifo.u_wr_up_sync.meta_q || rd_side_rst_n) &&
-        (!u_fifo.wr_far_up || rd_side_rst_n) && (!u_fifo.u_rd_up_sync.meta_q || wr_side_rst_n) &&
-        (!rd_up || wr_side_rst_n));
+        (!u_fifo.wr_far_up || rd_side_rst_n) &&
+        (!u_fifo.u_rd_up_sync.meta_q || wr_side_rst_n || far_first) &&
+        (!rd_up || wr_side_rst_n || far_window));
 
-    // Nothing is written or read while the other side is in reset
-    l_reset : assert ((rd_side_rst_n || wr_ptr == '0) && (wr_side_rst_n || rd_ptr == '0));
+    // Nothing is written while the core side is in reset, and nothing is
+    // read while the write side is, unless it was read before
+    l_reset :
+    assert ((rd_side_rst_n || (wr_ptr == '0 && wr_count_q == '0)) &&
+        (wr_side_rst_n || rd_ptr == '0 || far_window));
 
     // The harness numbering follows the pointers
-    l_numbering : assert (wr_count_q == wr_ptr && rd_count_q == rd_ptr);
+    l_numbering : assert ((far_window || wr_count_q == wr_ptr) && rd_count_q == rd_ptr);
 
     // Synchronized copies lie between the read and the write pointer, in order
     l_fill : assert (fill <= PtrW'(Depth));
     l_rd_copies :
-    assert ((rd_seen - rd_ptr) <= (rd_seen_meta - rd_ptr) && (rd_seen_meta - rd_ptr) <= fill);
+    assert ((rd_seen - rd_ptr) <= fill && (far_window && !far_first ||
+        ((rd_seen - rd_ptr) <= (rd_seen_meta - rd_ptr) && (rd_seen_meta - rd_ptr) <= fill)));
     l_wr_copies :
-    assert ((rd_ptr - wr_seen_meta) <= (rd_ptr - wr_seen) &&
-        (wr_ptr - wr_seen) <= PtrW'(Depth) && (rd_ptr - wr_seen) <= (wr_ptr - wr_seen));
+    assert (far_window || ((rd_ptr - wr_seen_meta) <= (rd_ptr - wr_seen) &&
+        (wr_ptr - wr_seen) <= PtrW'(Depth) && (rd_ptr - wr_seen) <= (wr_ptr - wr_seen)));
 
     // The colored entries are written, read and held in order
     l_color_order :
@@ -264,8 +382,11 @@ module jbf_formal_fifo #(
     logic [OverflowW-1:0] meta;
     logic [OverflowW-1:0] seen;
     logic [OverflowW-1:0] done;
+    logic [OverflowW-1:0] sent_kept;
+    logic [OverflowW-1:0] meta_kept;
 
-    // Let at most one write edge fall between two read edges
+    // Let at most one write edge fall between two read edges, counting a
+    // write edge at the same step as a read edge in the next read period
     always_ff @(posedge wr_clk) wr_edges_q <= wr_edges_q + 2'd1;
     always_ff @(posedge rd_clk) rd_edges_seen_q <= wr_edges_q;
 
@@ -273,9 +394,9 @@ module jbf_formal_fifo #(
       assume (2'(wr_edges_q - rd_edges_seen_q) <= 2'd1);
     end
 
-    // Count refused frames and pulses since the last reset
-    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-      if (!wr_side_rst_n) begin
+    // Count refused frames and pulses since the core side's last reset
+    always_ff @(posedge wr_clk or negedge rd_side_rst_n) begin
+      if (!rd_side_rst_n) begin
         refused_q        <= '0;
         refused_toggle_q <= 1'b0;
       end else if (u_fifo.wr_overflow) begin
@@ -299,7 +420,7 @@ module jbf_formal_fifo #(
 
     // Never more pulses than refused frames, and all of them once quiet
     always_ff @(posedge rd_clk) begin
-      if (rd_side_rst_n && wr_side_rst_n) begin
+      if (rd_side_rst_n) begin
         a_overflow_not_extra : assert (TallyW'(refused_q - pulses_q) <= TallyW'(4));
         if (quiet_q == 3'(DrainEdges) && toggle_seen_q == refused_toggle_q) begin
           a_overflow_all_pulsed : assert (pulses_q == refused_q);
@@ -313,20 +434,27 @@ module jbf_formal_fifo #(
     assign seen = u_fifo.rd_overflow_bin;
     assign done = u_fifo.rd_overflow_done_q;
 
+    // Use the count that the core side still holds in place of the one a
+    // front-end reset has cleared
+    assign sent_kept = far_window ? OverflowW'(refused_q) : sent;
+    assign meta_kept = (far_window && !far_first) ? sent_kept : meta;
+
     always_comb begin
       l_overflow_gray : assert (u_fifo.wr_overflow_gray_q == (sent ^ (sent >> 1)));
       l_overflow_reset : assert (rd_side_rst_n || (sent == '0 && refused_q == '0));
+      l_overflow_far :
+      assert (!far_window || (sent == '0 && (far_first || u_fifo.u_overflow_sync.meta_q == '0)));
       l_overflow_meta :
-      assert (OverflowW'(sent - meta) <= OverflowW'(2'(wr_edges_q - rd_edges_seen_q)));
-      l_overflow_seen : assert (OverflowW'(meta - seen) <= OverflowW'(1));
+      assert (OverflowW'(sent_kept - meta_kept) <= OverflowW'(2'(wr_edges_q - rd_edges_seen_q)));
+      l_overflow_seen : assert (OverflowW'(meta_kept - seen) <= OverflowW'(1));
       l_overflow_done : assert (OverflowW'(seen - done) <= OverflowW'(1));
       l_overflow_quiet :
-      assert (OverflowW'(sent - meta) == OverflowW'(toggle_seen_q != refused_toggle_q) &&
-          (quiet_q < 3'd1 || seen == meta) && (quiet_q < 3'd2 || done == seen) &&
-          (quiet_q < 3'd3 || !rd_overflow_q));
+      assert (OverflowW'(sent_kept - meta_kept) ==
+          OverflowW'(toggle_seen_q != refused_toggle_q) && (quiet_q < 3'd1 || seen == meta_kept) &&
+          (quiet_q < 3'd2 || done == seen) && (quiet_q < 3'd3 || !rd_overflow_q));
       l_overflow_tally :
-      assert (OverflowW'(refused_q) == sent &&
-          TallyW'(refused_q - pulses_q - TallyW'(rd_overflow_q)) == TallyW'(OverflowW'(sent - done)));
+      assert (OverflowW'(refused_q) == sent_kept && TallyW'(refused_q - pulses_q -
+          TallyW'(rd_overflow_q)) == TallyW'(OverflowW'(sent_kept - done)));
     end
   end
 
