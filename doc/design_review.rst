@@ -10,7 +10,8 @@ tests, proofs and error budgets showed after the units were built. The fourth
 holds the review of the change that added the wide output format and the gain
 trim rule, which was reviewed the same way before its design work. The fifth
 holds the faults found by reading the RTL and checkers of the units that the
-wide format changed. Where part of a case is still open, the row names its
+wide format changed, and the sixth those found in the release RTL, its
+synthesis run and its test runner. Where part of a case is still open, the row names its
 item under Known issues in README.md. Long runs are named as such, and every
 one of them passes on this RTL but ``usecase_plane_16`` and
 ``random_long_17``.
@@ -502,3 +503,63 @@ Review of the changed units
      - The clamp is removed, the Demodulation specification states the
        bound, and ``a_mix_range`` of ``jbf_demod_checker`` asserts it
      - ``unit/demod`` demod_random (reaches 524,284), demod_clip_trim
+
+Review of the release
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - A front-end reset reset the core side of its FIFO asynchronously. With
+       ``afe_rst_n[i]`` falling 150 ps before the core edge that ends a
+       release decision, the FIFO's pointers, its copy of the write pointer
+       and ``fifo_up`` changed inside the setup window of lane flops that are
+       not in reset, so the lane could go lost with no ``LOST`` event, or
+       deliver a frame mixed from two entries
+     - serious
+     - The front-end reset is stretched by a reset synchronizer on ``clk`` and
+       enters the core side through a two-flop synchronizer, so the core side
+       is reset at the second core edge after the fall, for a pulse of any
+       width. The write side still clears at once
+     - The FIFO proofs of ``make formal-ci``, the gate-level bench of the
+       receive front's netlist, known issue 21 for the one-cycle window that
+       no two-state run can show; ``unit/afe`` afe_fe_reset_midcycle_*
+       (failed on the earlier FIFO), afe_fe_reset_short_*, afe_fe_reset_*;
+       ``tb`` reset_lane*
+   * - 51
+     - A line aborted one cycle after its first pulser edge, before its first
+       summed slot since reset, stopped about half of the runs from random
+       power-up states on the live-weight assertion of ``jbf_sum_checker``,
+       which judged the unset weight sums of the abort token
+     - moderate
+     - The property judges slot totals only. No other bound checker judges a
+       payload that the design leaves unset on abort or idle tokens
+     - ``tb`` ctl_abort_first_slot_1 to _6 (three of six failed before)
+   * - 52
+     - ``make synth`` turned recovery and removal off whenever no parasitics
+       were read, so the release of the core reset to the reset pins of
+       every unit was timed by no run
+     - moderate
+     - Both checks are on in every run. Before placement a reset net of more
+       than 64 pins is taken as a buffered tree of 500 ps at most and 83 ps
+       at least, with a 60 ps transition
+     - ``make synth``: +1,077.5 ps recovery on the core reset tree, +55.6 ps
+       worst removal, no failing endpoint
+   * - 53
+     - A listed known failure counted as expected whenever its log ended in a
+       count of failed checks, so ``lag_wide_mla`` with samples that differ
+       from the bit-exact model beside its SNR miss passed CI
+     - moderate
+     - Each listing names the tag of the check it fails, and the runner fails
+       a listed test on any other failed check
+     - ``make test`` (``tb`` lag_wide_mla reports KNOWN on its ``snr-beam``
+       check); shown once on a copy with one model sample perturbed, which
+       the runner reported as FAIL
+

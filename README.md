@@ -497,8 +497,8 @@ fails or when it crashes, times out or never starts.
     formal cover reaches a read of a lapped index only on the 8-sample ring
     (`ring lap_cover`, searched at step 104 alone); at 256 samples it would
     take about 2,100 steps, and `path_ring_wrap` reaches it in simulation.
-    The FIFO's overflow count is proved only while the core clock is at least
-    as fast as the frame clock.
+    The FIFO proofs assume that the frame clock is never faster than the core
+    clock, the specification's clock relation, and do not hold without it.
 11. The receive front's marking pulse is checked cycle by cycle in the afe
     unit benches and through jbf_top, and the jbf_afe gate bench compares it
     on every cycle, but no proof covers it and the gate bench forces no mark.
