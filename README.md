@@ -54,7 +54,7 @@ these with the rest of what is open.
 | Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz and +1,051.8 ps recovery (WC), +20.9 ps hold and +55.6 ps removal (BC), with the core reset tree at a stated budget; no failing endpoint | `make synth` |
 | Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane and the 30 submodule layouts of the other units, smallest setup slack +21.9 ps (WC) and hold +12.2 ps (BC); no parent assembled from its children (Known issues 8 and 12) | `make pnr-unit`, `make pnr-macro` |
 | Synthesized netlist passes one top-level test and leaves reset with every control output known from X in Icarus | not met for the whole design (Known issues 7); four unit netlists of the two-lane build equal their RTL from unknown flops | `make gate` |
-| CI within half an hour | 18 minutes on eight cores, 34 minutes on two | `.ci/run` |
+| CI within half an hour | 34 minutes on two cores; 18 minutes on eight on an earlier version with 10 fewer tests | `.ci/run` |
 
 ## Features
 
@@ -156,8 +156,12 @@ the worst line and beam before the 16-bit word and with it. The echo levels
 and output gains of the test scenes are those of doc/spec/beamform.rst, Test
 scenes. The CI figures below are from `make test UNIT=tb` on the 1.0 RTL,
 and every long run (`make test-long UNIT=tb`, 53 runs in dv/tb/long*.txt) was
-run again on it. They give the same figures as before, and all pass but
-`usecase_plane_16` and `random_long_17` (Known issues 1 and 20).
+run again on it (8 minutes on five cores). All pass but `usecase_plane_16` and
+`random_long_17` (Known issues 1 and 20), which fail on their listed SNR
+checks alone. The figures of the 64-line frame, the 30 cm sector, the 16-angle
+and deep plane and diverging frames and the linear array ends were compared
+with the table and are unchanged. The other long-run rows were not compared
+again.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -192,8 +196,8 @@ run again on it. They give the same figures as before, and all pass but
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16 for any phase of the two clocks with the frame clock no faster than the core clock, and for resets of any width at any time: every accepted frame is read once and in order, a front-end reset puts the core side in reset at its second core clock edge and no frame is accepted before then; every refused frame pulses once, proved at depths 8 and 16 | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
-| CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, alone on the machine; 356 tests pass and the 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations pass, coverage as above | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | passed in 34 minutes (2,041 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 while the other cores were lightly loaded by file reads; an earlier run of the same RTL and tests on another machine of two cores took 59 minutes (3,547 s); 356 tests pass and the 1 listed failure fails as expected, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of an earlier version of the 1.0 RTL and tests with an empty HOME, alone on the machine; not run again on this version, which adds 10 tests | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
+| CI run on two cores | passed in 34 minutes (2,065 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 while the long runs used five of the other cores; an earlier run on another machine of two cores took 59 minutes (3,547 s); 366 tests pass and the 1 listed failure fails on its listed check, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass, coverage as above | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
