@@ -197,7 +197,7 @@ again.
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
 | CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of an earlier version of the 1.0 RTL and tests with an empty HOME, alone on the machine; not run again on this version, which adds 10 tests | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | passed in 34 minutes (2,065 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 while the long runs used five of the other cores; an earlier run on another machine of two cores took 59 minutes (3,547 s); 366 tests pass and the 1 listed failure fails on its listed check, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass, coverage as above | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on two cores | passed in 34 minutes (2,065 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 while the long runs used five other cores in its first 5 minutes; an earlier run on another machine of two cores took 59 minutes (3,547 s); 366 tests pass and the 1 listed failure fails on its listed check, 31 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass, coverage as above | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
