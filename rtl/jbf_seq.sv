@@ -296,7 +296,7 @@ module jbf_seq
       end else begin
         if (regs_all_ctrl_q.single_pulse) begin
           single_pending_q <= 1'b1;
-        end else if (fire_now && frame_start) begin
+        end else if (abort_now || (fire_now && frame_start)) begin
           single_pending_q <= 1'b0;
         end
         if (regs_all_ctrl_q.single_pulse || (regs_all_ctrl_q.run && !run_prev_q) ||

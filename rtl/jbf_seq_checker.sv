@@ -54,6 +54,7 @@ module jbf_seq_checker
 
   // Scan state seen at the ports
   logic single_q;
+  logic single_prev_q;
   logic scan_idle;
   logic frame_fresh_q;
 
@@ -115,14 +116,23 @@ module jbf_seq_checker
     end
   end
 
-  // Track a requested single frame until its first fire
+  // Track a requested single frame until its first fire, an abort or an
+  // invalid entry. A CMD.SINGLE in the write of the abort starts a new frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      single_prev_q <= 1'b0;
+    end else begin
+      single_prev_q <= regs_all_ctrl_q.single_pulse;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       single_q <= 1'b0;
     end else if (regs_all_ctrl_q.single_pulse) begin
       single_q <= 1'b1;
     end else if ((seq_all_fire_q && seq_all_line_q.firing_index == '0) ||
-                 seq_regs_event_q.config_invalid) begin
+                 (seq_all_abort_q && !single_prev_q) || seq_regs_event_q.config_invalid) begin
       single_q <= 1'b0;
     end
   end
@@ -196,6 +206,15 @@ module jbf_seq_checker
       afe_all_sched_q.round
   ))
   else $error("jbf_seq: fire off a round boundary");
+
+  // Start a frame only while RUN is set or a single frame is wanted. The
+  // tracked request clears one cycle after the abort, when no line can fire.
+  a_fire_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_all_fire_q && seq_all_line_q.firing_index == '0 |-> $past(
+      regs_all_ctrl_q.run || single_q
+  ))
+  else $error("jbf_seq: frame started with RUN clear and no single frame wanted");
 
   // Fire only once the previous line is done and the scan is not frozen
   a_fire_allowed :

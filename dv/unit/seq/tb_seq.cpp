@@ -322,6 +322,8 @@ void update_model(const Inputs& in, uint64_t at) {
     }
     model.next = 0;
     model.first_beam = 0;
+    // The abort ends a single frame that has not fired yet
+    model.single_pending = false;
     model.prep_valid = false;
     model.ready_at = kNever;
   } else if (in.delay_done) {
