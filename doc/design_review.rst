@@ -529,8 +529,9 @@ Review of the release
        is reset at the second core edge after the fall, for a pulse of any
        width. The write side still clears at once
      - The FIFO proofs of ``make formal-ci``, the gate-level bench of the
-       receive front's netlist, known issue 21 for the one-cycle window that
-       no two-state run can show; ``unit/afe`` afe_fe_reset_midcycle_*
+       receive front's netlist, the Front-end reset paragraph of the interface
+       specification for the lane events of the one-cycle window that no
+       two-state run can show; ``unit/afe`` afe_fe_reset_midcycle_*
        (failed on the earlier FIFO), afe_fe_reset_short_*, afe_fe_reset_*;
        ``tb`` reset_lane*
    * - 51

@@ -185,7 +185,11 @@ Front-end reset
   contributes zero frames and raises its lost flag. It rejoins when its frames
   come back inside the index window (see Receive front). The core side of
   lane i's FIFO is the only part of the core domain that a front-end reset
-  resets, and it does so on a core clock edge, never between two.
+  resets, and it does so on a core clock edge, never between two. Until its
+  FIFO is down (from the second core clock edge after ``afe_rst_n[i]``
+  falls, or the third where that synchronizer resolves late), lane i can also
+  raise ``SLIP``, ``MISSING`` or ``OVERFLOW`` events that no frame caused,
+  because the write side's pointer and refused-frame count clear at once.
 
 FIFO reset handshake
   Each FIFO is reset as a whole whenever either of its domains is in reset.

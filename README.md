@@ -574,22 +574,3 @@ fails or when it crashes, times out or never starts.
     reach 70 dB there. A fix would carry the folded weight with more bits
     relative to the weight, in jbf_sum and the bit-exact model, and has not
     been made.
-21. A front-end reset clears the write side's Gray write pointer and
-    refused-frame count at once, while the core side enters reset two core
-    clock edges later. If the core side's two-flop copy of the pointer or the
-    count resolves that change one core edge before the reset's own
-    synchronizer does, the core side sees a mixed value for one cycle while it
-    is still up. A release decided in that cycle can then raise a `SLIP` or
-    `MISSING` event, or the core side an overflow pulse, that no frame caused,
-    before the lane is lost at its next release as specified. This follows
-    from the structure. A two-state simulation and the proofs have no
-    metastability, so no test or proof can show it. An entry that the true
-    write pointer does not cover is never delivered as data in that cycle,
-    because it is 8 frames behind the expected index and is dropped.
-22. A `CMD.ABORT` that completes before the first firing of a frame started
-    by `CMD.SINGLE` does not cancel that frame: its first line fires about
-    380 cycles later as line 0.0, with a normal packet, although `RUN` is
-    clear (seen on a scratch run while `ctl_abort_first_slot` was written).
-    The Abort paragraph of Scan control ends the frame and continues only if
-    `RUN` is set, but it does not say whether a frame with no fired line has
-    begun, so the behaviour is neither specified nor tested.
