@@ -390,7 +390,7 @@ Outputs of the receive front
      * - ``event.silent``
        - One-cycle pulse when a lane is left out
      * - ``event.overflow``
-       - One-cycle pulse for each refused frame
+       - One-cycle pulse for each refused frame (see also Front-end reset)
      * - ``event.mark``
        - One-cycle pulse for the lane with each of its ``slip``, ``missing``
          and ``lost`` pulses, and with its ``overflow`` pulse if its
@@ -720,8 +720,9 @@ Errors
      - firing waits
      - ``ERR.PRI_STRETCH`` or ``ERR.TRIGGER_EARLY``
    * - Abort
-     - line closed, list restarts at entry 0 of the next frame
-     - trailer flag
+     - line in flight closed and frame ended, the scan goes on (if ``RUN``
+       is set) from entry 0 of the next frame
+     - trailer flag of the line in flight, if there is one
    * - Unmapped APB address, partial-strobe firing-table write
      - no effect
      - ``apb_pslverr``
@@ -767,7 +768,8 @@ Square-root unit
 
 Swap against abort
   An abort ends the frame. A pending swap is applied at that frame boundary,
-  after the abort marker has been consumed by ``jbf_out``.
+  after ``jbf_out`` has consumed the abort marker of the line in flight, if
+  there was one.
 
 Two swap requests in one frame
   They make one swap.

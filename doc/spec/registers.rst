@@ -58,7 +58,10 @@ These registers act directly and are not shadowed.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``ACQUIRED``: the round schedule runs. [1] ``SCANNING``. [2]
+     - [0] ``ACQUIRED``: the round schedule runs. [1] ``SCANNING``: a line
+       is in flight, or the scan has a frame to run (``RUN`` is set, a
+       ``SINGLE`` frame has not ended, or a frame is part way through) and
+       has not stopped on an invalid entry. [2]
        ``FROZEN``: ``FREEZE`` is set, the scan is active and no line is in
        flight. [3]
        ``SWAP_PENDING``. [4] ``COPY_BUSY``. [15:8] ``LANE_UP``: lane

@@ -116,7 +116,9 @@ void Model::apply_resets() {
   // Each FIFO is in reset while either pin is low, and starts once the core reset is released.
   // The core reset clears both sides at once. A front-end reset clears the write side at once,
   // and reaches the core side through a synchronizer: the core side keeps its state until the
-  // second core edge after the pin falls, and is cleared from that edge.
+  // second core edge after the pin falls, and is cleared from that edge. This is the two-state
+  // case, in which the core side's copies of the write pointer and refused count change on that
+  // same edge, so the reset raises no lane event of its own.
   for (int i = 0; i < kLanes; i++) {
     Fifo &f = fifos_[i];
     bool afe_high = in_.afe_rst_n[i];
