@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <memory>
 #include <random>
 #include <string>
@@ -116,6 +117,30 @@ struct Inputs {
   bool copy_busy;
 };
 
+// Waits that an abort can end before a single frame's first fire, with RUN clear
+enum SingleAbort {
+  kAbortFetch,
+  kAbortPrep,
+  kAbortCopy,
+  kAbortPri,
+  kAbortTrigger,
+  kAbortFreeze,
+  kAbortCadence,
+  kAbortWithSingle,
+  kAbortOther,
+  kSingleAbortKinds
+};
+
+const char* kSingleAborts[kSingleAbortKinds] = {"fetching entry 0",
+                                                 "preparing entry 0",
+                                                 "in the copy-back of a swap",
+                                                 "waiting for the PRI",
+                                                 "waiting for a trigger",
+                                                 "frozen",
+                                                 "on a loss of the cadence",
+                                                 "written with SINGLE",
+                                                 "waiting for a boundary or a line"};
+
 // Reference model of the scan rules, written from the control specification
 struct Model {
   List shadow;
@@ -157,6 +182,8 @@ struct Model {
   uint64_t stretches = 0;
   uint64_t config_errors = 0;
   uint64_t abort_phase[4] = {};
+  uint64_t single_aborts[kSingleAbortKinds] = {};
+  Line last_fired{};
 };
 
 const char* kAbortPhases[4] = {"waiting", "preparing", "line in flight", "draining"};
@@ -235,6 +262,34 @@ bool expected_fire(const Inputs& in, uint64_t at) {
          !in.ctrl_freeze && wanted && !(frame_start && in.swap_pending && !(model.frame_fresh && wanted));
 }
 
+// Name the wait that an abort ends, taken before the abort updates the model
+SingleAbort single_abort_kind(const Inputs& in, uint64_t at) {
+  if (in.single_pulse) {
+    return kAbortWithSingle;
+  }
+  if (!in.abort_pulse) {
+    return kAbortCadence;
+  }
+  if (model.frame_fresh && in.copy_busy) {
+    return kAbortCopy;
+  }
+  if (!model.prep_valid) {
+    return kAbortFetch;
+  }
+  if (model.ready_at > at) {
+    return kAbortPrep;
+  }
+  if (in.ctrl_freeze) {
+    return kAbortFreeze;
+  }
+  if (in.ctrl_trig_ext) {
+    return model.trig_armed ? kAbortOther : kAbortTrigger;
+  }
+  uint32_t pri = std::max<uint32_t>(1, pri_of(expected_line().scan));
+  bool elapsed = model.boundaries_since == kNever || model.boundaries_since + 1 >= pri;
+  return elapsed ? kAbortOther : kAbortPri;
+}
+
 // Apply what the design decided in the previous cycle, and check it
 void update_model(const Inputs& in, uint64_t at) {
   bool fire = dut->seq_all_fire_q;
@@ -276,6 +331,7 @@ void update_model(const Inputs& in, uint64_t at) {
     }
     check(model.frame_list == model.active.id, "frame mixes two lists");
     model.fires++;
+    model.last_fired = line;
     model.frame_fresh = false;
     model.in_flight = true;
     model.outstanding++;
@@ -296,6 +352,11 @@ void update_model(const Inputs& in, uint64_t at) {
     model.prep_valid = false;
     model.ready_at = kNever;
   } else if (abort) {
+    // Count the aborts of a single frame that has not fired, and those that
+    // meet a SINGLE in the same cycle
+    if (!in.ctrl_run && (in.single_pulse || (model.single_pending && model.next == 0))) {
+      model.single_aborts[single_abort_kind(in, at)]++;
+    }
     model.aborts++;
     model.frame_fresh = false;
     int phase = 0;
@@ -1114,6 +1175,248 @@ void test_reacquire() {
   report("reacquire");
 }
 
+// Lines deeper than a round and PRIs longer than a preparation, so that entry 0
+// waits for its PRI after a frame and the frame's last line can still be aborted
+List make_slow_list(int id, uint32_t count) {
+  List list = make_list(id, count, 4, 1);
+  for (auto& scan : list.scan) {
+    scan = with_pri(with_depth(scan, random_range(3, 4)), random_range(10, 14));
+  }
+  return list;
+}
+
+bool entry_ready() { return model.prep_valid && model.ready_at < cycle_count; }
+
+// Run the single frame that has been requested: entry 0 first, with the given
+// frame index, then the rest of the list. Return right after the last fire.
+void run_single_frame(uint32_t frame) {
+  uint64_t fires = model.fires;
+  wait_fires(1, 100000);
+  // Take the length after the first fire, since a held swap may come first
+  uint32_t count = model.active.count;
+  check(model.last_fired.index == 0, "the single frame did not start at entry 0");
+  check(model.last_fired.frame == (frame & 0xFFFF), "the single frame has the wrong frame index");
+  uint32_t position = read_reg(JBF_POSITION);
+  check(JBF_FIELD_GET(JBF_POSITION_FRAME, position) == (frame & 0xFFFF) &&
+            JBF_FIELD_GET(JBF_POSITION_FIRING, position) == 0,
+        "POSITION is not entry 0 of the unchanged frame");
+  run_until([&] { return model.fires == fires + count; }, 100000, "the rest of the single frame");
+  check(model.frame == frame + 1, "the single frame did not advance the frame index by one");
+}
+
+// Read STATUS and check SCANNING and FROZEN
+void check_scan_status(bool scanning, bool frozen, const std::string& when) {
+  uint32_t status = read_reg(JBF_STATUS);
+  check(((status & JBF_STATUS_SCANNING_MASK) != 0) == scanning,
+        std::string("STATUS.SCANNING ") + (scanning ? "clear " : "set ") + when);
+  check(((status & JBF_STATUS_FROZEN_MASK) != 0) == frozen,
+        std::string("STATUS.FROZEN ") + (frozen ? "clear " : "set ") + when);
+}
+
+// Check that the aborted frame stays ended and left the frame index as it was
+void check_single_ended(uint32_t frame, uint64_t fires) {
+  run_cycles(3000);
+  check(model.fires == fires, "fired after the single frame was aborted");
+  check_scan_status(false, false, "after the abort");
+  check(model.frame == frame, "an abort before the first fire advanced the frame index");
+}
+
+// Check that the abort was counted as the wait it was meant to end, once the
+// command register and the sequencer have taken it
+void check_abort_kind(const uint64_t (&before)[kSingleAbortKinds], SingleAbort kind,
+                      SingleAbort other = kSingleAbortKinds) {
+  run_cycles(4);
+  bool counted = model.single_aborts[kind] == before[kind] + 1;
+  if (other != kSingleAbortKinds && model.single_aborts[other] == before[other] + 1) {
+    counted = true;
+  }
+  check(counted, std::string("the abort did not end the scan ") + kSingleAborts[kind]);
+}
+
+// Start a single frame right after the previous one, unless its last line is
+// still in flight
+void follow_last_line() {
+  if (!(model.in_flight && model.next == 0)) {
+    command(JBF_CMD_SINGLE_MASK);
+    run_single_frame(model.frame);
+  }
+}
+
+// SINGLE with RUN clear, then an abort before the first fire in each wait
+void test_abort_single() {
+  start_list(make_slow_list(1, random_range(2, 4)));
+  knobs.prep_min = 100;
+  knobs.prep_max = 300;
+  const SingleAbort kinds[7] = {kAbortFetch,  kAbortCopy,    kAbortPri,       kAbortTrigger,
+                                kAbortFreeze, kAbortCadence, kAbortWithSingle};
+  for (int round = 0; round < 28; round++) {
+    SingleAbort kind = kinds[round % 7];
+    int variant = round / 7;
+    uint64_t before[kSingleAbortKinds];
+    std::copy(std::begin(model.single_aborts), std::end(model.single_aborts), before);
+    if (kind != kAbortPri && kind != kAbortCadence) {
+      wait_idle(200000);
+      wait_copy_done(400);
+      run_cycles(rng() % 200);
+    }
+    uint32_t frame = model.frame;
+    uint64_t fires = model.fires;
+    uint64_t applies = model.applies;
+
+    if (kind == kAbortFetch) {
+      // Abort during the table read, or later during the preparation
+      command(JBF_CMD_SINGLE_MASK);
+      run_cycles(variant % 2 == 0 ? rng() % 3 : random_range(8, 90));
+      command(JBF_CMD_ABORT_MASK);
+      check_abort_kind(before, kAbortFetch, kAbortPrep);
+      check_single_ended(frame, fires);
+
+    } else if (kind == kAbortCopy) {
+      // Abort the frame that an idle swap opened, before its delays are ready.
+      // A second swap, held for that frame, is applied once the copy-back ends.
+      knobs.prep_min = 280;
+      List first = make_slow_list(other_list_id(), random_range(2, 4));
+      load_shadow(first);
+      command(JBF_CMD_SINGLE_MASK | JBF_CMD_SWAP_MASK);
+      run_until([&] { return model.applies > applies; }, 10, "the swap written with SINGLE");
+      bool second = variant % 2 == 1;
+      if (second) {
+        List next = make_slow_list(other_list_id(), random_range(1, first.count));
+        next.firing = first.firing;
+        load_shadow_scan(next);
+        command(JBF_CMD_SWAP_MASK);
+      }
+      run_cycles(rng() % 80);
+      check(dut->regs_seq_copy_busy_q, "the abort missed the copy-back");
+      command(JBF_CMD_ABORT_MASK);
+      check_abort_kind(before, kAbortCopy);
+      if (second) {
+        run_until([&] { return model.applies > applies + 1; }, 1000, "the held swap");
+      }
+      knobs.prep_min = 100;
+      check_single_ended(frame, fires);
+
+    } else if (kind == kAbortPri) {
+      // Entry 0 ready, the previous frame's last line done and its PRI running
+      follow_last_line();
+      frame = model.frame;
+      fires = model.fires;
+      command(JBF_CMD_SINGLE_MASK);
+      run_until([] { return entry_ready() && !model.in_flight; }, 2000, "entry 0 ready");
+      check_scan_status(true, false, "while entry 0 waits for its PRI");
+      uint32_t pri = pri_of(expected_line().scan);
+      check(model.boundaries_since + 3 < pri, "the PRI elapsed before the abort");
+      command(JBF_CMD_ABORT_MASK);
+      check_abort_kind(before, kAbortPri);
+      check_single_ended(frame, fires);
+
+    } else if (kind == kAbortTrigger) {
+      // Trigger edges after the abort arm the next firing but start no frame
+      set_ctrl(JBF_CTRL_TRIG_EXT_MASK);
+      command(JBF_CMD_SINGLE_MASK);
+      run_until(entry_ready, 2000, "entry 0 ready");
+      run_cycles(rng() % 300);
+      check_scan_status(true, false, "while entry 0 waits for a trigger");
+      command(JBF_CMD_ABORT_MASK);
+      check_abort_kind(before, kAbortTrigger);
+      for (int edge = 0; edge < 3; edge++) {
+        run_cycles(random_range(50, 300));
+        trig_level = true;
+        run_cycles(random_range(1, 20));
+        trig_level = false;
+      }
+      check_single_ended(frame, fires);
+      set_ctrl(0);
+
+    } else if (kind == kAbortFreeze) {
+      // FROZEN clears with the frame, and a released freeze fires nothing
+      set_ctrl(JBF_CTRL_FREEZE_MASK);
+      command(JBF_CMD_SINGLE_MASK);
+      run_until(entry_ready, 2000, "entry 0 ready");
+      run_cycles(rng() % 300);
+      check_scan_status(true, true, "while the single frame is frozen");
+      command(JBF_CMD_ABORT_MASK);
+      check_abort_kind(before, kAbortFreeze);
+      run_cycles(random_range(10, 200));
+      check_scan_status(false, false, "after the abort with FREEZE still set");
+      set_ctrl(0);
+      check_single_ended(frame, fires);
+
+    } else if (kind == kAbortCadence) {
+      // SINGLE during the previous frame's last line, then the cadence stops
+      follow_last_line();
+      frame = model.frame;
+      fires = model.fires;
+      uint64_t aborts = model.aborts;
+      // Let the command register pass SINGLE on before the cadence stops
+      command(JBF_CMD_SINGLE_MASK);
+      run_cycles(random_range(2, 60));
+      check(model.in_flight, "the last line ended before the loss of the cadence");
+      sched_run = false;
+      run_cycles(random_range(1, 300));
+      sched_run = true;
+      sched_cycle = 0;
+      sched_round = 0;
+      check(model.aborts == aborts + 1, "the loss of the cadence did not abort the line");
+      check_abort_kind(before, kAbortCadence);
+      check_single_ended(frame, fires);
+
+    } else {
+      // SINGLE and ABORT in one write end the waiting frame and start a new one
+      List single_list = model.active;
+      if (variant % 3 == 0) {
+        command(JBF_CMD_SINGLE_MASK | JBF_CMD_ABORT_MASK);
+      } else if (variant % 3 == 1) {
+        follow_last_line();
+        frame = model.frame;
+        fires = model.fires;
+        command(JBF_CMD_SINGLE_MASK);
+        run_until([] { return entry_ready() && !model.in_flight; }, 2000, "entry 0 ready");
+        command(JBF_CMD_SINGLE_MASK | JBF_CMD_ABORT_MASK);
+      } else {
+        // The abort ends the frame that the first swap opened, so the held
+        // swap is applied after the copy-back and the new frame runs on its list
+        knobs.prep_min = 280;
+        List first = make_slow_list(other_list_id(), random_range(2, 4));
+        load_shadow(first);
+        command(JBF_CMD_SINGLE_MASK | JBF_CMD_SWAP_MASK);
+        run_until([&] { return model.applies > applies; }, 10, "the swap written with SINGLE");
+        single_list = make_slow_list(other_list_id(), random_range(1, first.count));
+        single_list.firing = first.firing;
+        load_shadow_scan(single_list);
+        command(JBF_CMD_SWAP_MASK);
+        check(dut->regs_seq_copy_busy_q, "the abort missed the copy-back");
+        command(JBF_CMD_SINGLE_MASK | JBF_CMD_ABORT_MASK);
+        knobs.prep_min = 100;
+      }
+      check(model.fires == fires, "fired before the abort");
+      check_abort_kind(before, kAbortWithSingle);
+      run_single_frame(frame);
+      check(model.frame_lists.back() == single_list.id, "the new frame ran on the wrong list");
+      run_cycles(3000);
+      check(model.fires == fires + single_list.count, "SINGLE with ABORT ran more than one frame");
+      check_scan_status(false, false, "after the single frame");
+      std::printf("round %d: SINGLE with ABORT, frame %u ran on list %d\n", round, frame,
+                  single_list.id);
+      continue;
+    }
+
+    // The next SINGLE starts the frame again
+    command(JBF_CMD_SINGLE_MASK);
+    run_single_frame(frame);
+    std::printf("round %d: aborted %s, frame %u ran again on list %d\n", round,
+                kSingleAborts[kind], frame, model.frame_lists.back());
+  }
+
+  for (int kind = 0; kind < kAbortOther; kind++) {
+    std::printf("single frames aborted %s: %llu\n", kSingleAborts[kind],
+                static_cast<unsigned long long>(model.single_aborts[kind]));
+    check(model.single_aborts[kind] > 0,
+          std::string("no single frame aborted ") + kSingleAborts[kind]);
+  }
+  report("abort before the first fire");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1156,15 +1459,23 @@ int main(int argc, char** argv) {
     test_reacquire();
   } else if (test == "depth_limit") {
     test_depth_limit();
+  } else if (test == "abort_single") {
+    test_abort_single();
   } else {
     fail("unknown test " + test);
   }
 
-  std::printf("PASS %s (%llu cycles, %llu fires, %llu swaps, %llu aborts)\n", test_name.c_str(),
-              static_cast<unsigned long long>(cycle_count),
-              static_cast<unsigned long long>(model.fires),
-              static_cast<unsigned long long>(model.applies),
-              static_cast<unsigned long long>(model.aborts));
+  uint64_t single_aborts = 0;
+  for (uint64_t count : model.single_aborts) {
+    single_aborts += count;
+  }
+  std::printf(
+      "PASS %s (%llu cycles, %llu fires, %llu swaps, %llu aborts, %llu of them before a single "
+      "frame's first fire)\n",
+      test_name.c_str(), static_cast<unsigned long long>(cycle_count),
+      static_cast<unsigned long long>(model.fires), static_cast<unsigned long long>(model.applies),
+      static_cast<unsigned long long>(model.aborts),
+      static_cast<unsigned long long>(single_aborts));
   dut->final();
   return 0;
 }
