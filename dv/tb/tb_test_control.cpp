@@ -1,6 +1,8 @@
 // Sequencer controls through the top
 
 #include <algorithm>
+#include <functional>
+#include <string>
 
 #include "../../sw/jbf_regs.h"
 #include "../model/jbf_stages.h"
@@ -481,6 +483,298 @@ void test_ctl_abort_first_slot(Env& env, const Args&) {
              whole.expected_samples, static_cast<unsigned long long>(scan.samples_compared));
 }
 
+namespace {
+
+// Waits of a single frame before its first firing
+enum AbortWait { kWaitFetch, kWaitCopy, kWaitPri, kWaitTrigger, kWaitFreeze, kWaitIdle, kWaitCount };
+const char* const kWaitNames[kWaitCount] = {"fetch", "copy", "pri", "trigger", "freeze", "idle"};
+const char* const kWaitText[kWaitCount] = {"the preparation of entry 0", "the copy-back after a swap", "the PRI",
+                                           "a trigger edge", "FREEZE to clear", ""};
+
+// Rounds added to the longest line in the PRI case, so that the first firing waits several rounds
+constexpr unsigned kLongPriMargin = 64;
+
+// Pulser, stream and STATUS activity seen in a window
+struct Activity {
+  uint64_t pulse_cycles = 0;
+  uint64_t first_pulse = 0;
+  uint64_t valid_cycles = 0;
+  uint64_t first_valid = 0;
+  unsigned reads = 0;
+  unsigned scanning_reads = 0;
+  uint64_t first_scanning = 0;
+  unsigned frozen_reads = 0;
+};
+
+// Restore the per-cycle hook however the window ends
+struct CycleHook {
+  Env& env;
+  std::function<void()> previous;
+  CycleHook(Env& env_in, const std::function<void()>& extra) : env(env_in), previous(env_in.on_cycle) {
+    env.on_cycle = [this, extra] {
+      if (previous) previous();
+      extra();
+    };
+  }
+  ~CycleHook() { env.on_cycle = previous; }
+};
+
+// Run length cycles from now, with every pulser and TVALID cycle counted and STATUS read every round.
+// STATUS is read from the 16th cycle on, and reads taken during a copy-back are not judged for SCANNING.
+Activity watch_window(Env& env, uint64_t length, uint64_t release_at, const std::function<void()>& release) {
+  Activity seen;
+  uint64_t from = env.cycle_count;
+  CycleHook hook(env, [&] {
+    bool pulse = false;
+    for (int word = 0; word < 4; word++) pulse = pulse || env.top->tx_pulse_p[word] || env.top->tx_pulse_n[word];
+    if (pulse && seen.pulse_cycles++ == 0) seen.first_pulse = env.cycle_count;
+    if (env.top->axis_tvalid && seen.valid_cycles++ == 0) seen.first_valid = env.cycle_count;
+  });
+  env.cycle(16);
+  bool released = !release;
+  while (env.cycle_count < from + length) {
+    if (!released && env.cycle_count >= from + release_at) {
+      release();
+      released = true;
+    }
+    uint32_t status = env.read(JBF_STATUS);
+    seen.reads++;
+    bool busy = (status & JBF_STATUS_COPY_BUSY_MASK) != 0;
+    if (!busy && (status & JBF_STATUS_SCANNING_MASK) && seen.scanning_reads++ == 0)
+      seen.first_scanning = env.cycle_count;
+    if (status & JBF_STATUS_FROZEN_MASK) seen.frozen_reads++;
+    env.cycle(62);
+  }
+  return seen;
+}
+
+}  // namespace
+
+// Abort a CMD.SINGLE frame in one of its waits before the first firing. The frame ends with no line fired,
+// nothing is sent, and the next frame takes the index the aborted one would have had. With +same=1 the abort
+// is written together with SINGLE, which aborts and then scans exactly one frame. +case names the wait and
+// +swap the order of SWAP and SINGLE in the copy-back case; the seed picks what they leave open.
+void test_ctl_abort_single(Env& env, const Args& args) {
+  bool same = args.number("same", 0) != 0;
+  std::string name = args.text("case", "");
+  int wait = name.empty() ? int(env.rng() % kWaitIdle) : -1;
+  for (int k = 0; k < kWaitCount; k++)
+    if (name == kWaitNames[k]) wait = k;
+  if (wait < 0 || (wait == kWaitIdle && !same)) {
+    env.expect(false, "case '%s' is none of fetch, copy, pri, trigger, freeze, or idle with +same=1", name.c_str());
+    return;
+  }
+  if (wait == kWaitIdle)
+    std::printf("ctl_abort_single: SINGLE|ABORT with the scan idle\n");
+  else
+    std::printf("ctl_abort_single: %s while the frame waits for %s\n", same ? "SINGLE|ABORT" : "ABORT",
+                kWaitText[wait]);
+
+  // Three focused lines of two and one beams; a long PRI in the PRI case
+  jbf::Config list = control_list(3, 48, 0);
+  if (wait == kWaitPri) set_pri(list, kLongPriMargin);
+  jbf::Config swapped = list;
+  for (unsigned f = 0; f < swapped.firing_count; f++) swapped.firing[f].angle += 6;
+  ScanCheck scan(env);
+  scan.lists = {list};
+  scan.allowed = {1u, 1u};
+  if (wait == kWaitCopy) {
+    scan.lists.push_back(swapped);
+    scan.allowed[1] = 2u;
+  }
+  scan.start(list, 3000, 200);
+  uint64_t pri = pri_cycles(list);
+  for (unsigned f = 0; f < list.firing_count; f++)
+    env.expect(list.firing[f].mode == jbf::kFocused, "entry %u is mode %u, not focused", f, list.firing[f].mode);
+
+  // Scan frame 0 whole
+  std::printf("ctl_abort_single: frame 0 on CMD.SINGLE, PRI %llu cycles\n", static_cast<unsigned long long>(pri));
+  env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  scan.wait_packets(3, 400000);
+  env.run_until([&] { return (scan.status() & JBF_STATUS_SCANNING_MASK) == 0; }, 40000, "the end of frame 0");
+  env.expect(env.firings.size() == 3 && env.parser.packets.size() == 3,
+             "frame 0 fired %zu lines and sent %zu packets, expected 3 of each", env.firings.size(),
+             env.parser.packets.size());
+  if (env.firings.size() != 3 || env.parser.packets.size() != 3) return;
+  for (unsigned k = 0; k < 3; k++) {
+    const jbf::PacketHeader& header = env.parser.packets[k].header;
+    env.expect(header.frame_index == 0 && header.firing_index == k, "packet %u of frame 0 is line %u.%u", k,
+               header.frame_index, header.firing_index);
+  }
+
+  // The frame index counts frames since the core reset, so the frame after frame 0 is frame 1
+  const unsigned next_frame = 1;
+  uint64_t last_fire = fire_of(scan, list, 0, 2, 2);
+
+  // Set the wait up
+  if (wait != kWaitPri) scan.wait_idle(40000);
+  if (wait == kWaitFetch) {
+    // Swap the same list in, so that no entry 0 is prefetched and the frame starts with its fetch
+    swap_now(env);
+  }
+  if (wait == kWaitCopy) scan.load_shadow(swapped);
+  if (wait == kWaitTrigger) env.write(JBF_CTRL, JBF_CTRL_TRIG_EXT_MASK);
+  if (wait == kWaitFreeze) env.write(JBF_CTRL, JBF_CTRL_FREEZE_MASK);
+  size_t fired = env.firings.size();
+  size_t packets = env.parser.packets.size();
+  uint64_t beats = env.parser.beats;
+
+  // Start the frame
+  if (wait == kWaitCopy) {
+    std::string order = args.text("swap", "");
+    bool together = order.empty() ? (env.rng() & 1) != 0 : order == "together";
+    if (!together) env.write(JBF_CMD, JBF_CMD_SWAP_MASK);
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK | (together ? JBF_CMD_SWAP_MASK : 0u));
+    std::printf("ctl_abort_single: CMD.SWAP %s CMD.SINGLE, list B in the shadow\n",
+                together ? "in the same write as" : "just before");
+  } else if (wait != kWaitIdle) {
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  }
+  uint64_t single = env.cycle_count;
+
+  // Aim the abort, in the cycle in which its write completes
+  uint64_t target = single + 2;
+  bool premise = true;
+  switch (wait) {
+    case kWaitFetch: {
+      // The preparation takes about 450 cycles, so 250 cycles stay well inside it
+      uint64_t offset = 2 + env.rng() % 249;
+      target = single + offset;
+      premise = offset >= 64;
+      break;
+    }
+    case kWaitCopy:
+      env.run_until([&] { return (scan.status() & JBF_STATUS_COPY_BUSY_MASK) != 0; }, 400, "COPY_BUSY");
+      target = env.cycle_count + 4 + env.rng() % 150;
+      break;
+    case kWaitPri: {
+      uint64_t earliest = single + 1000;
+      uint64_t latest = last_fire + pri - 300;
+      env.expect(latest > earliest,
+                 "no room to abort in the PRI wait: CMD.SINGLE %llu cycles after the last fire, PRI %llu cycles",
+                 static_cast<unsigned long long>(single - last_fire), static_cast<unsigned long long>(pri));
+      target = earliest + (latest > earliest ? env.rng() % (latest - earliest) : 0);
+      std::printf("ctl_abort_single: line 0.2 fired in cycle %llu, so line 1.0 may fire from cycle %llu\n",
+                  static_cast<unsigned long long>(last_fire), static_cast<unsigned long long>(last_fire + pri));
+      break;
+    }
+    case kWaitTrigger:
+    case kWaitFreeze:
+      target = single + 700 + env.rng() % 1300;
+      break;
+    default:
+      premise = false;
+      break;
+  }
+
+  // Check the frame is still waiting just before the abort
+  if (premise) {
+    env.cycle(target - 4 - env.cycle_count);
+    uint32_t status = scan.status();
+    env.expect((status & JBF_STATUS_SCANNING_MASK) != 0, "SCANNING clear before the abort, STATUS 0x%08X", status);
+    if (wait == kWaitCopy)
+      env.expect((status & JBF_STATUS_COPY_BUSY_MASK) != 0, "COPY_BUSY clear before the abort, STATUS 0x%08X",
+                 status);
+    if (wait == kWaitFreeze)
+      env.expect((status & JBF_STATUS_FROZEN_MASK) != 0, "FROZEN clear before the abort, STATUS 0x%08X", status);
+  } else {
+    env.cycle(target - 2 - env.cycle_count);
+  }
+  env.expect(env.firings.size() == fired && !env.pulses_active() && env.parser.beats == beats,
+             "the frame fired or sent before the abort: %zu firings, %llu beats",
+             env.firings.size() - fired, static_cast<unsigned long long>(env.parser.beats - beats));
+
+  // Abort
+  if (same) {
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK | JBF_CMD_ABORT_MASK);
+    scan.abort_cycles.push_back(env.cycle_count);
+  } else {
+    scan.abort();
+  }
+  env.expect(env.cycle_count == target, "abort completed in cycle %llu, aimed at %llu",
+             static_cast<unsigned long long>(env.cycle_count), static_cast<unsigned long long>(target));
+  uint64_t aborted = env.cycle_count;
+  if (wait != kWaitIdle)
+    std::printf("ctl_abort_single: %s completed %llu cycles after CMD.SINGLE\n", same ? "SINGLE|ABORT" : "ABORT",
+                static_cast<unsigned long long>(aborted - single));
+
+  if (!same) {
+    // Watch longer than the PRI and the old refetch, releasing a freeze or giving an edge a third of the way in
+    uint64_t window = std::max<uint64_t>(4000, pri + 2000);
+    std::function<void()> release;
+    if (wait == kWaitTrigger)
+      release = [&] {
+        std::printf("ctl_abort_single: trigger edge after the abort\n");
+        pulse_trigger(env);
+      };
+    if (wait == kWaitFreeze)
+      release = [&] {
+        std::printf("ctl_abort_single: FREEZE cleared after the abort\n");
+        env.write(JBF_CTRL, 0);
+      };
+    Activity seen = watch_window(env, window, window / 3, release);
+    std::printf("ctl_abort_single: %llu cycles watched after the abort, %u STATUS reads\n",
+                static_cast<unsigned long long>(env.cycle_count - aborted), seen.reads);
+    env.expect(seen.pulse_cycles == 0, "pulser outputs high in %llu cycles after the abort, first %llu cycles after it",
+               static_cast<unsigned long long>(seen.pulse_cycles),
+               static_cast<unsigned long long>(seen.first_pulse - aborted));
+    env.expect(env.firings.size() == fired, "%zu lines fired after the abort of a frame that had fired none",
+               env.firings.size() - fired);
+    env.expect(seen.valid_cycles == 0 && env.parser.beats == beats && env.parser.packets.size() == packets,
+               "the stream sent %llu beats and %zu packets after the abort, TVALID first high %llu cycles after it",
+               static_cast<unsigned long long>(env.parser.beats - beats), env.parser.packets.size() - packets,
+               static_cast<unsigned long long>(seen.valid_cycles ? seen.first_valid - aborted : 0));
+    env.expect(seen.scanning_reads == 0, "SCANNING read 1 in %u of %u reads after the abort, first %llu cycles after it",
+               seen.scanning_reads, seen.reads, static_cast<unsigned long long>(seen.first_scanning - aborted));
+    env.expect(seen.frozen_reads == 0, "FROZEN read 1 in %u of %u reads after the abort", seen.frozen_reads,
+               seen.reads);
+    uint32_t status = scan.status();
+    env.expect((status & (JBF_STATUS_SCANNING_MASK | JBF_STATUS_COPY_BUSY_MASK)) == 0,
+               "STATUS 0x%08X at the end of the window after the abort", status);
+
+    // Scan the next frame
+    env.write(JBF_CTRL, 0);
+    scan.wait_idle(400000);
+    std::printf("ctl_abort_single: CMD.SINGLE for frame %u\n", next_frame);
+    fired = env.firings.size();
+    packets = env.parser.packets.size();
+    env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
+  } else {
+    // Expect the SINGLE of the same write to start a frame
+    env.cycle(30);
+    uint32_t status = scan.status();
+    env.expect((status & JBF_STATUS_SCANNING_MASK) != 0, "SCANNING clear 32 cycles after SINGLE|ABORT, STATUS 0x%08X",
+               status);
+    if (wait == kWaitTrigger || wait == kWaitFreeze) {
+      env.cycle(1000);
+      std::printf("ctl_abort_single: CTRL cleared to let the frame fire\n");
+      env.write(JBF_CTRL, 0);
+    }
+  }
+
+  // Expect exactly one whole frame with the index the aborted frame would have had
+  scan.wait_packets(packets + 3, 400000);
+  env.run_until([&] { return (scan.status() & JBF_STATUS_SCANNING_MASK) == 0; }, 40000, "SCANNING to clear");
+  env.cycle(pri + 2000);
+  env.expect(env.firings.size() == fired + 3 && env.parser.packets.size() == packets + 3,
+             "%zu lines fired and %zu packets sent after the last CMD.SINGLE, expected one frame of 3",
+             env.firings.size() - fired, env.parser.packets.size() - packets);
+  for (size_t k = packets; k < env.parser.packets.size(); k++) {
+    const jbf::Packet& packet = env.parser.packets[k];
+    env.expect(packet.header.frame_index == next_frame && packet.header.firing_index == k - packets,
+               "packet %zu is line %u.%u, expected %u.%zu, since the aborted frame fired no line", k,
+               packet.header.frame_index, packet.header.firing_index, next_frame, k - packets);
+    env.expect(!packet.trailer.aborted && !packet.trailer.truncated, "packet %zu trailer aborted %d, truncated %d", k,
+               packet.trailer.aborted, packet.trailer.truncated);
+  }
+  uint32_t status = scan.status();
+  env.expect((status & JBF_STATUS_SCANNING_MASK) == 0, "SCANNING set after the frame, STATUS 0x%08X", status);
+  finish(scan);
+  env.expect(scan.records.size() == 6 && env.firings.size() == 6, "%zu packets and %zu firings in all, expected 6",
+             scan.records.size(), env.firings.size());
+  std::printf("ctl_abort_single: frame %u ran whole after the abort\n", next_frame);
+}
+
 void test_ctl_abort_swap(Env& env, const Args&) {
   jbf::Config list_a = control_list(4, 48, 0);
   jbf::Config list_b = control_list(3, 40, 1);
@@ -781,6 +1075,7 @@ static Registration single_run("ctl_single_run", test_ctl_single_run);
 static Registration abort_line("ctl_abort", test_ctl_abort);
 static Registration abort_sweep("ctl_abort_sweep", test_ctl_abort_sweep);
 static Registration abort_first_slot("ctl_abort_first_slot", test_ctl_abort_first_slot);
+static Registration abort_single("ctl_abort_single", test_ctl_abort_single);
 static Registration abort_swap("ctl_abort_swap", test_ctl_abort_swap);
 static Registration abort_format("ctl_abort_format", test_ctl_abort_format);
 static Registration invalid("ctl_invalid", test_ctl_invalid);
