@@ -563,4 +563,16 @@ Review of the release
      - ``make test`` (``tb`` lag_wide_mla reports KNOWN on its ``snr-beam``
        check); shown once on a copy with one model sample perturbed, which
        the runner reported as FAIL
+   * - 54
+     - With ``RUN`` clear, a ``CMD.ABORT`` that completed after
+       ``CMD.SINGLE`` and before the frame's first firing left the single
+       request set, so entry 0 fired about 440 cycles later and the whole
+       frame ran with normal packets
+     - moderate
+     - The abort clears the request in ``jbf_seq``, and a ``SINGLE`` in the
+       same write still starts a frame. ``jbf_seq_checker`` asserts that a
+       frame starts only with ``RUN`` set or a single frame wanted
+     - ``tb`` ctl_abort_single_1 to _9 (_1 to _7 failed before);
+       ``unit/seq`` seq_abort_single and seq_abort_single_seed2 (both failed
+       before); mutant M36; the gate-level bench of the sequencer's netlist
 

@@ -159,7 +159,13 @@ Test names are the directory and the name in its list, for example
        completes one cycle after the first pulser edge of a single frame's
        only line, from six random power-up states: the packet must be a
        header and an aborted trailer with no sample, and the next frame's
-       line must equal the model), ctl_invalid; ``unit/seq``
+       line must equal the model), ctl_abort_single_* (an abort of a single
+       frame with ``RUN`` clear before its first firing, in each wait: no
+       pulse, no packet, ``SCANNING`` clear, and the next frame keeps the
+       index; ``SINGLE`` and ``ABORT`` in one write scan one frame),
+       ctl_invalid; ``unit/seq`` (seq_abort_single and its seed2 line abort
+       in every wait, on a loss of the cadence and with ``SINGLE`` in the
+       same cycle)
    * - Registers and tables, accesses that meet the sequencer or the copy-back
      - ``tb``: regs_access, regs_fields (a value of its own in every scan
        register and firing-table word, read back after all are written,
