@@ -574,3 +574,10 @@ fails or when it crashes, times out or never starts.
     reach 70 dB there. A fix would carry the folded weight with more bits
     relative to the weight, in jbf_sum and the bit-exact model, and has not
     been made.
+21. A `CMD.SINGLE` or a rising edge of `CTRL.RUN` that reaches jbf_seq in
+    the cycle in which it finds an entry invalid and stops the scan is lost,
+    so the scan stays stopped until the next one. Scan control does not say
+    which of the two wins, and no test writes a command in that cycle.
+22. `python3 scripts/mutants.py draw` numbers a new row from the count of
+    rows, so after rows have left the table (M05, M27 and M31) it would give
+    a new row the id of an existing one. M36 was numbered by hand.
