@@ -217,16 +217,15 @@ reset port), with a 60 ps transition at every pin. In the full netlist that
 is the core reset from the synchronizer in jbf_top to its 38,807 pins, and
 every other reset net is timed with the load it drives.
 
-Every figure below comes from one synthesis of the 1.0 RTL: `make synth
-SYNTH_JOBS=3` synthesized the units in 16 minutes, and its timing step, which
-stopped on an error in the reset budget of `syn/sta.tcl`, was run again with
-`make synth-stitch` once the script was mended (5 minutes).
+Every figure below comes from one run of `make synth SYNTH_JOBS=3` on the
+1.0 RTL. It took 22 minutes (1,327 s) on eight cores, with the layout of
+jbf_seq and small test builds beside it.
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
 | Storage held in flops | 391,427 bits, no latches | reported |
-| Cells and area | 3,078,345 cells, 453,632 um^2 | reported |
+| Cells and area | 3,078,333 cells, 453,628 um^2 | reported |
 | Worst setup, clk at 600 MHz (WC) | +200.7 ps, from the half-band step control of jbf_demod into the multiply-accumulate of a half-band line; +825.8 ps on the front-end FIFOs' core side | no negative slack |
 | Worst recovery, clk (WC) | +1,077.5 ps, the core reset tree at its budget | no negative slack |
 | Worst setup and recovery, frame clocks at 37.5 MHz (WC) | +1,051.8 ps, the core reset into each front-end FIFO's write-side reset synchronizer, bounded to one core period | no negative slack |
@@ -246,7 +245,7 @@ stopped on an error in the reset budget of `syn/sta.tcl`, was run again with
 | jbf_post | 114,398 | 16,151 | 19,158 | 0 |
 | jbf_afe | 84,738 | 13,025 | 17,829 | 0 |
 | jbf_out | 22,046 | 3,317 | 4,661 | 0 |
-| jbf_seq | 4,056 | 492 | 424 | 0 |
+| jbf_seq | 4,044 | 488 | 424 | 0 |
 | top level | 9 | 2 | 4 | 0 |
 
 ## Layout and gate level
@@ -293,7 +292,7 @@ Four blocks are laid out whole.
 
 | Block | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time |
 | --- | --- | --- | --- | --- | --- | --- |
-| jbf_seq, 1,440 pins | finished | +411.5 ps | +37.9 ps | 623 um^2, 31% | 0, no unrouted net | 14 minutes, 1.8 GB peak |
+| jbf_seq, 1,440 pins | finished | +497.2 ps | +36.6 ps | 620 um^2, 31% | 0, no unrouted net | 8 minutes, 1.8 GB peak |
 | jbf_out, 360 pins | finished | +386.6 ps | +37.3 ps | 3,475 um^2, 42% | 0, no unrouted net | 1 h 34 min, 5.3 GB peak |
 | jbf_afe, 1,631 pins | finished | +297.2 ps | +17.4 ps | 3,480 um^2, 41% | 0, no unrouted net | 36 minutes, 5.6 GB peak |
 | jbf_echo, one lane, 437 pins (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
@@ -348,6 +347,7 @@ These earlier or stopped attempts are kept for the record.
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
 | jbf_demod, one lane, whole | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
 | jbf_regs, whole | stopped in synthesis on an earlier run | | | | | |
+| jbf_seq, 1,440 pins, RTL before an abort ended a single frame that had not fired | finished | +411.5 ps | +37.9 ps | 623 um^2, 31% | 0, no unrouted net | 14 minutes, 1.8 GB peak |
 | jbf_afe, 1,631 pins, RTL before the front-end reset entered the core side on a clock edge, platform grid | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
 | jbf_seq, 1,440 pins, RTL before the wide output format, platform grid | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
 | jbf_out, 317 pins, RTL before the wide output format, platform grid | finished | +453.2 ps | +34.3 ps | 1,856 um^2, 42% | 0, no unrouted net | 108 minutes |
@@ -357,12 +357,13 @@ These earlier or stopped attempts are kept for the record.
 | jbf_regs_position, 1,835 pins (first attempt) | second detailed routing pass at 30% (2,873 violations, 4.5 GB), stopped to keep the layouts under 18 GB | | | | 2,873 | 47 minutes |
 
 The rows of this RTL come from `make pnr-unit PNR_UNIT=<block> PNR_CORES=2`
-(`echo`, `out` and `seq`) and `make pnr-macro PNR_UNIT=<submodule>
+(`echo` and `out`) and `make pnr-macro PNR_UNIT=<submodule>
 PNR_CORES=2` (for example `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on
 the sparser rail cuts below, two to four at a time with two cores each, read
 by `python3 syn/pnr_report.py`, and the memory is the peak of detailed
-routing. The jbf_afe row was laid out from the 1.0 RTL with `make pnr-unit
-PNR_UNIT=afe PNR_CORES=3`, side by side with `make synth`, and the
+routing. The jbf_afe and jbf_seq rows were laid out from the 1.0 RTL with
+`make pnr-unit PNR_UNIT=afe PNR_CORES=3` and `make pnr-unit PNR_UNIT=seq
+PNR_CORES=2`, each side by side with a `make synth`, and the
 jbf_regs_position and jbf_sum_term rows from an earlier version whose RTL of
 those modules is the same, with `make pnr-unit PNR_UNIT=regs_position` and
 `PNR_UNIT=sum_term`. The other rows were laid out from earlier
