@@ -13,6 +13,15 @@ module tb_gate_regs_seq;
   localparam int unsigned OutLatency = 40;
   localparam int unsigned ReadyLatency = 24;
 
+  // Short list and lines of the abort phase
+  localparam int unsigned AbortFirings = 1;
+  localparam int unsigned AbortLineCycles = 64;
+  localparam int unsigned FreezeWait = 100;
+  localparam int unsigned AbortSettle = 160;
+  localparam int unsigned FrameEndMargin = 80;
+  localparam int unsigned FireTimeout = 1000;
+  localparam int unsigned AbortWrites = 3;
+
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   reg checking = 1'b0;
@@ -22,6 +31,8 @@ module tb_gate_regs_seq;
   integer unknowns = 0;
   integer last_unknown = 0;
   integer fires = 0;
+  integer aborts = 0;
+  integer line_cycles = LineCycles;
 
   // APB and environment inputs
   reg apb_psel = 1'b0;
@@ -169,18 +180,28 @@ module tb_gate_regs_seq;
   integer ready_at = -1;
   integer done_at = -1;
   integer out_at = -1;
+  reg abort_prev = 1'b0;
   always @(posedge clk) begin
     tx_seq_ready_q <= ready_at >= 0 && cycle >= ready_at;
     delay_seq_line_done_q <= cycle == done_at;
     out_seq_line_done_q <= cycle == out_at;
+    abort_prev <= seq_all_abort_q === 1'b1;
+
+    // Drop the transmit delays on an abort
+    if (seq_all_abort_q === 1'b1) begin
+      ready_at <= -1;
+      if (!abort_prev) begin
+        aborts <= aborts + 1;
+      end
+    end
     if (seq_tx_prep_valid_q) begin
       ready_at <= cycle + ReadyLatency;
     end
     if (seq_all_fire_q) begin
       fires <= fires + 1;
       ready_at <= -1;
-      done_at <= cycle + LineCycles;
-      out_at <= cycle + LineCycles + OutLatency;
+      done_at <= cycle + line_cycles;
+      out_at <= cycle + line_cycles + OutLatency;
     end
     if (sched_run) begin
       sched_cycle <= sched_cycle + 1'b1;
@@ -225,8 +246,35 @@ module tb_gate_regs_seq;
     end
   endtask
 
+  // Wait for a number of fires, or give up after a limit
+  task automatic wait_fires(input integer count, input integer limit);
+    integer deadline;
+    begin
+      deadline = cycle + limit;
+      while (fires < count && cycle < deadline) begin
+        @(negedge clk);
+      end
+    end
+  endtask
+
+  // Start early in a round, so that a SINGLE and an ABORT written next see no firing decision
+  task automatic align_round;
+    begin
+      while (sched_cycle != 6'd4) begin
+        @(negedge clk);
+      end
+    end
+  endtask
+
   integer index;
   reg [31:0] word;
+  reg [31:0] position_before;
+  reg [31:0] position_after;
+  integer fires_before;
+  integer fires_aborted;
+  integer fires_both;
+  integer fires_single;
+  integer abort_start;
   initial begin
     // Reset with every flop unknown
     run_cycles(4);
@@ -280,8 +328,62 @@ module tb_gate_regs_seq;
     apb(1'b0, `JBF_STATUS, 0, word);
     apb(1'b0, `JBF_ERR, 0, word);
 
-    if (fires < Frames * Firings) begin
-      $display("FAIL %s: %0d fires, expected %0d", `BENCH, fires, Frames * Firings);
+    // Swap in a one-entry list with shorter lines for the aborts
+    abort_start = cycle;
+    write_reg(`JBF_FIRING_COUNT, AbortFirings);
+    write_reg(`JBF_CMD, `JBF_CMD_SWAP_MASK);
+    line_cycles = AbortLineCycles;
+    apb(1'b0, `JBF_POSITION, 0, position_before);
+    fires_before = fires;
+
+    // Abort a single frame a few cycles after starting it
+    align_round();
+    write_reg(`JBF_CMD, `JBF_CMD_SINGLE_MASK);
+    run_cycles(4);
+    write_reg(`JBF_CMD, `JBF_CMD_ABORT_MASK);
+    run_cycles(AbortSettle);
+
+    // Abort a single frame that waits on FREEZE, then release the freeze
+    write_reg(`JBF_CTRL, `JBF_CTRL_FREEZE_MASK);
+    write_reg(`JBF_CMD, `JBF_CMD_SINGLE_MASK);
+    run_cycles(FreezeWait);
+    write_reg(`JBF_CMD, `JBF_CMD_ABORT_MASK);
+    write_reg(`JBF_CTRL, 0);
+    run_cycles(AbortSettle);
+    apb(1'b0, `JBF_POSITION, 0, position_after);
+    fires_aborted = fires - fires_before;
+    $display("%0d fires after the two aborted frames by cycle %0d, POSITION %h before and %h after",
+             fires_aborted, cycle, position_before, position_after);
+
+    // Abort and start a frame in one write
+    write_reg(`JBF_CMD, `JBF_CMD_SINGLE_MASK | `JBF_CMD_ABORT_MASK);
+    wait_fires(fires_before + fires_aborted + AbortFirings, FireTimeout);
+    run_cycles(AbortLineCycles + OutLatency + FrameEndMargin);
+    fires_both = fires - fires_before - fires_aborted;
+
+    // Run one more single frame
+    write_reg(`JBF_CMD, `JBF_CMD_SINGLE_MASK);
+    wait_fires(fires_before + fires_aborted + fires_both + AbortFirings, FireTimeout);
+    run_cycles(AbortLineCycles + OutLatency + FrameEndMargin);
+    fires_single = fires - fires_before - fires_aborted - fires_both;
+    apb(1'b0, `JBF_STATUS, 0, word);
+    apb(1'b0, `JBF_ERR, 0, word);
+    $display("%0d aborts, %0d fires in %0d cycles (%0d aborted, %0d SINGLE|ABORT, %0d SINGLE)",
+             aborts, fires - fires_before, cycle - abort_start, fires_aborted, fires_both,
+             fires_single);
+
+    if (fires_before < Frames * Firings) begin
+      $display("FAIL %s: %0d fires, expected %0d", `BENCH, fires_before, Frames * Firings);
+    end else if (aborts != AbortWrites) begin
+      $display("FAIL %s: %0d aborts, expected %0d", `BENCH, aborts, AbortWrites);
+    end else if (fires_aborted != 0 || fires_both != AbortFirings ||
+                 fires_single != AbortFirings) begin
+      $display("FAIL %s: %0d, %0d and %0d fires after the aborts, expected 0, %0d and %0d", `BENCH,
+               fires_aborted, fires_both, fires_single, AbortFirings, AbortFirings);
+    end else if ((position_after & `JBF_POSITION_FRAME_MASK) !=
+                 (position_before & `JBF_POSITION_FRAME_MASK)) begin
+      $display("FAIL %s: POSITION %h after the aborted frames, frame index of %h expected", `BENCH,
+               position_after, position_before);
     end else if (errors != 0) begin
       $display("FAIL %s: %0d cycles with a mismatch or an unknown output", `BENCH, errors);
       $display("  %0d cycles with a mismatch, %0d with an unknown output, the last at cycle %0d",

@@ -407,17 +407,24 @@ that the RTL drives to a known value.
 
 | Bench | Cycles compared | Differences from the RTL | Unknown outputs after reset |
 | --- | --- | --- | --- |
-| jbf_seq netlist | 4,794, 10 fires | 0 | none |
-| jbf_regs and jbf_seq netlists together | 4,794, 10 fires | 0 | none |
+| jbf_seq netlist | 5,764, 12 fires, 3 aborts | 0 | none |
+| jbf_regs and jbf_seq netlists together | 5,764, 12 fires, 3 aborts | 0 | none |
 | jbf_out netlist, both output formats | 17,658, 29 packets (14 of 16 bits, 15 wide), 441 beats (181 and 260) | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
 The jbf_afe row comes from the jbf_afe bench alone on the 1.0 RTL
 (`python3 dv/gate/run.py --bench afe` on the netlist of `make pnr-unit
-PNR_UNIT=afe`, 31 s). The other rows come from one `make gate` of an earlier
-version whose jbf_regs, jbf_seq and jbf_out are the same as 1.0's, on a clone
-of it beside other runs (28 minutes with the synthesis of the four netlists,
-of which the regs and seq bench took 20 in Icarus). The jbf_out bench fires
+PNR_UNIT=afe`, 31 s). The two rows with jbf_seq come from the seq and
+regs_seq benches alone on the 1.0 RTL (`python3 dv/gate/run.py --bench seq`
+and `--bench regs_seq`, 23 s and 19 minutes in Icarus), on the netlist of
+`make pnr-unit PNR_UNIT=seq` and a jbf_regs netlist synthesized as `make gate`
+does. After two frames under `RUN` they abort a `CMD.SINGLE` frame a few
+cycles after its start and another one that waits on `FREEZE`, then write
+`SINGLE` and `ABORT` together and one more `SINGLE`, and fail unless the
+aborted frames fire nothing, the other two fire one line each and the frame
+index in `POSITION` is unchanged by the aborts. The jbf_out row comes from one
+`make gate` of an earlier version whose jbf_out is the same as 1.0's (28
+minutes with the synthesis of the four netlists). The jbf_out bench fires
 32 lines, 17 of them wide and 22 in another
 format than the line before, with the format toggled while lines are open,
 aborts and empty lines in each format, and a stall that truncates a line of
