@@ -146,9 +146,12 @@ Abort
   the frame ends: a pending swap is applied, and the scan continues (if
   ``RUN`` is set) from entry 0 of the next frame. The frame index advances
   only if the aborted frame had already fired a line, so that no index is
-  skipped. A ``SINGLE`` in the same ``CMD`` write as ``ABORT`` is a new
-  request, so one frame is scanned after the abort. A loss of the round schedule during a line (a re-acquisition) is
-  handled exactly like ``CMD.ABORT``.
+  skipped. A frame that has not fired yet ends in the same way, so with
+  ``RUN`` clear an abort between ``CMD.SINGLE`` and the first firing stops
+  the scan with no line fired. A ``SINGLE`` in the same ``CMD`` write as ``ABORT`` is a new
+  request, and one frame is scanned after the abort. A loss of the round
+  schedule during a line (a re-acquisition) is handled exactly like
+  ``CMD.ABORT``.
 
 Configuration check
   Each firing entry is checked when it is fetched, together with the scan
