@@ -216,7 +216,8 @@ module jbf_out
   end
 
   // Give an out-of-window event to the line whose pairs are in the ring, and a lag report to
-  // the newest line. With two lines open, the younger one reads no pair in its first 512 cycles.
+  // the newest line. The line fired last reads no pair in its first 512 cycles, so an event then
+  // belongs to the line before it, or to no line once that one is done.
   assign young_recent = since_fire_q != YoungW'(YoungCycles);
 
   always_comb begin
@@ -227,7 +228,7 @@ module jbf_out
       oow_mark[1] = event_oow_q && !young_recent;
       lag_mark[1] = event_lag_q;
     end else begin
-      oow_mark[0] = event_oow_q;
+      oow_mark[0] = event_oow_q && !young_recent;
       lag_mark[0] = event_lag_q;
     end
   end

@@ -163,7 +163,6 @@ module jbf_out_checker
   logic older_open;
   logic young_live;
   logic older_live;
-  logic older_done;
   logic young_recent;
   logic oow_older;
   logic event_lane;
@@ -334,21 +333,21 @@ module jbf_out_checker
     older_open   = older_fired && line_older >= close_seq_q;
     young_live   = young_fired && line_young >= done_count;
     older_live   = older_fired && line_older >= done_count;
-    older_done   = !older_fired || line_older < done_seq_q;
     young_recent = seq_all_fire_q || cycle_q - fire_cycle_q < CycleW'(YoungCycles);
   end
 
   // Mark both lines with lane, acquisition and clamp events, and the line fired last with a lag
-  // report. An out-of-window event goes to the older line while the younger one is recent and
-  // the older one is not done. Between the older line's closing token and its end either line
-  // may take it, because the end depends on how long that token waits in the token queue.
+  // report. An out-of-window event goes to the older line while the younger one is recent, and
+  // to the younger one after that. While the younger one is recent and the older one is done,
+  // it marks no line. Between the older line's closing token and its end the older line may
+  // take it, because the end depends on how long that token waits in the token queue.
   always_comb begin
     event_lane = |afe_out_event_q.mark;
     event_oow = |echo_out_oow_q;
     event_acquired = afe_out_event_q.acquired;
     event_lag = delay_out_lag_error_q;
     event_clipped = demod_out_clipped_q;
-    oow_older = young_recent && !older_done;
+    oow_older = young_recent;
 
     young_must.lane_event = event_lane && young_open;
     young_must.out_of_window = event_oow && !oow_older && young_open;
@@ -357,7 +356,7 @@ module jbf_out_checker
     young_must.clipped = event_clipped && young_open;
 
     young_may.lane_event = event_lane && young_live;
-    young_may.out_of_window = event_oow && (!oow_older || !older_open) && young_live;
+    young_may.out_of_window = event_oow && !oow_older && young_live;
     young_may.acquired = event_acquired && young_live;
     young_may.lag_range = event_lag && young_live;
     young_may.clipped = event_clipped && young_live;
