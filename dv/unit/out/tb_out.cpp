@@ -393,6 +393,38 @@ class Bench {
     std::printf("tb_out: %s pulse at cycle %lu\n", kind == 0 ? "clamp" : "lane", static_cast<unsigned long>(at));
   }
 
+  // Combine the share of one more event with a flag: a sure mark wins over an unsure one
+  static Flag merge(Flag flag, Flag share) {
+    if (flag == Flag::kSet || share == Flag::kSet) return Flag::kSet;
+    if (flag == Flag::kEither || share == Flag::kEither) return Flag::kEither;
+    return Flag::kClear;
+  }
+
+  // Decide whether an out-of-window event at cycle `c` marks `line`, which is open then. The line
+  // fired last reads no pair in its first 512 cycles, so until then the event belongs to the line
+  // before it, or to no line once that one is done. The event is unsure while another line is
+  // within a few cycles of its fire or close, or the line fired last within two cycles of 512.
+  Flag oow_share(const Line& line, uint64_t c) {
+    const Line* other = nullptr;
+    for (const Line& any : lines_) {
+      if (&any == &line) continue;
+      const bool any_inside = c >= any.fire + 1 && c + 1 <= any.close;
+      const bool any_outside = c + 1 < any.fire || c > any.close + 5;
+      if (!any_inside && !any_outside) return Flag::kEither;
+      if (any_inside) other = &any;
+    }
+    const bool last = other == nullptr || line.fire > other->fire;
+    const uint64_t age = c - (last ? line.fire : other->fire);
+    if (age >= 510 && age <= 514) return Flag::kEither;
+    const bool recent = age < 512;
+    if (other == nullptr) {
+      ++(recent ? alone_unmarked_ : alone_marked_);
+    } else if (last) {
+      ++(recent ? split_older_ : split_younger_);
+    }
+    return last == recent ? Flag::kClear : Flag::kSet;
+  }
+
   // Build lines, their tokens and the event stream
   void generate() {
     if (p_.directed == "fifo_points") {
@@ -573,44 +605,17 @@ class Bench {
             if (c + 2 >= any.fire && c <= any.fire + 1) unsure = true;
           }
           if (unsure) {
-            *flag = Flag::kEither;
+            *flag = merge(*flag, Flag::kEither);
             continue;
           }
           if (newer) continue;
         }
         if (ev.oow && inside) {
-          // An out-of-window event marks the older of two open lines while the younger is
-          // less than 512 cycles old, and the younger one after that
-          const Line* other = nullptr;
-          bool unsure = false;
-          for (const Line& any : lines_) {
-            if (&any == &line) continue;
-            const bool any_inside = c >= any.fire + 1 && c + 1 <= any.close;
-            const bool any_outside = c + 1 < any.fire || c > any.close + 5;
-            if (any_inside) other = &any;
-            if (!any_inside && !any_outside) unsure = true;
-          }
-          if (unsure) {
-            *flag = Flag::kEither;
-            continue;
-          }
-          if (other != nullptr) {
-            const bool younger = line.fire > other->fire;
-            const uint64_t young_fire = younger ? line.fire : other->fire;
-            const uint64_t age = c - young_fire;
-            if (age >= 510 && age <= 514) {
-              *flag = Flag::kEither;
-              continue;
-            }
-            const bool recent = age < 512;
-            if (younger) ++(recent ? split_older_ : split_younger_);
-            if (younger == recent) {
-              continue;
-            }
-          }
+          *flag = merge(*flag, oow_share(line, c));
+          continue;
         }
-        if (inside && *flag != Flag::kEither) *flag = Flag::kSet;
-        if (!inside && !outside) *flag = Flag::kEither;
+        if (inside) *flag = Flag::kSet;
+        if (!inside && !outside) *flag = merge(*flag, Flag::kEither);
       }
       if (oow_inside && line.oow == Flag::kClear) ++passed_over_;
     }
@@ -937,6 +942,9 @@ class Bench {
     std::printf("tb_out: out-of-window events with two lines open: %d for the older line, %d for "
                 "the younger\n",
                 split_older_, split_younger_);
+    std::printf("tb_out: out-of-window events with one line open: %d in its first 512 cycles, "
+                "which mark no line, %d after them\n",
+                alone_unmarked_, alone_marked_);
     std::printf("tb_out: %d lines open during an overflow of a lane that is down and no marking "
                 "event\n",
                 quiet_overflow_lines_);
@@ -970,6 +978,8 @@ class Bench {
   uint64_t end_ = 0;
   int split_older_ = 0;
   int split_younger_ = 0;
+  int alone_unmarked_ = 0;
+  int alone_marked_ = 0;
   int quiet_overflow_lines_ = 0;
   int passed_over_ = 0;
   uint64_t reset_at_ = 0;
