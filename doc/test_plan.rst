@@ -207,7 +207,9 @@ Test names are the directory and the name in its list, for example
        ``unit/out`` (out_flags also drives overflows of lanes that are down,
        which must mark no line; out_oow_split_1 and out_oow_split_2 give
        out-of-window events to both the older and the younger of two open
-       lines, on either side of the 512-cycle split)
+       lines, on either side of the 512-cycle split; out_oow_recent sends
+       them to a line left open alone, which they must not mark in its
+       first 512 cycles and must mark after them)
    * - Random legal configurations, channel map and dead elements, windows,
        directivity, gain saturation
      - ``tb``: random_seed_1 to random_seed_4, random_map_dead,

@@ -99,6 +99,19 @@ struct Event {
   bool clip = false;
 };
 
+// Ways a line closes before the next line is alone in the out-of-window test
+enum CloseKind { kClosedBySample, kClosedByEnd, kClosedByAbort, kCloseKinds };
+constexpr const char* kClosedBy[kCloseKinds] = {"its last sample", "an end marker", "an abort"};
+
+struct OowCase {
+  int older = 0;
+  int younger = 0;
+  int variant = 0;
+  uint64_t first = 0;       // earliest recent event
+  uint64_t recent_end = 0;  // latest recent event
+  uint64_t late = 0;        // event after 512 cycles, or 0
+};
+
 struct Profile {
   int lines = 20;
   int max_depth = 40;
@@ -205,6 +218,9 @@ Profile profile_for(const std::string& test) {
     p.sat_percent = 0;
     p.directed = test;
   } else if (test == "event_timing") {
+    p.sat_percent = 0;
+    p.directed = test;
+  } else if (test == "oow_recent") {
     p.sat_percent = 0;
     p.directed = test;
   } else {
@@ -393,6 +409,128 @@ class Bench {
     std::printf("tb_out: %s pulse at cycle %lu\n", kind == 0 ? "clamp" : "lane", static_cast<unsigned long>(at));
   }
 
+  // Add a line with no output sample (decimation 2, depth 3), which its end marker at `at` closes
+  int add_end_line(uint64_t fire, uint64_t at, int beams) {
+    Line line;
+    line.id = static_cast<int>(lines_.size());
+    line.fire = fire;
+    line.frame = 0x3400 + line.id / 8;
+    line.firing = line.id % 8;
+    line.first_beam = uniform(0, 4095);
+    line.beams = beams;
+    line.decim = 2;
+    line.depth = 3;
+    line.per_beam = 0;
+    Token tok;
+    tok.line = line.id;
+    tok.kind = kOutEnd;
+    tok.beam = beams - 1;
+    tok.last = 1;
+    tokens_[at] = tok;
+    line.close = at;
+    fires_[fire] = line.id;
+    lines_.push_back(line);
+    return line.id;
+  }
+
+  // Close a line by its last sample, its end marker or an abort, with the next line fired before
+  // or after that close. Out-of-window events after the close and in the next line's first 512
+  // cycles must mark no line, and one later than that marks the next line.
+  void generate_oow_recent() {
+    uint64_t t = 200;
+    for (int pass = 0; pass < 2; pass++) {
+      for (int variant = 0; variant < kCloseKinds; variant++) {
+        for (int fire_first = 0; fire_first < 2; fire_first++) {
+          for (int late = 0; late < 2; late++) {
+            // Close the older line
+            const bool wide = uniform(0, 1) == 1;
+            int older = 0;
+            if (variant == kClosedByEnd) {
+              older = add_end_line(t, t + 64, uniform(1, 4));
+            } else {
+              const int beams = uniform(1, 4);
+              const int per_beam = uniform(2, 8);
+              const int abort_after = variant == kClosedByAbort ? uniform(0, beams * per_beam - 1) : -1;
+              older = add_line(t, t + 64, wide, beams, per_beam, abort_after);
+            }
+            const uint64_t older_close = lines_[older].close;
+
+            // Fire the next line on either side of that close
+            uint64_t fire = older_close + static_cast<uint64_t>(uniform(8, 200));
+            if (fire_first == 1) {
+              fire = std::max(lines_[older].fire + 2, older_close - static_cast<uint64_t>(uniform(20, 300)));
+            }
+            const int younger = add_line(fire, std::max(fire + 64, older_close + 16), !wide, 2, 40, -1);
+
+            // Put events while the next line is the only one open and still recent
+            OowCase item;
+            item.older = older;
+            item.younger = younger;
+            item.variant = variant;
+            item.first = UINT64_MAX;
+            const uint64_t from = std::max(fire + 1, older_close + 20);
+            const int count = uniform(1, 3);
+            for (int k = 0; k < count; k++) {
+              const uint64_t at = from + static_cast<uint64_t>(uniform(0, static_cast<int>(fire + 500 - from)));
+              put_oow(at);
+              item.first = std::min(item.first, at);
+              item.recent_end = std::max(item.recent_end, at);
+            }
+            if (late == 1) {
+              item.late = fire + static_cast<uint64_t>(uniform(520, 1000));
+              put_oow(item.late);
+            }
+            lines_[older].oow = Flag::kClear;
+            lines_[younger].oow = late == 1 ? Flag::kSet : Flag::kClear;
+            lines_[older].expect_count = static_cast<int>(lines_[older].delivered.size());
+            lines_[younger].expect_count = static_cast<int>(lines_[younger].delivered.size());
+            oow_cases_.push_back(item);
+            std::printf("tb_out: line %d closed by %s at cycle %lu, line %d fired %s it at cycle %lu, "
+                        "%d event%s in its first 512 cycles%s\n",
+                        older, kClosedBy[variant], static_cast<unsigned long>(older_close), younger,
+                        fire_first == 1 ? "before" : "after", static_cast<unsigned long>(fire), count,
+                        count == 1 ? "" : "s", late == 1 ? " and one after them" : "");
+            t = lines_[younger].close + 400;
+          }
+        }
+      }
+    }
+    end_ = t + 2000;
+  }
+
+  // Drive an out-of-window event on a random lane
+  void put_oow(uint64_t at) {
+    Event ev;
+    ev.oow = true;
+    ev.oow_lane = uniform(0, 7);
+    events_[at] = ev;
+  }
+
+  // Count the cases whose older line was done and whose next line was open for every recent
+  // event, by the line done pulses, and fail if a way of closing was never reached
+  void check_oow_cases() {
+    check(done_cycles_.size() == lines_.size(), "line done pulses do not match the lines");
+    int reached[kCloseKinds] = {};
+    int late_marked = 0;
+    for (const OowCase& item : oow_cases_) {
+      const Line& younger = lines_[item.younger];
+      const bool alone = done_cycles_[item.older] < item.first && younger.fire < item.first &&
+                         done_cycles_[item.younger] > item.recent_end && item.recent_end < younger.fire + 510;
+      if (!alone || !younger.got_packet) continue;
+      reached[item.variant]++;
+      if (item.late != 0 && done_cycles_[item.younger] > item.late) late_marked++;
+    }
+    for (int variant = 0; variant < kCloseKinds; variant++) {
+      std::printf("tb_out: next line alone and recent after a close by %s: %d cases\n", kClosedBy[variant],
+                  reached[variant]);
+    }
+    std::printf("tb_out: next line marked by a later event: %d cases\n", late_marked);
+    for (int variant = 0; variant < kCloseKinds; variant++) {
+      check(reached[variant] > 0, std::string("no case reached a close by ") + kClosedBy[variant]);
+    }
+    check(late_marked > 0, "no case marked the next line after 512 cycles");
+  }
+
   // Combine the share of one more event with a flag: a sure mark wins over an unsure one
   static Flag merge(Flag flag, Flag share) {
     if (flag == Flag::kSet || share == Flag::kSet) return Flag::kSet;
@@ -433,6 +571,10 @@ class Bench {
     }
     if (p_.directed == "event_timing") {
       generate_event_timing();
+      return;
+    }
+    if (p_.directed == "oow_recent") {
+      generate_oow_recent();
       return;
     }
     uint64_t prev_close = 20;
@@ -745,6 +887,7 @@ class Bench {
       top->clk = 1;
       top->eval();
       if (!in_reset) {
+        if (top->line_done) done_cycles_.push_back(cycle);
         line_done_ += top->line_done;
         truncated_pulses_ += top->truncated;
         dropped_pulses_ += top->dropped;
@@ -964,6 +1107,7 @@ class Bench {
     if (p_.wide_percent > 0) check(wide_packets_ > 0, "no wide packet");
     if (p_.ready_mode == 2 && p_.wide_percent > 0) check(wide_truncated_ > 0, "no wide packet was truncated");
     if (p_.clip) check(clipped_packets_ > 0, "no packet marked clipped");
+    if (p_.directed == "oow_recent") check_oow_cases();
   }
 
   Profile p_;
@@ -980,6 +1124,8 @@ class Bench {
   int split_younger_ = 0;
   int alone_unmarked_ = 0;
   int alone_marked_ = 0;
+  std::vector<OowCase> oow_cases_;
+  std::vector<uint64_t> done_cycles_;
   int quiet_overflow_lines_ = 0;
   int passed_over_ = 0;
   uint64_t reset_at_ = 0;
