@@ -649,8 +649,10 @@ only the line whose pair missed. While two lines are open it marks the older
 one if the younger was fired less than 512 cycles before, and the younger one
 otherwise, because the previous line's last pairs reach the ring within two
 rounds of the next fire and a line's first pairs no earlier than 15 rounds
-after its own fire. A lag-range report of the line-start setup marks the line
-that was fired last. A line with no
+after its own fire. With one line open, an event that arrives less than 512
+cycles after that line's fire comes from a line that has ended, so it marks no
+line (``OOW_COUNT`` still counts it). A lag-range report of the line-start
+setup marks the line that was fired last. A line with no
 output samples (``depth >> decim_log2`` = 0) closes right after its header, so
 its packet is a header and a trailer with a count of 0. An abort marker that
 arrives with no line fired is ignored.

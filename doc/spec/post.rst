@@ -281,8 +281,9 @@ when it reaches ``jbf_out``, so two lines can carry the same event while one
 drains and the next has been fired. An out-of-window event belongs to one line
 only.
 With two lines open it marks the older line if the younger one was fired less
-than 512 cycles before it arrives, and the younger line otherwise. A
-lag-range report (``delay_out_lag_error_q``) marks the line fired last. An
+than 512 cycles before it arrives, and the younger line otherwise. With one
+line open, an event that arrives less than 512 cycles after its fire marks no
+line. A lag-range report (``delay_out_lag_error_q``) marks the line fired last. An
 event counts for a line if it arrives at ``jbf_out`` no earlier than the
 cycle of the fire event and no later than the cycle in which the token that
 closes the line arrives. A later event can still count when that token waits
