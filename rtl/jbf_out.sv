@@ -204,7 +204,7 @@ module jbf_out
     end
   end
 
-  // Count cycles since the last fire, up to the earliest first pair of that line
+  // Count cycles since the last fire, up to 512
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_fire_q <= YoungW'(YoungCycles);

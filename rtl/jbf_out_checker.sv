@@ -106,7 +106,7 @@ module jbf_out_checker
   localparam int unsigned PacketPtrW = $clog2(PacketSlots);
   localparam logic [DropW-1:0] DropMost = '1;
 
-  // Age of the younger of two open lines up to which an out-of-window event marks the older
+  // Age of the line fired last up to which an out-of-window event is not its own
   localparam int unsigned YoungCycles = 512;
 
   typedef struct packed {
