@@ -7,17 +7,27 @@ module tb_gate_out
   import jbf_pkg::*;
 ;
 
-  localparam int unsigned Lines = 32;
+  localparam int unsigned Lines = 34;
   localparam int unsigned TokenSpacing = 16;
   localparam int unsigned FireToSample = 64;
   localparam logic [FrameCountW-1:0] FirstFrame = 16'h1200;
+  localparam int ClockPeriod = 10;
+
+  // Out-of-window attribution, and the margin kept from its edges
+  localparam int YoungCycles = 512;
+  localparam int EdgeGuard = 4;
+
+  // Spacing of the drawn line events, in cycles
+  localparam int EventGapMin = 16;
+  localparam int EventGapSpan = 64;
+  localparam logic [NumLanes-1:0] LaneOne = 1;
 
   // Clamp values of the wide format, -32,768 and 32,767 output LSB
   localparam logic signed [OutWideW-1:0] WideLow = -32'sd32768 * 32'sd65536;
   localparam logic signed [OutWideW-1:0] WideHigh = 32'sd32767 * 32'sd65536;
 
   // Format of each line, bit k for line k (1 = wide)
-  localparam logic [Lines-1:0] FormatPattern = 32'b0101_1010_0110_1010_1101_0011_0011_0110;
+  localparam logic [Lines-1:0] FormatPattern = 34'b01_0101_1010_0110_1010_1101_0011_0011_0110;
 
   // Lines with their own case
   localparam int unsigned WideTruncLine = 5;
@@ -27,6 +37,7 @@ module tb_gate_out
   localparam int unsigned WideEmptyLine = 17;
   localparam int unsigned NarrowEmptyLine = 18;
   localparam int unsigned WideEarlyAbortLine = 21;
+  localparam int unsigned EarlyNextLine = 32;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -78,7 +89,12 @@ module tb_gate_out
       .axis_tuser          (axis_tuser)
   );
 
-  always #5 clk = !clk;
+  always #(ClockPeriod / 2) clk = !clk;
+
+  // Cycle of the current falling edge, taken from the time so that it does not race the compare
+  function automatic integer now();
+    now = integer'($time / ClockPeriod);
+  endfunction
 
   // Compare on every cycle after reset
   always @(negedge clk) begin
@@ -124,12 +140,40 @@ module tb_gate_out
   reg line_wide[0:Lines-1];
   reg line_sent[0:Lines-1];
 
+  // Line events as the bench drove them, and the trailer flags they set
+  integer fired_count = 0;
+  integer closed_count = 0;
+  integer edge_cycle = 0;
+  integer quiet_until = 0;
+  integer fire_cycle[0:Lines-1];
+  reg expect_lane[0:Lines-1];
+  reg expect_oow[0:Lines-1];
+  reg expect_acquired[0:Lines-1];
+  integer flag_errors = 0;
+  integer flagged_lane = 0;
+  integer flagged_oow = 0;
+  integer flagged_acquired = 0;
+  integer checked_trailers = 0;
+
   // Report a stream that breaks the packet rules of the output stream
   task automatic stream_error(input [1023:0] reason);
     begin
       format_errors = format_errors + 1;
       if (format_errors <= 5) begin
         $display("cycle %0d: %0s", cycle, reason);
+      end
+    end
+  endtask
+
+  // Compare one trailer flag with the events driven while its line was open
+  task automatic flag_check(input [255:0] name, input integer bit_index, input logic expected);
+    begin
+      if (axis_tdata[bit_index] !== expected) begin
+        flag_errors = flag_errors + 1;
+        if (flag_errors <= 5) begin
+          $display("cycle %0d: line %0d trailer bit %0d (%0s) is %b, the driven events give %b",
+                   cycle, open_line, bit_index, name, axis_tdata[bit_index], expected);
+        end
       end
     end
   endtask
@@ -198,6 +242,15 @@ module tb_gate_out
         if (!axis_tlast) begin
           stream_error("trailer without TLAST");
         end
+        if (open_line >= 0 && open_line < Lines) begin
+          flag_check("lane event", TrailerLaneEvent, expect_lane[open_line]);
+          flag_check("out of window", TrailerOutOfWindow, expect_oow[open_line]);
+          flag_check("acquired", TrailerAcquired, expect_acquired[open_line]);
+          checked_trailers = checked_trailers + 1;
+          flagged_lane = flagged_lane + expect_lane[open_line];
+          flagged_oow = flagged_oow + expect_oow[open_line];
+          flagged_acquired = flagged_acquired + expect_acquired[open_line];
+        end
         packets = packets + 1;
         wide_packets = wide_packets + open_wide;
         if (open_wide) begin
@@ -222,6 +275,93 @@ module tb_gate_out
     end
   endtask
 
+  // Wait, telling the event driver that no fire or line end comes before the wait is over
+  task automatic idle(input integer count);
+    begin
+      quiet_until = now() + count;
+      repeat (count) @(negedge clk);
+    end
+  endtask
+
+  // Note the token that ends the open line
+  task automatic line_end();
+    begin
+      closed_count = closed_count + 1;
+      edge_cycle = now();
+    end
+  endtask
+
+  // Draw line events, and give each one to the lines the trailer rules name
+  integer event_seed = 7;
+  integer event_due = 0;
+  integer event_held = 0;
+  integer event_choice;
+  integer event_age;
+  integer event_open;
+  integer event_line;
+  integer oow_none = 0;
+  integer oow_single_recent = 0;
+  integer oow_single_settled = 0;
+  integer oow_pair_recent = 0;
+  integer oow_pair_settled = 0;
+  integer lane_events = 0;
+  integer acquired_events = 0;
+  reg events_on = 1'b0;
+
+  // An event is held back near a fire, a line end or the 512-cycle mark, because the cycle in
+  // which jbf_out takes those is not visible at its ports.
+  function automatic logic event_clear(input integer at, input integer age);
+    event_clear = at - edge_cycle >= EdgeGuard && quiet_until - at >= EdgeGuard &&
+        (age <= YoungCycles - EdgeGuard || age >= YoungCycles + EdgeGuard);
+  endfunction
+
+  always @(negedge clk) begin
+    #1;
+    oow = '0;
+    afe_event = '0;
+    event_open = fired_count - closed_count;
+    event_age = fired_count > 0 ? now() - fire_cycle[fired_count-1] : 2 * YoungCycles;
+    if (events_on && now() >= event_due && !event_clear(now(), event_age)) begin
+      event_held = event_held + (now() == event_due);
+    end else if (events_on && now() >= event_due) begin
+      event_choice = {$random(event_seed)} % 16;
+      if (event_choice < 12) begin
+        oow = LaneOne << ({$random(event_seed)} % NumLanes);
+        if (event_open == 0) begin
+          oow_none = oow_none + 1;
+        end else if (event_open == 1 && event_age < YoungCycles) begin
+          oow_single_recent = oow_single_recent + 1;
+        end else if (event_open == 1) begin
+          oow_single_settled = oow_single_settled + 1;
+          expect_oow[fired_count-1] = 1'b1;
+        end else if (event_age < YoungCycles) begin
+          oow_pair_recent = oow_pair_recent + 1;
+          expect_oow[closed_count] = 1'b1;
+        end else begin
+          oow_pair_settled = oow_pair_settled + 1;
+          expect_oow[fired_count-1] = 1'b1;
+        end
+      end else begin
+        // Lane events and acquisitions mark every open line
+        if (event_choice < 14) begin
+          afe_event.mark = LaneOne << ({$random(event_seed)} % NumLanes);
+          lane_events = lane_events + 1;
+        end else begin
+          afe_event.acquired = 1'b1;
+          acquired_events = acquired_events + 1;
+        end
+        for (event_line = closed_count; event_line < fired_count; event_line = event_line + 1) begin
+          if (event_choice < 14) begin
+            expect_lane[event_line] = 1'b1;
+          end else begin
+            expect_acquired[event_line] = 1'b1;
+          end
+        end
+      end
+      event_due = now() + EventGapMin + {$random(event_seed)} % EventGapSpan;
+    end
+  end
+
   // Plan of one line
   integer plan_beams;
   integer plan_decim;
@@ -230,12 +370,13 @@ module tb_gate_out
   integer plan_stall;
   reg plan_empty;
   reg plan_overlap;
+  reg plan_early;
   reg plan_flip;
 
   function automatic logic special(input integer n);
     special = n == WideTruncLine || n == WideAbortLine || n == NarrowAbortLine ||
         n == NarrowTruncLine || n == WideEmptyLine || n == NarrowEmptyLine ||
-        n == WideEarlyAbortLine;
+        n == WideEarlyAbortLine || n == EarlyNextLine;
   endfunction
 
   // Choose the shape of one line
@@ -246,6 +387,7 @@ module tb_gate_out
       plan_per_beam = 1 + (n * 7) % 12;
       plan_abort_at = -1;
       plan_empty = 1'b0;
+      plan_early = 1'b0;
       plan_stall = n % 7 == 3 ? 200 : 0;
       plan_flip = n % 3 == 1;
       plan_overlap = n + 1 < Lines && !special(n) && !special(n + 1) &&
@@ -266,6 +408,12 @@ module tb_gate_out
         WideAbortLine, NarrowAbortLine: plan_abort_at = plan_per_beam / 2;
         WideEarlyAbortLine: plan_abort_at = 0;
         WideEmptyLine, NarrowEmptyLine: plan_empty = 1'b1;
+        EarlyNextLine: begin
+          // Fire the next line after the first sample, so that both stay open past 512 cycles
+          plan_beams = 4;
+          plan_per_beam = 16;
+          plan_early = 1'b1;
+        end
         default: ;
       endcase
     end
@@ -290,6 +438,9 @@ module tb_gate_out
       end
       @(negedge clk);
       fire = 1'b1;
+      fire_cycle[n] = now();
+      fired_count = fired_count + 1;
+      edge_cycle = now();
       @(negedge clk);
       fire = 1'b0;
     end
@@ -325,9 +476,13 @@ module tb_gate_out
   reg aborted;
   reg extreme;
   reg line_format;
+  reg failed;
   initial begin
     for (k = 0; k < Lines; k = k + 1) begin
       line_sent[k] = 1'b0;
+      expect_lane[k] = 1'b0;
+      expect_oow[k] = 1'b0;
+      expect_acquired[k] = 1'b0;
     end
     cfg = '0;
     line = '0;
@@ -338,7 +493,8 @@ module tb_gate_out
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     checking = 1'b1;
-    repeat (20) @(negedge clk);
+    events_on = 1'b1;
+    idle(20);
 
     fired_next = 1'b0;
     for (k = 0; k < Lines; k = k + 1) begin
@@ -354,13 +510,14 @@ module tb_gate_out
       if (k > 0 && line_format != FormatPattern[k-1]) begin
         format_changes = format_changes + 1;
       end
-      $display("line %0d: %0s, %0d beams, %0d samples per beam, decimation %0d%0s%0s%0s",
+      $display("line %0d: %0s, %0d beams, %0d samples per beam, decimation %0d%0s%0s%0s%0s",
                k, line_format ? "wide" : "16-bit", plan_beams, plan_empty ? 0 : plan_per_beam,
                1 << plan_decim, plan_overlap ? ", next fired while draining" : "",
+               plan_early ? ", next fired after the first sample" : "",
                plan_flip ? ", WIDE toggled in the line" : "",
                plan_abort_at >= 0 ? ", aborted" : "");
       $fflush;
-      repeat (FireToSample) @(negedge clk);
+      idle(FireToSample);
       if (plan_stall > 0) begin
         fork
           stall(plan_stall);
@@ -371,9 +528,10 @@ module tb_gate_out
       if (plan_empty) begin
         sample.kind = OutEnd;
         sample.wide = line_format;
+        line_end();
         @(negedge clk);
         sample = '0;
-        repeat (TokenSpacing - 1) @(negedge clk);
+        idle(TokenSpacing - 1);
       end
 
       // Send the samples of every beam, or abort in the line
@@ -399,27 +557,31 @@ module tb_gate_out
           sample.q = component(line_format, extreme, (m + k) % 2 == 0);
           saturated = extreme || (k * 13 + m) % 29 == 0;
           lag_error = m == 1 && b == 0 && k % 5 == 2;
+          if (aborted || (m == plan_per_beam - 1 && b == plan_beams - 1)) begin
+            line_end();
+          end
           @(negedge clk);
           sample = '0;
           saturated = 1'b0;
           lag_error = 1'b0;
 
-          // Fire the next line in the gap after the first token of the last group
-          if (plan_overlap && m == plan_per_beam - 1 && b == 0) begin
+          // Fire the next line in the gap after the first token of the last group, or of the first
+          if ((plan_overlap && m == plan_per_beam - 1 && b == 0) ||
+              (plan_early && m == 0 && b == 0)) begin
             fire_line(k + 1);
             plan(k);
             fired_next = 1'b1;
-            repeat (TokenSpacing - 3) @(negedge clk);
+            idle(TokenSpacing - 3);
           end else begin
-            repeat (TokenSpacing - 1) @(negedge clk);
+            idle(TokenSpacing - 1);
           end
         end
       end
       if (!fired_next) begin
-        repeat (100) @(negedge clk);
+        idle(100);
       end
     end
-    repeat (3000) @(negedge clk);
+    idle(3000);
 
     $display("%0d lines fired, %0d wide, %0d in another format than the line before", Lines,
              wide_lines, format_changes);
@@ -433,18 +595,53 @@ module tb_gate_out
              narrow_beats, narrow_sample_beats, truncated_narrow, aborted_narrow);
     $display("wide packets: %0d beats, %0d sample beats, %0d truncated, %0d aborted",
              wide_beats, wide_sample_beats, truncated_wide, aborted_wide);
+    $display("out-of-window events: %0d with no line open, %0d with one in its first 512 cycles,",
+             oow_none, oow_single_recent);
+    $display("  %0d with one past them, %0d with two and the younger in its first 512 cycles,",
+             oow_single_settled, oow_pair_recent);
+    $display("  %0d with two and the younger past them", oow_pair_settled);
+    $display("%0d lane events, %0d acquisitions, %0d events held back near an edge", lane_events,
+             acquired_events, event_held);
+    $display("%0d trailers checked: %0d with a lane event, %0d out of window, %0d acquired",
+             checked_trailers, flagged_lane, flagged_oow, flagged_acquired);
+
+    // Report every failed check
+    failed = 1'b0;
     if (wide_packets == 0 || wide_sample_beats == 0 || narrow_sample_beats == 0) begin
       $display("FAIL out: %0d wide packets, %0d wide and %0d 16-bit sample beats, both formats needed",
                wide_packets, wide_sample_beats, narrow_sample_beats);
-    end else if (packets + dropped != Lines || open) begin
+      failed = 1'b1;
+    end
+    if (packets + dropped != Lines || open) begin
       $display("FAIL out: %0d packets and %0d dropped lines for %0d fired", packets, dropped, Lines);
-    end else if (format_errors != 0) begin
+      failed = 1'b1;
+    end
+    if (format_errors != 0) begin
       $display("FAIL out: %0d beats break the packet rules", format_errors);
-    end else if (errors != 0) begin
+      failed = 1'b1;
+    end
+    if (oow_single_recent == 0 || oow_single_settled == 0 || oow_pair_recent == 0 ||
+        oow_pair_settled == 0) begin
+      $display("FAIL out: out-of-window cases %0d, %0d, %0d and %0d, each one needed",
+               oow_single_recent, oow_single_settled, oow_pair_recent, oow_pair_settled);
+      failed = 1'b1;
+    end
+    if (flagged_oow == 0 || flagged_oow == checked_trailers) begin
+      $display("FAIL out: %0d of %0d trailers expect the out-of-window flag, both values needed",
+               flagged_oow, checked_trailers);
+      failed = 1'b1;
+    end
+    if (flag_errors != 0) begin
+      $display("FAIL out: %0d trailer flags differ from the events driven", flag_errors);
+      failed = 1'b1;
+    end
+    if (errors != 0) begin
       $display("FAIL out: %0d cycles with a mismatch or an unknown output", errors);
       $display("  %0d cycles with a mismatch, %0d with an unknown output, the last at cycle %0d",
                mismatches, unknowns, last_unknown);
-    end else begin
+      failed = 1'b1;
+    end
+    if (!failed) begin
       $display("PASS out: %0d cycles compared, %0d packets, %0d beats (%0d 16-bit, %0d wide)",
                cycle, packets, beats, narrow_beats, wide_beats);
     end
