@@ -57,7 +57,13 @@ struct LineResult {
   std::vector<std::vector<double>> mixed_i;  // one per budget mask, output LSB, output rounding in the line's format
   std::vector<std::vector<double>> mixed_q;
   bool wide = false;  // POST.WIDE of the configuration the line was fired with
-  bool out_of_window = false;
+  bool out_of_window = false;  // the trailer's flag: a weighted pair missed and its event came by the closing token
+  bool out_of_window_unsettled = false;  // that event came within a few cycles of the token
+  uint64_t lost_pairs = 0;               // weighted pairs out of window, each an OOW_COUNT event
+  // Cycle of each lost pair's event on the ring output, and of the closing token on the post output, both from
+  // cycle 0 of the fire round
+  std::vector<int64_t> out_of_window_events;
+  int64_t close_cycle = 0;
   bool lag_range = false;  // the line's delay spread does not fit the echo ring
   bool saturated = false;       // a 16-bit sample was clamped
   bool wide_saturated = false;  // a wide sample was clamped

@@ -29,6 +29,14 @@ constexpr int kChannelsPerLane = 16;
 constexpr int64_t kRoundCycles = 64;
 constexpr int64_t kSlotCycles = 16;
 constexpr int64_t kPairLatency = 36;
+constexpr int64_t kEchoLatency = 5;
+constexpr int64_t kSumLatency = 29;
+constexpr int64_t kPostLatency = 21;
+// Leave the line of an event this close to a closing token undecided, because the token can wait in the token
+// queue of jbf_out
+constexpr int64_t kCloseMargin = 3;
+// Input that carries the first output at each decimation
+constexpr unsigned kFirstOutput[4] = {0, 15, 46, 108};
 constexpr int64_t kWriteStart = 26;
 constexpr int64_t kRingDepth = 256;
 constexpr int64_t kIndexModulo = 65536;
@@ -291,7 +299,10 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
           if (!sample) throw std::runtime_error("demodulator history too short");
           taps[t] = sample->exact;
         }
-        if (weighted && out_of_window) result.out_of_window = true;
+        if (weighted && out_of_window)
+          result.out_of_window_events.push_back(kRoundCycles * (int64_t(geometry.read_lag()) + n) +
+                                                kSlotCycles * b + slot % kChannelsPerLane + kPairLatency +
+                                                kEchoLatency);
         bool is_live = apod.in_aperture && !apod.dead && !(weighted && out_of_window);
         unsigned w = is_live ? apod.weight : 0;
         if (apod.in_aperture) all += apod.weight;
@@ -346,8 +357,26 @@ LineResult ReceiveModel::line(const Config& config, const Line& line, int64_t fr
   }
   demod_->forget_before(fire_round - 512);
 
-  // Post filter and gain per beam, then interleave
+  // Mark the line with the events that reach jbf_out by its closing token. The last sample of the last beam
+  // closes it, or the end marker on its last input when it keeps no output. The pairs of the rounds after its
+  // last output are read later, and their events mark no line (Output stream, Line packets).
   unsigned kept = samples_per_beam(config, line);
+  int64_t close_input = int64_t(depth) - 1;
+  if (kept > 0)
+    close_input =
+        int64_t(kFirstOutput[config.decim_log2 & 3]) + (int64_t(1) << config.decim_log2) * (int64_t(kept) - 1);
+  int64_t last_beam = int64_t(std::min(beams, 4u)) - 1;
+  result.close_cycle = kRoundCycles * (int64_t(geometry.read_lag()) + close_input) + kSlotCycles * last_beam +
+                       kChannelsPerLane - 1 + kPairLatency + kEchoLatency + kSumLatency + kPostLatency;
+  result.lost_pairs = result.out_of_window_events.size();
+  if (!result.out_of_window_events.empty()) {
+    int64_t first = *std::min_element(result.out_of_window_events.begin(), result.out_of_window_events.end());
+    result.out_of_window = first <= result.close_cycle;
+    result.out_of_window_unsettled =
+        first > result.close_cycle - kCloseMargin && first <= result.close_cycle + kCloseMargin;
+  }
+
+  // Post filter and gain per beam, then interleave
   std::vector<PostOutput> out_i(beams), out_q(beams), ref_i(beams), ref_q(beams);
   const std::vector<int>& hb2 = hb2_coefficients();
   for (unsigned b = 0; b < beams; b++) {

@@ -661,7 +661,7 @@ void check_line() {
     std::snprintf(label, sizeof(label), "line bit-exact against exact geometry, D=%u, dB", 1u << decim);
     expect(snr(signal, exact_noise) > 40.0, label, snr(signal, exact_noise));
     std::snprintf(label, sizeof(label), "line peak magnitude, read lag %u", result.read_lag);
-    expect(peak > 10000 && !result.saturated && !result.out_of_window, label, peak);
+    expect(peak > 10000 && !result.saturated && result.lost_pairs == 0, label, peak);
   }
 }
 

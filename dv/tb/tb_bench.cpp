@@ -385,8 +385,12 @@ void Bench::on_packet(const jbf::Packet& packet) {
     uncertain_lines++;
     std::printf("  packet %zu: a weighted tap falls where the ring timing is unspecified\n", index);
   }
-  env.expect(trailer.out_of_window == result.out_of_window, "packet %zu out-of-window flag %d, model %d", index,
-             trailer.out_of_window, result.out_of_window);
+  if (result.out_of_window_unsettled)
+    std::printf("  packet %zu: the first out-of-window event meets the closing token, flag %d not judged\n", index,
+                trailer.out_of_window);
+  else
+    env.expect(trailer.out_of_window == result.out_of_window, "packet %zu out-of-window flag %d, model %d", index,
+               trailer.out_of_window, result.out_of_window);
   bool wide = packet.wide();
   double units = packet.units();
   env.expect(wide == config.out_wide, "packet %zu in the %s format, POST.WIDE %d", index, wide ? "wide" : "16-bit",

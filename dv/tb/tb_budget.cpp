@@ -429,7 +429,7 @@ BudgetResult measure_budget(const jbf::Config& config, const EchoScene& scene, c
   for (size_t k = 0; k < results.size(); k++) {
     const jbf::LineResult& result = results[k];
     out.saturated |= result.saturated_in(result.wide);
-    out.out_of_window |= result.out_of_window;
+    out.out_of_window |= result.lost_pairs > 0;
     std::vector<double> i(result.i.size()), q(result.q.size());
     for (size_t n = 0; n < result.i.size(); n++) {
       i[n] = result.word_i(n);

@@ -380,8 +380,12 @@ void ScanCheck::judge(size_t index) {
     if (have_result && !cut_short) {
       env.expect(trailer.saturated == chosen_result.saturated_in(packet.wide()), "packet %zu saturated flag %d, model %d",
                  index, trailer.saturated, chosen_result.saturated_in(packet.wide()));
-      env.expect(trailer.out_of_window == chosen_result.out_of_window, "packet %zu out-of-window flag %d, model %d",
-                 index, trailer.out_of_window, chosen_result.out_of_window);
+      if (chosen_result.out_of_window_unsettled)
+        std::printf("  packet %zu: the first out-of-window event meets the closing token, flag %d not judged\n",
+                    index, trailer.out_of_window);
+      else
+        env.expect(trailer.out_of_window == chosen_result.out_of_window, "packet %zu out-of-window flag %d, model %d",
+                   index, trailer.out_of_window, chosen_result.out_of_window);
       env.expect(trailer.lag_range == chosen_result.lag_range, "packet %zu lag-range flag %d, model %d", index,
                  trailer.lag_range, chosen_result.lag_range);
     }
