@@ -208,6 +208,7 @@ LineForecast forecast_line(const jbf::Config& config, const jbf::Line& line) {
         if (outside) {
           forecast.out_of_window++;
           forecast.first_out_of_window = std::min(forecast.first_out_of_window, n);
+          forecast.lost_cycles.push_back(64 * round + 16 * int64_t(b) + slot % 16);
         }
       }
     }

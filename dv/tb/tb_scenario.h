@@ -53,6 +53,7 @@ struct LineForecast {
   uint64_t on_round = 0;         // weighted pairs with a held tap on the index of their own round
   uint64_t past_round = 0;       // weighted pairs with a tap on the index after their round
   unsigned first_out_of_window = UINT32_MAX;
+  std::vector<int64_t> lost_cycles;  // schedule cycle of each of those pairs, from cycle 0 of the fire round
   unsigned read_lag = 0;
   bool unfit = false;
   double worst_excess_rounds = -1e9;  // latest tap beyond the newest sample, rounds
