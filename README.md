@@ -217,14 +217,14 @@ is the core reset from the synchronizer in jbf_top to its 38,807 pins, and
 every other reset net is timed with the load it drives.
 
 Every figure below comes from one run of `make synth SYNTH_JOBS=3` on the
-1.0 RTL. It took 22 minutes (1,327 s) on eight cores, with the layout of
-jbf_seq and small test builds beside it.
+1.0 RTL. It took 26 minutes (1,582 s) on eight cores, with the layout of
+jbf_out and test builds beside it, and peaked at 14.4 GB.
 
 | Figure | Result | Target |
 | --- | --- | --- |
 | On-chip memory (RAM macros) | 1,114,112 bits in 136 fakeram7_256x32 | at most 1.1 Mbit (1,153,434 bits) |
 | Storage held in flops | 391,427 bits, no latches | reported |
-| Cells and area | 3,078,333 cells, 453,628 um^2 | reported |
+| Cells and area | 3,078,550 cells, 453,660 um^2 | reported |
 | Worst setup, clk at 600 MHz (WC) | +200.7 ps, from the half-band step control of jbf_demod into the multiply-accumulate of a half-band line; +825.8 ps on the front-end FIFOs' core side | no negative slack |
 | Worst recovery, clk (WC) | +1,077.5 ps, the core reset tree at its budget | no negative slack |
 | Worst setup and recovery, frame clocks at 37.5 MHz (WC) | +1,051.8 ps, the core reset into each front-end FIFO's write-side reset synchronizer, bounded to one core period | no negative slack |
@@ -243,7 +243,7 @@ jbf_seq and small test builds beside it.
 | jbf_regs | 121,715 | 19,591 | 22,074 | 65,536 |
 | jbf_post | 114,398 | 16,151 | 19,158 | 0 |
 | jbf_afe | 84,738 | 13,025 | 17,829 | 0 |
-| jbf_out | 22,046 | 3,317 | 4,661 | 0 |
+| jbf_out | 22,263 | 3,349 | 4,661 | 0 |
 | jbf_seq | 4,044 | 488 | 424 | 0 |
 | top level | 9 | 2 | 4 | 0 |
 
