@@ -575,4 +575,15 @@ Review of the release
      - ``tb`` ctl_abort_single_1 to _9 (_1 to _7 failed before);
        ``unit/seq`` seq_abort_single and seq_abort_single_seed2 (both failed
        before); mutant M36; the gate-level bench of the sequencer's netlist
-
+   * - 55
+     - With one line open, ``jbf_out`` gave every out-of-window event to
+       that line, even in its first 512 cycles. The events of a decimated
+       line's tail rounds, read after its trailer, set bit 19 in the
+       trailer of the line fired at the next round boundary
+     - moderate
+     - With one line open, an event that arrives less than 512 cycles after
+       its fire marks no line, and ``jbf_out_checker`` requires the same
+     - ``tb`` lag_tail_after_close (failed before), lag_tail_abort;
+       ``unit/out`` out_oow_recent (failed before); mutant M37. The
+       gate-level bench of the ``jbf_out`` netlist now drives line events
+       and checks trailer bits 18, 19 and 21

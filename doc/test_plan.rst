@@ -98,7 +98,11 @@ Test names are the directory and the name in its list, for example
        trailer's flags), ring_newest_taps (weighted taps on ring indices R
        and R + 1 of the read round, on a line whose lag is clipped at 4,095
        and which must carry the lag-range report; every pair the model loses
-       must belong to a reported line); lag_linear_ends_30cm and
+       must belong to a reported line), lag_tail_after_close (the tail
+       rounds of a decimated line that does not fit the ring are read after
+       its trailer, and their out-of-window events must not mark the line
+       fired at the next round boundary), lag_tail_abort (the same for an
+       aborted line); lag_linear_ends_30cm and
        lag_wide_mla_deep (long runs; the second has spacing 255 and a focus at
        150 mm, past the ring limit of Geometry, Accuracy and limits for its
        line at 30 degrees, which must raise ``ERR.LAG_RANGE``, the interrupt
