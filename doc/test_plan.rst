@@ -213,7 +213,10 @@ Test names are the directory and the name in its list, for example
        out-of-window events to both the older and the younger of two open
        lines, on either side of the 512-cycle split; out_oow_recent sends
        them to a line left open alone, which they must not mark in its
-       first 512 cycles and must mark after them)
+       first 512 cycles and must mark after them; out_oow_boundary places
+       single events at ages 511 and 512 of a lone line and of the younger
+       of two, in the cycle of a fire and the cycle before it, on the older
+       line's close token and the two cycles after it, and after a reset)
    * - Random legal configurations, channel map and dead elements, windows,
        directivity, gain saturation
      - ``tb``: random_seed_1 to random_seed_4, random_map_dead,

@@ -87,6 +87,7 @@ struct Line {
   int expect_count = -1;  // directed tests: samples the packet must carry
   bool expect_dropped = false;
   bool got_packet = false;
+  uint64_t header_seen = 0;  // cycle in which the header was on the stream
 };
 
 struct Event {
@@ -110,6 +111,18 @@ struct OowCase {
   uint64_t first = 0;       // earliest recent event
   uint64_t recent_end = 0;  // latest recent event
   uint64_t late = 0;        // event after 512 cycles, or 0
+};
+
+// How the lines stand when a boundary event arrives
+enum class Stand { kAlone, kAfterReset, kTwoOpen, kBeforeFire, kOnClose };
+
+// One out-of-window event on a decided cycle, judged by the trailers of the lines around it
+struct BoundaryCase {
+  std::string name;
+  uint64_t at = 0;
+  Stand stand = Stand::kAlone;
+  int younger = -1;  // line fired last, in the cycle after the event for kBeforeFire
+  int older = -1;    // line fired before it, or -1 after a reset
 };
 
 struct Profile {
@@ -221,6 +234,9 @@ Profile profile_for(const std::string& test) {
     p.sat_percent = 0;
     p.directed = test;
   } else if (test == "oow_recent") {
+    p.sat_percent = 0;
+    p.directed = test;
+  } else if (test == "oow_boundary") {
     p.sat_percent = 0;
     p.directed = test;
   } else {
@@ -531,6 +547,153 @@ class Bench {
     check(late_marked > 0, "no case marked the next line after 512 cycles");
   }
 
+  // Single out-of-window events on the cycles where the rule changes. The age of an event is its
+  // cycle at jbf_out minus the cycle of the fire, so an event in the cycle of the fire has age 0
+  // and already counts for that line. TREADY stays high and the older line's header leaves before
+  // its close token arrives, so that token waits behind no other and the older line takes no
+  // event after the cycle in which it arrives.
+  void generate_oow_boundary() {
+    // Fire in the first cycle out of reset
+    const int first = add_line(4, 4 + 64, false, 1, 40, -1);
+    put_boundary("first fire after reset, one line open, age 512", 4 + 512, Stand::kAfterReset, first, -1);
+    lines_[first].oow = Flag::kSet;
+    uint64_t t = lines_[first].close + 800;
+
+    // Mark a lone line from age 512
+    for (int age : {511, 512}) {
+      const int k = add_line(t, t + 64, age == 512, 1, 40, -1);
+      put_boundary("one line open, age " + std::to_string(age), t + static_cast<uint64_t>(age), Stand::kAlone, k,
+                   k - 1);
+      lines_[k].oow = age == 512 ? Flag::kSet : Flag::kClear;
+      t = lines_[k].close + 800;
+    }
+
+    // Move the event from the older to the younger of two open lines at age 512 of the younger
+    for (int age : {511, 512}) {
+      const int older = add_line(t, t + 64, false, 1, 41, -1);
+      const uint64_t fire = t + 100;
+      const int younger = add_line(fire, lines_[older].close + 16, true, 1, 10, -1);
+      put_boundary("two lines open, younger age " + std::to_string(age), fire + static_cast<uint64_t>(age),
+                   Stand::kTwoOpen, younger, older);
+      lines_[older].oow = age == 511 ? Flag::kSet : Flag::kClear;
+      lines_[younger].oow = age == 511 ? Flag::kClear : Flag::kSet;
+      t = lines_[younger].close + 800;
+    }
+
+    // Put the event in the cycle before the younger line's fire, while the older line is alone
+    // and recent, and in the cycle of that fire, when the younger line is open and recent
+    for (int offset : {-1, 0}) {
+      const int older = add_line(t, t + 64, offset == 0, 2, 11, -1);
+      const uint64_t fire = t + 100;
+      const int younger = add_line(fire, lines_[older].close + 16, offset != 0, 1, 10, -1);
+      const std::string name =
+          offset == 0 ? "in the cycle of the younger line's fire" : "in the cycle before the younger line's fire";
+      put_boundary(name, fire + static_cast<uint64_t>(offset), offset == 0 ? Stand::kTwoOpen : Stand::kBeforeFire,
+                   younger, older);
+      lines_[older].oow = offset == 0 ? Flag::kSet : Flag::kClear;
+      lines_[younger].oow = Flag::kClear;
+      t = lines_[younger].close + 800;
+    }
+
+    // Place the event on the older line's close token and on the two cycles after it, while the
+    // older line is retired, with the younger line recent and not
+    struct CloseEdge {
+      int offset;
+      bool recent;
+      bool abort;
+    };
+    const CloseEdge edges[] = {{0, false, false}, {1, false, false}, {2, false, false}, {0, true, false},
+                               {1, true, false},  {2, true, false},  {0, false, true},  {1, false, true}};
+    for (const CloseEdge& edge : edges) {
+      const int per_beam = edge.recent ? 20 : 42;
+      const int older = add_line(t, t + 64, edge.abort, 1, per_beam, edge.abort ? per_beam - 1 : -1);
+      const uint64_t close = lines_[older].close;
+      const uint64_t fire = close - (edge.recent ? 200 : 700);
+      const int younger = add_line(fire, close + 16, !edge.abort, 1, 10, -1);
+      std::string name = edge.offset == 0 ? "in the cycle of the older line's close token"
+                                          : std::to_string(edge.offset) + " cycle" + (edge.offset == 1 ? "" : "s") +
+                                                " after the older line's close token";
+      name += edge.recent ? ", younger recent" : ", younger not recent";
+      if (edge.abort) name += ", closed by an abort";
+      put_boundary(name, close + static_cast<uint64_t>(edge.offset), Stand::kOnClose, younger, older);
+      lines_[older].oow = edge.recent && edge.offset == 0 ? Flag::kSet : Flag::kClear;
+      lines_[younger].oow = edge.recent ? Flag::kClear : Flag::kSet;
+      t = lines_[younger].close + 800;
+    }
+
+    // Reset with every line done, and fire in the first cycle out of it
+    reset_at_ = t;
+    const uint64_t fire = reset_at_ + 5;
+    const int last = add_line(fire, fire + 64, true, 1, 40, -1);
+    put_boundary("first fire after a reset in the run, one line open, age 511", fire + 511, Stand::kAfterReset, last,
+                 -1);
+    lines_[last].oow = Flag::kClear;
+    for (Line& line : lines_) line.expect_count = static_cast<int>(line.delivered.size());
+    end_ = lines_[last].close + 2000;
+  }
+
+  // Drive one out-of-window event and record the case it belongs to
+  void put_boundary(const std::string& name, uint64_t at, Stand stand, int younger, int older) {
+    BoundaryCase item;
+    item.name = name;
+    item.at = at;
+    item.stand = stand;
+    item.younger = younger;
+    item.older = older;
+    boundary_.push_back(item);
+    put_oow(at);
+    std::printf("tb_out: %s: event at cycle %lu, line %d fired at cycle %lu", name.c_str(),
+                static_cast<unsigned long>(at), younger, static_cast<unsigned long>(lines_[younger].fire));
+    if (older >= 0) {
+      std::printf(", line %d fired at cycle %lu and closed at cycle %lu", older,
+                  static_cast<unsigned long>(lines_[older].fire), static_cast<unsigned long>(lines_[older].close));
+    }
+    std::printf("\n");
+  }
+
+  // Count a case as reached when the trailers of its lines were compared and the ports show the
+  // lines standing as planned at the event: a line meant to be open was not yet done, and the
+  // line before a lone line was done. A case on a close token needs the older line's header on
+  // the stream before that token arrived, so that the token found the packet open, and the event
+  // no later than the older line's done pulse.
+  void check_boundary_cases() {
+    check(done_cycles_.size() == lines_.size(), "line done pulses do not match the lines");
+    int missed = 0;
+    for (const BoundaryCase& item : boundary_) {
+      const Line& younger = lines_[item.younger];
+      bool reached = younger.got_packet && done_cycles_[item.younger] > item.at;
+      if (item.older >= 0) reached = reached && lines_[item.older].got_packet;
+      switch (item.stand) {
+        case Stand::kAlone:
+          reached = reached && done_cycles_[item.older] < younger.fire;
+          break;
+        case Stand::kAfterReset:
+          reached = reached && (item.younger == 0 ? younger.fire == 4 : reset_seen_ && younger.fire == reset_at_ + 5);
+          break;
+        case Stand::kTwoOpen:
+          reached = reached && done_cycles_[item.older] > item.at;
+          break;
+        case Stand::kBeforeFire:
+          reached = reached && done_cycles_[item.older] > item.at && younger.fire == item.at + 1;
+          break;
+        case Stand::kOnClose: {
+          const Line& older = lines_[item.older];
+          reached = reached && done_cycles_[item.older] >= item.at && older.header_seen != 0 &&
+                    older.header_seen < older.close;
+          std::printf("tb_out: %s: line %d done pulse %lu cycles after its close token\n", item.name.c_str(),
+                      item.older, static_cast<unsigned long>(done_cycles_[item.older] - older.close));
+          break;
+        }
+      }
+      std::printf("tb_out: case %s: %s\n", item.name.c_str(), reached ? "reached" : "NOT REACHED");
+      missed += !reached;
+    }
+    std::printf("tb_out: %zu boundary cases, %d reached, %d out-of-window flags differ from the rule\n",
+                boundary_.size(), static_cast<int>(boundary_.size()) - missed, boundary_errors_);
+    check(boundary_errors_ == 0, std::to_string(boundary_errors_) + " out-of-window flags differ from the rule");
+    check(missed == 0, std::to_string(missed) + " boundary cases were not reached");
+  }
+
   // Combine the share of one more event with a flag: a sure mark wins over an unsure one
   static Flag merge(Flag flag, Flag share) {
     if (flag == Flag::kSet || share == Flag::kSet) return Flag::kSet;
@@ -575,6 +738,10 @@ class Bench {
     }
     if (p_.directed == "oow_recent") {
       generate_oow_recent();
+      return;
+    }
+    if (p_.directed == "oow_boundary") {
+      generate_oow_boundary();
       return;
     }
     uint64_t prev_close = 20;
@@ -902,14 +1069,14 @@ class Bench {
 
  private:
   void on_reset(uint64_t cycle) {
-    std::printf("tb_out: reset at cycle %lu in the middle of packet %d\n",
-                static_cast<unsigned long>(cycle), packets_);
+    std::printf("tb_out: reset at cycle %lu %s packet %d\n", static_cast<unsigned long>(cycle),
+                in_packet_ ? "in the middle of" : "before", packets_);
     // The packet in progress and every line fired before the reset ends are lost
     if (in_packet_) next_line_ = current_;
     in_packet_ = false;
     reset_seen_ = true;
     for (Line& line : lines_) {
-      if (line.fire <= cycle + 5 && line.id >= next_line_) line.lost = true;
+      if (line.fire < cycle + 5 && line.id >= next_line_) line.lost = true;
     }
     while (next_line_ < static_cast<int>(lines_.size()) && lines_[next_line_].lost) next_line_++;
     line_done_ = 0;
@@ -962,6 +1129,7 @@ class Bench {
                   std::to_string(lines_[k].expect_count) + " samples");
       }
       lines_[found].got_packet = true;
+      lines_[found].header_seen = cycle_;
       dropped_lines_ += skipped;
       current_ = found;
       next_line_ = found + 1;
@@ -1027,7 +1195,14 @@ class Bench {
     check(aborted == (line.abort_at >= 0), tag + "aborted flag");
     check(static_cast<bool>(data >> 20 & 1) == line.saturated, tag + "saturated flag");
     check_flag(line.lane, data >> 18 & 1, tag + "lane event flag");
-    check_flag(line.oow, data >> 19 & 1, tag + "out-of-window flag");
+    if (p_.directed == "oow_boundary") {
+      // Report every boundary case before the run fails
+      const bool got = data >> 19 & 1;
+      std::printf("tb_out: line %d out-of-window flag %d, expected %d\n", current_, got, line.oow == Flag::kSet);
+      boundary_errors_ += got != (line.oow == Flag::kSet);
+    } else {
+      check_flag(line.oow, data >> 19 & 1, tag + "out-of-window flag");
+    }
     check_flag(line.acquired, data >> 21 & 1, tag + "acquired flag");
     check_flag(line.lag, data >> 22 & 1, tag + "lag-range flag");
     check_flag(line.clipped, data >> 23 & 1, tag + "clipped flag");
@@ -1108,6 +1283,7 @@ class Bench {
     if (p_.ready_mode == 2 && p_.wide_percent > 0) check(wide_truncated_ > 0, "no wide packet was truncated");
     if (p_.clip) check(clipped_packets_ > 0, "no packet marked clipped");
     if (p_.directed == "oow_recent") check_oow_cases();
+    if (p_.directed == "oow_boundary") check_boundary_cases();
   }
 
   Profile p_;
@@ -1125,6 +1301,8 @@ class Bench {
   int alone_unmarked_ = 0;
   int alone_marked_ = 0;
   std::vector<OowCase> oow_cases_;
+  std::vector<BoundaryCase> boundary_;
+  int boundary_errors_ = 0;
   std::vector<uint64_t> done_cycles_;
   int quiet_overflow_lines_ = 0;
   int passed_over_ = 0;
