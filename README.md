@@ -587,4 +587,4 @@ fails or when it crashes, times out or never starts.
     which of the two wins, and no test writes a command in that cycle.
 22. `python3 scripts/mutants.py draw` numbers a new row from the count of
     rows, so after rows have left the table (M05, M27 and M31) it would give
-    a new row the id of an existing one. M36 and M37 were numbered by hand.
+    a new row the id of an existing one. M36 to M39 were numbered by hand.
