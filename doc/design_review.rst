@@ -584,6 +584,7 @@ Review of the release
      - With one line open, an event that arrives less than 512 cycles after
        its fire marks no line, and ``jbf_out_checker`` requires the same
      - ``tb`` lag_tail_after_close (failed before), lag_tail_abort;
-       ``unit/out`` out_oow_recent (failed before); mutant M37. The
+       ``unit/out`` out_oow_recent (failed before), out_oow_boundary
+       (events on the cycles where the rule changes); mutants M37 to M39. The
        gate-level bench of the ``jbf_out`` netlist now drives line events
        and checks trailer bits 18, 19 and 21
