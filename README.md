@@ -552,10 +552,10 @@ fails or when it crashes, times out or never starts.
     the event inputs of jbf_out, but it takes those inputs as the events. It
     cannot see whether a lane was up, a pair really missed, a line really
     does not fit the ring or a sample was really clamped, which the other
-    checkers and the benches judge. It accepts an event either way between a
-    line's closing token and the end of the line, and at the top level every
-    out-of-window event fell on the younger or only line, so the 512-cycle
-    rule is exercised only in `make test UNIT=out`. No test drops 255 lines
+    checkers and the benches judge. It lets a line take an event or not
+    between its closing token and its end. At the top level no out-of-window
+    event falls on the older of two open lines, so that half of the
+    512-cycle rule is exercised only in `make test UNIT=out`. No test drops 255 lines
     in a row, so the drop count's cap was seen only on a scratch profile
     outside the repository.
 18. The outstanding-line counter of jbf_seq is 3 bits wide, one more than
