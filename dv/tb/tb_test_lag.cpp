@@ -172,6 +172,16 @@ class CountLog {
     uint64_t setup = env_.cycle_count;
     reads_.emplace_back(setup, env_.read(JBF_OOW_COUNT));
   }
+  // Poll until count packets have arrived, then 400 cycles more
+  void wait_packets(size_t count, uint64_t limit, const char* what) {
+    uint64_t start = env_.cycle_count;
+    while (env_.parser.packets.size() < count) {
+      if (env_.cycle_count - start > limit) throw WatchdogExpired(std::string("timed out waiting for ") + what);
+      poll();
+    }
+    uint64_t after = env_.cycle_count;
+    while (env_.cycle_count < after + 400) poll();
+  }
   // Rise from the first read set up at or after from to the last one set up before to
   uint32_t rise(int64_t from, int64_t to) const {
     const std::pair<uint64_t, uint32_t>* first = nullptr;
@@ -266,13 +276,7 @@ void test_tail_after_close(Env& env, const Args& args) {
   std::printf("%s: CMD.SINGLE at cycle %llu\n", name, static_cast<unsigned long long>(env.cycle_count));
   CountLog log(env);
   env.write(JBF_CMD, JBF_CMD_SINGLE_MASK);
-  uint64_t start = env.cycle_count;
-  while (env.parser.packets.size() < 2) {
-    if (env.cycle_count - start > 200000) throw WatchdogExpired("timed out waiting for the frame's packets");
-    log.poll();
-  }
-  uint64_t after = env.cycle_count;
-  while (env.cycle_count < after + 400) log.poll();
+  log.wait_packets(2, 200000, "the frame's packets");
   uint32_t oow_count = env.read(JBF_OOW_COUNT);
   uint32_t err = env.read(JBF_ERR);
   std::vector<jbf::LineResult> results = finish_tail(env, scan, 2);
@@ -417,13 +421,7 @@ void test_tail_abort(Env& env, const Args& args) {
               static_cast<unsigned long long>(env.cycle_count), static_cast<long long>(target));
   env.expect(int64_t(env.cycle_count) == target, "abort completed at %llu, aimed at %lld",
              static_cast<unsigned long long>(env.cycle_count), static_cast<long long>(target));
-  uint64_t start = env.cycle_count;
-  while (env.parser.packets.size() < 2) {
-    if (env.cycle_count - start > 100000) throw WatchdogExpired("timed out waiting for the line after the abort");
-    log.poll();
-  }
-  uint64_t after = env.cycle_count;
-  while (env.cycle_count < after + 400) log.poll();
+  log.wait_packets(2, 100000, "the line after the abort");
   uint32_t oow_count = env.read(JBF_OOW_COUNT);
   uint32_t err = env.read(JBF_ERR);
   std::vector<jbf::LineResult> results = finish_tail(env, scan, 2);
