@@ -408,7 +408,7 @@ that the RTL drives to a known value.
 | --- | --- | --- | --- |
 | jbf_seq netlist | 5,764, 12 fires, 3 aborts | 0 | none |
 | jbf_regs and jbf_seq netlists together | 5,764, 12 fires, 3 aborts | 0 | none |
-| jbf_out netlist, both output formats | 17,658, 29 packets (14 of 16 bits, 15 wide), 441 beats (181 and 260) | 0 | none |
+| jbf_out netlist, both output formats, line events | 19,040, 31 packets (15 of 16 bits, 16 wide), 513 beats (187 and 326) | 0 | none |
 | jbf_afe netlist, two lanes | 12,040, 11,848 samples | 0 | none |
 
 The jbf_afe row comes from the jbf_afe bench alone on the 1.0 RTL
@@ -421,15 +421,20 @@ does. After two frames under `RUN` they abort a `CMD.SINGLE` frame a few
 cycles after its start and another one that waits on `FREEZE`, then write
 `SINGLE` and `ABORT` together and one more `SINGLE`, and fail unless the
 aborted frames fire nothing, the other two fire one line each and the frame
-index in `POSITION` is unchanged by the aborts. The jbf_out row comes from one
-`make gate` of an earlier version whose jbf_out is the same as 1.0's (28
-minutes with the synthesis of the four netlists). The jbf_out bench fires
-32 lines, 17 of them wide and 22 in another
-format than the line before, with the format toggled while lines are open,
-aborts and empty lines in each format, and a stall that truncates a line of
-each format. It also checks the RTL's header bit 61, trailer bit 24 and beat
-count of each packet against the format the line was fired with, and fails if
-either format sends no sample beat. These benches compare each netlist with its own RTL. The top-level test of the synthesized whole design has not been run.
+index in `POSITION` is unchanged by the aborts. The jbf_out row comes from
+the out bench alone on the 1.0 RTL (`python3 dv/gate/run.py --bench out`, 58
+s) on the netlist of `make pnr-unit PNR_UNIT=out`. The bench fires 34 lines,
+18 of them wide and 24 in another format than the line before, with the
+format toggled while lines are open, aborts and empty lines in each format,
+and a stall that truncates a line of each format. It also checks the RTL's
+header bit 61, trailer bit 24 and beat count of each packet against the
+format the line was fired with, and fails if either format sends no sample
+beat. It drives out-of-window, lane and acquisition events and checks
+trailer bits 18, 19 and 21 against the lines they belong to. Of the
+out-of-window events, 132 arrive with one line open in its first 512 cycles,
+60 with one line past them, 15 with two lines and the younger in its first
+512 cycles and 8 with two lines and the younger past them, and the bench
+fails if any of these four is never reached. These benches compare each netlist with its own RTL. The top-level test of the synthesized whole design has not been run.
 
 ## Known issues
 
