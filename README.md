@@ -156,7 +156,7 @@ the worst line and beam before the 16-bit word and with it. The echo levels
 and output gains of the test scenes are those of doc/spec/beamform.rst, Test
 scenes. The CI figures below are from `make test UNIT=tb` on the 1.0 RTL,
 and every long run (`make test-long UNIT=tb`, 53 runs in dv/tb/long*.txt) was
-run again on it (12 minutes on four cores). All pass but `usecase_plane_16`
+run again on it (9 minutes 28 s on five cores). All pass but `usecase_plane_16`
 and `random_long_17` (Known issues 1 and 20), which fail on their listed SNR
 checks alone. The figures of the 64-line frame, the 30 cm sector and the
 16-angle plane frame were compared with the table and are unchanged. The
