@@ -102,7 +102,9 @@ Test names are the directory and the name in its list, for example
        rounds of a decimated line that does not fit the ring are read after
        its trailer, and their out-of-window events must not mark the line
        fired at the next round boundary), lag_tail_abort (the same for an
-       aborted line); lag_linear_ends_30cm and
+       aborted line, although the next line can fire only after the aborted
+       line's last event, so this one passed before the mend too);
+       lag_linear_ends_30cm and
        lag_wide_mla_deep (long runs; the second has spacing 255 and a focus at
        150 mm, past the ring limit of Geometry, Accuracy and limits for its
        line at 30 degrees, which must raise ``ERR.LAG_RANGE``, the interrupt
