@@ -102,8 +102,8 @@ Test names are the directory and the name in its list, for example
        rounds of a decimated line that does not fit the ring are read after
        its trailer, and their out-of-window events must not mark the line
        fired at the next round boundary), lag_tail_abort (the same for an
-       aborted line, although the next line can fire only after the aborted
-       line's last event, so this one passed before the mend too);
+       aborted line, where the next line fires only after the aborted
+       line's last event, so that this fault cannot show);
        lag_linear_ends_30cm and
        lag_wide_mla_deep (long runs; the second has spacing 255 and a focus at
        150 mm, past the ring limit of Geometry, Accuracy and limits for its
