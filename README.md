@@ -292,7 +292,7 @@ Four blocks are laid out whole.
 | Block | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time |
 | --- | --- | --- | --- | --- | --- | --- |
 | jbf_seq, 1,440 pins | finished | +497.2 ps | +36.6 ps | 620 um^2, 31% | 0, no unrouted net | 8 minutes, 1.8 GB peak |
-| jbf_out, 360 pins | finished | +386.6 ps | +37.3 ps | 3,475 um^2, 42% | 0, no unrouted net | 1 h 34 min, 5.3 GB peak |
+| jbf_out, 360 pins | finished | +442.7 ps | +37.2 ps | 3,524 um^2, 42% | 0, no unrouted net | 57 minutes, 5.4 GB peak |
 | jbf_afe, 1,631 pins | finished | +297.2 ps | +17.4 ps | 3,480 um^2, 41% | 0, no unrouted net | 36 minutes, 5.6 GB peak |
 | jbf_echo, one lane, 437 pins (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
 
@@ -346,6 +346,7 @@ These earlier or stopped attempts are kept for the record.
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
 | jbf_demod, one lane, whole | global placement on the previous RTL, stopped for memory | +194.7 ps, ideal clocks | +30.8 ps | 12,470 um^2, 40% | | |
 | jbf_regs, whole | stopped in synthesis on an earlier run | | | | | |
+| jbf_out, 360 pins, RTL before an out-of-window event in a lone line's first 512 cycles marked no line | finished | +386.6 ps | +37.3 ps | 3,475 um^2, 42% | 0, no unrouted net | 1 h 34 min, 5.3 GB peak |
 | jbf_seq, 1,440 pins, RTL before an abort ended a single frame that had not fired | finished | +411.5 ps | +37.9 ps | 623 um^2, 31% | 0, no unrouted net | 14 minutes, 1.8 GB peak |
 | jbf_afe, 1,631 pins, RTL before the front-end reset entered the core side on a clock edge, platform grid | finished | +379.0 ps | +18.3 ps | 3,474 um^2, 41% | 0, no unrouted net | 111 minutes |
 | jbf_seq, 1,440 pins, RTL before the wide output format, platform grid | finished | +518.6 ps | +37.2 ps | 656 um^2, 33% | 0, no unrouted net | 31 minutes |
@@ -360,9 +361,10 @@ The rows of this RTL come from `make pnr-unit PNR_UNIT=<block> PNR_CORES=2`
 PNR_CORES=2` (for example `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on
 the sparser rail cuts below, two to four at a time with two cores each, read
 by `python3 syn/pnr_report.py`, and the memory is the peak of detailed
-routing. The jbf_afe and jbf_seq rows were laid out from the 1.0 RTL with
-`make pnr-unit PNR_UNIT=afe PNR_CORES=3` and `make pnr-unit PNR_UNIT=seq
-PNR_CORES=2`, each side by side with a `make synth`, and the
+routing. The jbf_afe, jbf_seq and jbf_out rows were laid out from the 1.0
+RTL with `make pnr-unit PNR_UNIT=afe PNR_CORES=3`, `make pnr-unit
+PNR_UNIT=seq PNR_CORES=2` and `make pnr-unit PNR_UNIT=out PNR_CORES=2`, each
+side by side with a `make synth`, and the
 jbf_regs_position and jbf_sum_term rows from an earlier version whose RTL of
 those modules is the same, with `make pnr-unit PNR_UNIT=regs_position` and
 `PNR_UNIT=sum_term`. The other rows were laid out from earlier
