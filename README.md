@@ -595,3 +595,12 @@ fails or when it crashes, times out or never starts.
 22. `python3 scripts/mutants.py draw` numbers a new row from the count of
     rows, so after rows have left the table (M05, M27 and M31) it would give
     a new row the id of an existing one. M36 to M39 were numbered by hand.
+23. The model's `LineResult.uncertain` flag, meant for a weighted tap where
+    the ring timing is not specified, is never set, so the top-level benches'
+    allowance for such lines never applies and every line is judged exactly.
+    The field and its two checks in dv/tb are dead code.
+24. The testbench's `longest_line` takes a line's rounds as its read lag plus
+    its depth, where a decimated line reads depth + 15 (D - 1) inputs
+    (doc/spec/post.rst). The tests that set a PRI from it with
+    decimation above 1 are not misled: post_centre fires one line per frame,
+    and lag_tail_after_close and lag_tail_abort expect `ERR.PRI_STRETCH`.
