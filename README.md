@@ -48,7 +48,7 @@ these with the rest of what is open.
 | Use case 4: on-chip memory at most 1.1 Mbit, reported with per-unit cell area | 1,114,112 bits in 136 macros, per-unit cells and area in Synthesis | `make synth` |
 | Scenes judged at 70 dB beyond the use cases | every one passes but `lag_wide_mla` (69.6 dB on one outer beam, Known issues 1) and the long run `random_long_17` (47.9 dB on its worst line and beam, Known issues 20) | `make test UNIT=tb`, `make test-long UNIT=tb` |
 | Coverage: 90% of lines and branches, and every cover point of the test plan | 98.7% of lines, 98.2% of branches, 61 of 61 cover points | `make coverage` |
-| Mutants: 30 one-line faults, each caught or proved equivalent, at most two waived | 32 caught, M23 proved equivalent by eqy, none waived (33 in the table) | `make mutants` |
+| Mutants: 30 one-line faults, each caught or proved equivalent, at most two waived | 35 caught, M23 proved equivalent by eqy, none waived (36 in the table) | `make mutants` |
 | Proofs of the sample path, each property also run in simulation | all 19 proofs and the 10 simulations of their properties pass | `make formal-ci` |
 | Lint and elaboration clean on every build | clean, every waiver with its reason | `make lint`, `make elab` |
 | Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz and +1,051.8 ps recovery (WC), +20.9 ps hold and +55.6 ps removal (BC), with the core reset tree at a stated budget; no failing endpoint | `make synth` |
@@ -123,7 +123,7 @@ make check-names  # every test that the review table, test plan, README and know
 make elab       # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test       # unit and top-level tests, closing with "N passed, N failed"
 make coverage   # make test COVERAGE=1, then the coverage against 90% of lines, branches and cover points
-make mutants    # the 32 deliberate test bugs of dv/mutants/table.rst against their tests
+make mutants    # the 36 deliberate test bugs of dv/mutants/table.rst against their tests
 make formal-ci  # every proof of the sample path, and the simulation of every property
 make formal     # the same set as formal-ci
 make test-long  # long top-level runs outside CI (dv/tb/long*.txt)
@@ -191,12 +191,12 @@ other long-run rows were not compared again.
 | Frames refused during acquisition | every refusal gives its own overflow pulse and flags, and marks no line (5 seeds of the full build, 8 of the two-lane build) | doc/interface.rst, acquisition | `make test UNIT=afe`, `make test UNIT=afe_narrow` |
 | Repeated firings | the same entry fired repeatedly gives equal output apart from the header's indices | identical | `make test UNIT=tb TEST='repeat_firing*'` |
 | Coverage of the RTL over the whole suite | 98.7% of lines, 98.2% of branches, 61 of 61 cover points (checker modules not counted, no exclusions) | 90% | `make coverage` |
-| Mutants (deliberate test bugs) | 32 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
+| Mutants (deliberate test bugs) | 35 caught by their unit tests, M23 proved equivalent by eqy, none waived; M05, M27 and M31 left the table because their lines are gone | every one caught, at most two waived | `make mutants` |
 | Sample path: FIFO, both clock domains, any resets | proved unbounded (k-induction) at depths 4, 8 and 16 for any phase of the two clocks with the frame clock no faster than the core clock, and for resets of any width at any time: every accepted frame is read once and in order, a front-end reset puts the core side in reset at its second core clock edge and no frame is accepted before then; every refused frame pulses once, proved at depths 8 and 16 | proof | `make formal-ci` |
 | Sample path: frames through the receive front | four unbounded proofs (abc pdr): schedule, frames, index and overflow | proof | `make formal-ci` |
 | Sample path: ring writes land once, in place, and reads return them; a tap is held exactly when it must be, and an unheld tap reads zero and is flagged; no macro read and written at once | proved unbounded (k-induction, smtbmc with boolector) on the full 256-sample ring with a 16-bit index at pair latencies 9 and 36, with two bits each of I and Q, and on an 8-sample ring at 3, 9 and 36 as a quick check; covers reach a held read across the ring's end and flagged reads before the write and after an overwrite, and on the 8-sample ring an unheld read of an index lapped by 8 later writes and a held read of an index that replaced a held one (step 104, `ring lap_cover`); demodulator write timing proved unbounded | proof | `make formal-ci` |
-| CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of an earlier version of the 1.0 RTL and tests with an empty HOME, alone on the machine; not run again on this version, which adds 21 tests | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
-| CI run on two cores | passed in 36 minutes (2,159 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 with the rest of the machine idle; an earlier run on another machine of two cores took 59 minutes (3,547 s); 377 tests pass and the 1 listed failure fails on its listed check, 32 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass, coverage as above | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
+| CI run on eight cores | passed in 18 minutes (1,083 s) on a clean clone of an earlier version of the 1.0 RTL and tests with an empty HOME, alone on the machine; not run again on this version, which adds 25 tests | half an hour | `env -i PATH="$PATH" HOME=$(mktemp -d) bash .ci/run` |
+| CI run on two cores | passed in 37 minutes (2,244 s) on a clean clone of the 1.0 RTL and tests with an empty HOME, on cores 0 and 1 with the rest of the machine idle; an earlier run on another machine of two cores took 59 minutes (3,547 s); 381 tests pass and the 1 listed failure fails on its listed check, 35 mutants caught and one proved equivalent, all 19 proofs and 10 simulations of `make formal-ci` pass, coverage as above | within 120 minutes, aim 75 | `env -i PATH="$PATH" HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run` |
 
 ## Synthesis
 
