@@ -200,23 +200,19 @@ PNR_CORES ?= 2
 PNR_UNIT ?= seq
 
 # Children that a block places as macros, by module name without jbf_. Each
-# child is laid out on its own first and may have macros of its own. A block
-# may name a grandchild directly, so that a child that is only wiring (the
-# demodulator lane) or thin glue (the sum lane, the scan registers) is
-# flattened into the block. A block with child macros takes the platform's
-# block power grid, which connects macros on M5 and M6.
+# child is laid out on its own first. A block may name a grandchild directly,
+# so that a child that is only wiring (the demodulator lane) or thin glue (the
+# sum lane, the scan registers, the transmit preparation) is flattened into
+# the block. A child routes on M2 to M6 and leaves M7 to the block, whose power
+# grid reaches the child's M6 grid from M7.
 PNR_MACROS_apod := apod_lane recip
-PNR_MACROS_tx := tx_prep tx_pulse
-PNR_MACROS_tx_prep := sincos tx_order tx_mul
-PNR_MACROS_tx_pulse := tx_pulse_group
-PNR_MACROS_delay := delay_setup delay_beam delay_bound delay_share delay_load delay_lane
-PNR_MACROS_delay_setup := sincos
-PNR_MACROS_delay_bound := delay_bound_slot delay_bound_feed
-PNR_MACROS_delay_lane := delay_nudge
+PNR_MACROS_tx := sincos tx_order tx_mul tx_pulse_group
+PNR_MACROS_delay := sincos delay_beam delay_bound_slot delay_bound_feed delay_share delay_load delay_nudge
 PNR_MACROS_demod := demod_trim demod_mix demod_hb1 demod_hb2_line demod_hb2_mac
 PNR_MACROS_sum := sum_coef sum_interp sum_rotate sum_term recip
 PNR_MACROS_post := post_beam post_mac post_gain
 PNR_MACROS_regs := regs_position regs_gain regs_channel regs_table regs_setting
+PNR_CHILDREN := $(sort $(foreach unit,$(PNR_SHARED) $(PNR_SLICES),$(PNR_MACROS_$(unit))))
 
 # A submodule takes the parameters of its instances in the two-lane build (in
 # a slice, of its one lane). A child whose instances differ across the build is
@@ -233,6 +229,7 @@ pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(call pnr_module,$(1))_pnr/ba
 pnr_logs = $(call pnr_work,$(1))/logs/asap7/$(call pnr_module,$(1))_pnr/base
 pnr_flow = $(ORFS) WORK_HOME=$(call pnr_work,$(1)) JBF_BUILD=pnr JBF_LANES=$(call pnr_lanes,$(1)) \
   JBF_UNIT=$(call pnr_module,$(1)) NUM_CORES=$(PNR_CORES) \
+  JBF_CHILD=$(if $(filter $(lastword $(subst ., ,$(1))),$(PNR_CHILDREN)),1,0) \
   JBF_PARAMS="$$(paste -sd " " $(call pnr_work,$(1))/params.txt 2>/dev/null)" \
   JBF_MACROS="$$(paste -sd " " $(call pnr_work,$(1))/macros.txt 2>/dev/null)"
 

@@ -94,6 +94,13 @@ endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Keep a child that a block places as a macro off M7. Its abstract obstructs
+# every layer that it uses, and the block reaches the child's power grid from
+# M7 stripes.
+ifeq ($(JBF_CHILD),1)
+export MAX_ROUTING_LAYER = M6
+endif
+
 # Build the clock tree without dummy loads. In jbf_echo the tree put a dummy
 # inverter on the upper edge of a macro row, where detailed placement found no
 # free site within its reach and stopped the flow.

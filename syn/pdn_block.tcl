@@ -17,18 +17,32 @@ add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.
   -offset {1.50} -extend_to_core_ring
 add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {4.32} \
   -offset {1.504} -extend_to_core_ring
+add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {1.5}
 add_pdn_connect -grid {top} -layers {M1 M2} -cut_pitch 0.54
 add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
+add_pdn_connect -grid {top} -layers {M6 M7}
 
-# Child macros obstruct M1 to M6 and bring their grid out on M6, so reach
-# them from M7 stripes laid over them
-set macro_names {}
+# Child macros obstruct M1 to M6 and bring their grid out on M6. The M7
+# stripes run over the whole core, so that they reach the children and also
+# join the pieces of the M5 and M6 grid that the macros cut apart. RAM macros
+# take their grid from M5, as on the platform grid.
+set child_names {}
+set ram_names {}
 foreach macro [find_macros] {
-  dict set macro_names [[$macro getMaster] getName] 1
+  set name [[$macro getMaster] getName]
+  if { [string match fakeram* $name] } {
+    dict set ram_names $name 1
+  } else {
+    dict set child_names $name 1
+  }
 }
-define_pdn_grid -macro -cells [dict keys $macro_names] \
-  -halo "$::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y) $::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y)" \
-  -voltage_domains {CORE} -name {children}
-add_pdn_stripe -grid {children} -layer {M7} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {1.5}
-add_pdn_connect -grid {children} -layers {M6 M7}
+set halo "$::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y) $::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y)"
+if { [dict size $child_names] > 0 } {
+  define_pdn_grid -macro -cells [dict keys $child_names] -halo $halo -voltage_domains {CORE} -name {children}
+  add_pdn_connect -grid {children} -layers {M6 M7}
+}
+if { [dict size $ram_names] > 0 } {
+  define_pdn_grid -macro -cells [dict keys $ram_names] -halo {2.0 2.0 2.0 2.0} -voltage_domains {CORE} -name {rams}
+  add_pdn_connect -grid {rams} -layers {M4 M5}
+}
