@@ -50,7 +50,7 @@ TEST ?=
 JOBS ?=
 RUN_OPTIONS = $(if $(UNIT),--unit $(UNIT)) $(if $(JOBS),--jobs $(JOBS))
 
-.PHONY: all lint lint-lists check-names elab test test-long coverage coverage-report formal formal-ci synth synth-top synth-stitch synth-unit pnr pnr-unit pnr-children pnr-macro pnr-report gate mutants clean help \
+.PHONY: all lint lint-lists check-names elab test test-long coverage coverage-report formal formal-ci synth synth-top synth-stitch synth-unit pnr pnr-child pnr-unit pnr-children pnr-macro pnr-report gate mutants clean help \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -248,10 +248,22 @@ pnr_key = $$({ cat $(call synth_sources,$(RTL_LIST)) syn/config.mk syn/constrain
     echo "$${stem}" && cat "$${stem%/results/*}/abstract.key" || exit 1; \
   done; } | sha1sum | cut -d ' ' -f 1)
 
+# Lay out every child first, then the blocks. A block whose child another job
+# is still laying out waits on the child's lock and then reuses its abstract.
+PNR_PAIRS = $(foreach unit,$(PNR_UNITS),$(addprefix $(unit):,$(PNR_MACROS_$(unit))))
+
 pnr:
+	@printf '%s\n' $(PNR_PAIRS) | xargs -P $(PNR_JOBS) -I '{}' \
+	  $(MAKE) --no-print-directory pnr-child PNR_PAIR='{}' || true
 	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I '{}' \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT='{}' || true
 	$(MAKE) --no-print-directory pnr-report
+
+# Lay out one child of a block, given as block:child
+pnr-child:
+	@mkdir -p $(PNR_HOME)
+	@name=$$($(PNR_PARAMS) $(lastword $(subst :, ,$(PNR_PAIR))) --parent $(firstword $(subst :, ,$(PNR_PAIR)))) && \
+	  flock $(PNR_HOME)/$${name}.lock $(MAKE) --no-print-directory pnr-macro PNR_UNIT=$${name}
 
 # Lay out the block's macros, then synthesize the block with them as black
 # boxes, size its die by its pins, cells and macros, lay it out to the final
@@ -282,40 +294,55 @@ pnr-unit: pnr-children
 
 # Write the block's parameters, lay out or reuse each of its macros one after
 # the other, and list their abstracts for the flow. Lock each child, because
-# two blocks of make pnr may share one.
+# two blocks of make pnr may share one. Stop before the block when a child
+# failed, because the block's flow would stop on the missing abstract.
 pnr-children:
 	@mkdir -p $(call pnr_work,$(PNR_UNIT))
 	@$(if $(filter $(PNR_UNIT),$(PNR_SHARED) $(PNR_SLICES)),: > $(call pnr_work,$(PNR_UNIT))/params.txt, \
 	  $(PNR_PARAMS) $(PNR_UNIT) > $(call pnr_work,$(PNR_UNIT))/params.txt)
-	@: > $(call pnr_work,$(PNR_UNIT))/macros.txt.new
-	@for child in $(call pnr_macros,$(PNR_UNIT)); do \
-	  name=$$($(PNR_PARAMS) $${child} --parent $(PNR_UNIT)); \
-	  flock $(PNR_HOME)/$${name}.lock $(MAKE) --no-print-directory pnr-macro PNR_UNIT=$${name}; \
+	@: > $(call pnr_work,$(PNR_UNIT))/macros.txt.new; \
+	failed=; \
+	for child in $(call pnr_macros,$(PNR_UNIT)); do \
+	  name=$$($(PNR_PARAMS) $${child} --parent $(PNR_UNIT)) || exit 1; \
+	  flock $(PNR_HOME)/$${name}.lock $(MAKE) --no-print-directory pnr-macro PNR_UNIT=$${name} || \
+	    failed="$${failed} $${name}"; \
 	  echo "$(PNR_HOME)/$${name}/results/asap7/jbf_$${child}_pnr/base/jbf_$${child}" \
 	    >> $(call pnr_work,$(PNR_UNIT))/macros.txt.new; \
-	done
-	@mv $(call pnr_work,$(PNR_UNIT))/macros.txt.new $(call pnr_work,$(PNR_UNIT))/macros.txt
+	done; \
+	mv $(call pnr_work,$(PNR_UNIT))/macros.txt.new $(call pnr_work,$(PNR_UNIT))/macros.txt; \
+	if [ -n "$${failed}" ]; then \
+	  echo "error: $(call pnr_module,$(PNR_UNIT)) not laid out, because$${failed} failed"; \
+	  exit 1; \
+	fi
 
 # Lay out a child and write its abstract, LEF and a Liberty model per corner.
 # Reuse the abstract when its key matches, because the same child may sit
-# under several blocks.
+# under several blocks. Record a failed layout under its key, so that a block
+# of the same run does not lay the child out again.
 pnr-macro: pnr-children
 	@key=$(call pnr_key,$(PNR_UNIT)); \
+	work=$(call pnr_work,$(PNR_UNIT)); \
 	abstract=$(call pnr_results,$(PNR_UNIT))/$(call pnr_module,$(PNR_UNIT)); \
-	if [ "$$(cat $(call pnr_work,$(PNR_UNIT))/abstract.key 2>/dev/null)" = "$${key}" ] && \
+	if [ "$$(cat $${work}/abstract.key 2>/dev/null)" = "$${key}" ] && \
 	  [ -f $${abstract}.lef ] && [ -f $${abstract}_WC.lib ] && [ -f $${abstract}_BC.lib ]; then \
-	  echo "== pnr $(call pnr_module,$(PNR_UNIT)) reused from $(call pnr_work,$(PNR_UNIT))"; \
+	  echo "== pnr $(call pnr_module,$(PNR_UNIT)) reused from $${work}"; \
 	  exit 0; \
 	fi; \
-	rm -f $(call pnr_work,$(PNR_UNIT))/abstract.key $${abstract}.lef $${abstract}_WC.lib $${abstract}_BC.lib; \
-	$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$(PNR_UNIT); \
+	if [ "$$(cat $${work}/failed.key 2>/dev/null)" = "$${key}" ]; then \
+	  echo "error: $(call pnr_module,$(PNR_UNIT)) failed before on the same inputs, see $${work}/flow.log"; \
+	  exit 1; \
+	fi; \
+	rm -f $${work}/abstract.key $${work}/failed.key $${abstract}.lef $${abstract}_WC.lib $${abstract}_BC.lib; \
+	echo "$${key}" > $${work}/failed.key; \
+	$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$(PNR_UNIT) || exit 1; \
 	echo "== abstract of $(call pnr_module,$(PNR_UNIT))"; \
-	$(call pnr_flow,$(PNR_UNIT)) $$(cat $(call pnr_work,$(PNR_UNIT))/size.txt) \
-	  do-generate_abstract >> $(call pnr_work,$(PNR_UNIT))/flow.log 2>&1; \
+	$(call pnr_flow,$(PNR_UNIT)) $$(cat $${work}/size.txt) \
+	  do-generate_abstract >> $${work}/flow.log 2>&1; \
 	for view in .lef _WC.lib _BC.lib; do \
 	  [ -f $${abstract}$${view} ] || { echo "error: no $${abstract}$${view}"; exit 1; }; \
 	done; \
-	echo "$${key}" > $(call pnr_work,$(PNR_UNIT))/abstract.key
+	rm $${work}/failed.key; \
+	echo "$${key}" > $${work}/abstract.key
 
 # Read every block's reports, failing on a missing one. A block with macros is
 # followed by the rows of its children.

@@ -97,8 +97,11 @@ def table(arguments):
                 parameters += [("Beams", 4)]
             print(f"== elaborate {module} {parameters}", file=sys.stderr)
             units[unit] = elaborate(sources, module, parameters, Path(work))
+    # Replace the cache in one step, because parallel jobs of make pnr read it
     cache.parent.mkdir(parents=True, exist_ok=True)
-    cache.write_text(json.dumps({"key": digest.hexdigest(), "units": units}))
+    with tempfile.NamedTemporaryFile("w", dir=cache.parent, delete=False) as partial:
+        partial.write(json.dumps({"key": digest.hexdigest(), "units": units}))
+    Path(partial.name).replace(cache)
     return units
 
 
