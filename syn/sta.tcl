@@ -99,10 +99,14 @@ foreach {tag corner delay} {jbf_setup WC max jbf_hold BC min} {
   }
 }
 
-# Report the worst recovery check at the slow corner, removal at the fast one
+# Report the worst recovery check at the slow corner, removal at the fast one.
+# A block without asynchronous reset or set pins has no such check.
 set async_pins [all_registers -async_pins]
 foreach {tag corner delay} {jbf_recovery WC max jbf_removal BC min} {
-  set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -to $async_pins]
+  set paths {}
+  if {[llength $async_pins] > 0} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -to $async_pins]
+  }
   if {[llength $paths] == 0} {
     puts "$tag $corner none"
     continue
