@@ -127,7 +127,7 @@ export ADDITIONAL_LEFS += $(addsuffix .lef,$(JBF_MACROS))
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.lib,$(JBF_MACROS))
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(JBF_MACROS))
 export PDN_TCL = $(JBF_ROOT)/syn/pdn_block.tcl
-export POST_PDN_TCL = $(JBF_ROOT)/syn/pdn_check.tcl
+export POST_DETAIL_PLACE_TCL = $(JBF_ROOT)/syn/pdn_check.tcl
 endif
 
 # Die of a block with macros, from syn/block_size.py. The block power grid
