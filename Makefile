@@ -250,13 +250,16 @@ pnr_key = $$({ cat $(call synth_sources,$(RTL_LIST)) syn/config.mk syn/constrain
 
 # Lay out every child first, then the blocks. A block whose child another job
 # is still laying out waits on the child's lock and then reuses its abstract.
+# PNR_RUN names the run, so that a child that failed in it is not tried again.
 PNR_PAIRS = $(foreach unit,$(PNR_UNITS),$(addprefix $(unit):,$(PNR_MACROS_$(unit))))
+PNR_RUN ?=
 
 pnr:
-	@printf '%s\n' $(PNR_PAIRS) | xargs -P $(PNR_JOBS) -I '{}' \
-	  $(MAKE) --no-print-directory pnr-child PNR_PAIR='{}' || true
-	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I '{}' \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT='{}' || true
+	@run=$$(date +%s.%N); \
+	printf '%s\n' $(PNR_PAIRS) | xargs -P $(PNR_JOBS) -I '{}' \
+	  $(MAKE) --no-print-directory pnr-child PNR_PAIR='{}' PNR_RUN=$${run} || true; \
+	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I '{}' \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT='{}' PNR_RUN=$${run} || true
 	$(MAKE) --no-print-directory pnr-report
 
 # Lay out one child of a block, given as block:child
@@ -317,8 +320,9 @@ pnr-children:
 
 # Lay out a child and write its abstract, LEF and a Liberty model per corner.
 # Reuse the abstract when its key matches, because the same child may sit
-# under several blocks. Record a failed layout under its key, so that a block
-# of the same run does not lay the child out again.
+# under several blocks. Record a failed layout under its key and run, so that
+# a block of the same run does not lay the child out again. A later run, or a
+# layout that was killed, tries the child again.
 pnr-macro: pnr-children
 	@key=$(call pnr_key,$(PNR_UNIT)); \
 	work=$(call pnr_work,$(PNR_UNIT)); \
@@ -328,12 +332,12 @@ pnr-macro: pnr-children
 	  echo "== pnr $(call pnr_module,$(PNR_UNIT)) reused from $${work}"; \
 	  exit 0; \
 	fi; \
-	if [ "$$(cat $${work}/failed.key 2>/dev/null)" = "$${key}" ]; then \
-	  echo "error: $(call pnr_module,$(PNR_UNIT)) failed before on the same inputs, see $${work}/flow.log"; \
+	if [ -n "$(PNR_RUN)" ] && [ "$$(cat $${work}/failed.key 2>/dev/null)" = "$${key} $(PNR_RUN)" ]; then \
+	  echo "error: $(call pnr_module,$(PNR_UNIT)) failed earlier in this run, see $${work}/flow.log"; \
 	  exit 1; \
 	fi; \
 	rm -f $${work}/abstract.key $${work}/failed.key $${abstract}.lef $${abstract}_WC.lib $${abstract}_BC.lib; \
-	echo "$${key}" > $${work}/failed.key; \
+	echo "$${key} $(PNR_RUN)" > $${work}/failed.key; \
 	$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$(PNR_UNIT) || exit 1; \
 	echo "== abstract of $(call pnr_module,$(PNR_UNIT))"; \
 	$(call pnr_flow,$(PNR_UNIT)) $$(cat $${work}/size.txt) \
