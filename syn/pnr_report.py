@@ -168,7 +168,7 @@ def blocks(home, units, depth=0):
     for unit in units:
         yield unit, depth
         macros = home / unit / "macros.txt"
-        children = [Path(stem).relative_to(home).parts[0]
+        children = [Path(stem).resolve().relative_to(home).parts[0]
                     for stem in (macros.read_text().split() if macros.exists() else [])]
         yield from blocks(home, children, depth + 1)
 
