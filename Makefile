@@ -224,17 +224,19 @@ pnr_work = $(PNR_HOME)/$(1)
 pnr_module = jbf_$(lastword $(subst ., ,$(1)))
 pnr_macros = $(PNR_MACROS_$(lastword $(subst ., ,$(1))))
 pnr_lanes = $(if $(filter $(1),$(PNR_SLICES)),1,2)
+pnr_child = $(if $(filter $(lastword $(subst ., ,$(1))),$(PNR_CHILDREN)),1,0)
 pnr_results = $(call pnr_work,$(1))/results/asap7/$(call pnr_module,$(1))_pnr/base
 pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(call pnr_module,$(1))_pnr/base
 pnr_logs = $(call pnr_work,$(1))/logs/asap7/$(call pnr_module,$(1))_pnr/base
 pnr_flow = $(ORFS) WORK_HOME=$(call pnr_work,$(1)) JBF_BUILD=pnr JBF_LANES=$(call pnr_lanes,$(1)) \
   JBF_UNIT=$(call pnr_module,$(1)) NUM_CORES=$(PNR_CORES) \
-  JBF_CHILD=$(if $(filter $(lastword $(subst ., ,$(1))),$(PNR_CHILDREN)),1,0) \
+  JBF_CHILD=$(call pnr_child,$(1)) \
   JBF_PARAMS="$$(paste -sd " " $(call pnr_work,$(1))/params.txt 2>/dev/null)" \
   JBF_MACROS="$$(paste -sd " " $(call pnr_work,$(1))/macros.txt 2>/dev/null)"
 
 # Key of a child's abstract: the RTL, the layout configuration, the child's
-# parameters, the flow version, the core count and the keys of its own macros.
+# parameters, the flow version, the core count, whether the child is kept off
+# M7 and the keys of its own macros.
 # The flow version is the commit of a git checkout of the flow, else the
 # versions of its OpenROAD and Yosys. The parts are joined with && so that a
 # part that fails fails the key.
@@ -243,7 +245,7 @@ pnr_key = $$({ cat $(call synth_sources,$(RTL_LIST)) syn/config.mk syn/constrain
   { git -C $(FLOW_HOME) rev-parse HEAD 2>/dev/null || \
     { $(or $(OPENROAD_EXE),$(FLOW_HOME)/../tools/install/OpenROAD/bin/openroad) -version && \
       $(or $(YOSYS_EXE),$(FLOW_HOME)/../tools/install/yosys/bin/yosys) -V; }; } && \
-  echo "cores $(PNR_CORES)" && \
+  echo "cores $(PNR_CORES) child $(call pnr_child,$(1))" && \
   for stem in $$(cat $(call pnr_work,$(1))/macros.txt); do \
     echo "$${stem}" && cat "$${stem%/results/*}/abstract.key" || exit 1; \
   done; } | sha1sum | cut -d ' ' -f 1)
