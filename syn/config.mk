@@ -119,7 +119,9 @@ endif
 
 # Keep the children's Liberty models out of ADDITIONAL_LIBS, which synthesis
 # reads. A model there replaces the black box of the source, and Yosys then
-# stops on the instance parameters that the model lacks.
+# stops on the instance parameters that the model lacks. A block with macros
+# also takes its own power grid, checked after detailed placement, and its own
+# timing repair after clock tree synthesis.
 ifneq ($(JBF_MACROS),)
 export SYNTH_BLACKBOXES = $(notdir $(JBF_MACROS))
 export SYNTH_HIERARCHICAL = 0
@@ -128,6 +130,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.li
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(JBF_MACROS))
 export PDN_TCL = $(JBF_ROOT)/syn/pdn_block.tcl
 export POST_DETAIL_PLACE_TCL = $(JBF_ROOT)/syn/pdn_check.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(JBF_ROOT)/syn/cts_block.tcl
 endif
 
 # Die of a block with macros, from syn/block_size.py. The block power grid
