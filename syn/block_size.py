@@ -106,7 +106,7 @@ def main():
 
     # Read the macros and how many times the block places each
     config = settings(arguments.config)
-    halo_x, halo_y = (float(value) for value in config["MACRO_PLACE_HALO"].split())
+    halo_x = halo_y = float(config["JBF_BLOCK_HALO"])
     utilization = float(config["JBF_UTILIZATION"]) / 100
     margin = int(config["JBF_RING_MARGIN"])
     pin_side = int(pins * float(config["JBF_PIN_PITCH"]) / float(config["JBF_PIN_FILL"]) / 4) + 1

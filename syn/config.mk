@@ -132,7 +132,15 @@ export PDN_TCL = $(JBF_ROOT)/syn/pdn_block.tcl
 export POST_DETAIL_PLACE_TCL = $(JBF_ROOT)/syn/pdn_check.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(JBF_ROOT)/syn/cts_block.tcl
+export MACRO_PLACE_HALO = $(JBF_BLOCK_HALO) $(JBF_BLOCK_HALO)
 endif
+
+# Halo of a block's macros. The rows stop 2 um from a macro (the platform's
+# MACRO_ROWS_HALO), so two macros 5 um apart leave 1 um of rows between them,
+# which no M6 stripe crosses and which the grid cannot reach. A 5 um halo
+# keeps every strip of rows between macros at least 6 um wide, enough for
+# an M6 stripe of each net.
+JBF_BLOCK_HALO = 5
 
 # Die of a block with macros, from syn/block_size.py. The block power grid
 # puts a ring around the core, which did not fit in the 1 um margin (by 0.66
