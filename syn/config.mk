@@ -121,7 +121,9 @@ endif
 # reads. A model there replaces the black box of the source, and Yosys then
 # stops on the instance parameters that the model lacks. A block with macros
 # also takes its own power grid, checked after detailed placement, and its own
-# timing repair after clock tree synthesis.
+# timing repair after clock tree synthesis. The repair keeps 20 ps of setup
+# slack, because its hold buffers on an input net shared with a long path left
+# jbf_demod 0.7 ps short after routing.
 ifneq ($(JBF_MACROS),)
 export SYNTH_BLACKBOXES = $(notdir $(JBF_MACROS))
 export SYNTH_HIERARCHICAL = 0
@@ -132,6 +134,7 @@ export PDN_TCL = $(JBF_ROOT)/syn/pdn_block.tcl
 export POST_DETAIL_PLACE_TCL = $(JBF_ROOT)/syn/pdn_check.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(JBF_ROOT)/syn/cts_block.tcl
+export SETUP_SLACK_MARGIN = 20
 export MACRO_PLACE_HALO = $(JBF_BLOCK_HALO) $(JBF_BLOCK_HALO)
 endif
 
