@@ -117,12 +117,12 @@ Plan review
      - The two-lane layout at about 100,000 cells needs about 30 GB to route
      - serious
      - ``make pnr`` runs the two-lane build unit by unit
-     - ``make pnr-unit`` and ``make pnr-macro`` have routed ``jbf_seq``,
-       ``jbf_out``, ``jbf_afe``, the ``jbf_echo`` lane and all 30 submodules
-       of the other units, with at most 11.1 GB at the peak of detailed
-       routing where it was recorded (README.md, Layout and gate level). No
-       parent is assembled from its children: known issue 8 (layout of leaves
-       only) and known issue 12 (parent blocks stop at their power grid)
+     - ``make pnr-unit`` has routed ``jbf_seq``, ``jbf_out``, ``jbf_afe``,
+       the ``jbf_echo`` lane, and ``jbf_post``, ``jbf_demod``, ``jbf_apod``
+       and ``jbf_sum`` with their submodules as macros, with at most
+       11.0 GB at the peak of detailed routing (README.md, Layout and gate
+       level). ``jbf_tx``, ``jbf_delay`` and ``jbf_regs`` have not been laid
+       out on this flow: known issue 8
    * - 14
      - A predicted delay step with bounded correction rang or lost lock near
        the surface

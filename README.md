@@ -35,8 +35,10 @@ the requirements is built. The table gives each acceptance figure of the
 requirements beside the figure measured on this release and the make target
 that measured it. Three scenes miss the 70 dB figure, two by the rounding of
 the 16-bit ring sample and one random configuration by the rounding of its
-weights, and the layout is of leaves only. The Known issues list states
-these with the rest of what is open.
+weights, and three of the seven units that are laid out by their submodules
+(jbf_tx, jbf_delay and jbf_regs) have not been laid out on the present flow,
+so `make pnr` has not passed. The Known issues list states these with the
+rest of what is open.
 
 | Acceptance figure | Measured on 1.0 | Measured by |
 | --- | --- | --- |
@@ -52,7 +54,7 @@ these with the rest of what is open.
 | Proofs of the sample path, each property also run in simulation | all 19 proofs and the 10 simulations of their properties pass | `make formal-ci` |
 | Lint and elaboration clean on every build | clean, every waiver with its reason | `make lint`, `make elab` |
 | Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz and +1,051.8 ps recovery (WC), +20.9 ps hold and +55.6 ps removal (BC), with the core reset tree at a stated budget; no failing endpoint | `make synth` |
-| Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane and the 30 submodule layouts of the other units, smallest setup slack +21.9 ps (WC) and hold +12.2 ps (BC); no parent assembled from its children (Known issues 8 and 12) | `make pnr-unit`, `make pnr-macro` |
+| Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane, and jbf_post (+45.4 ps setup, +8.7 ps hold), jbf_apod (+47.9 and +19.2 ps) and jbf_sum (+37.1 and +31.4 ps) with their submodules as macros; jbf_demod misses setup by 0.7 ps on one endpoint (Known issues 25); jbf_tx, jbf_delay and jbf_regs not laid out on this flow and `make pnr` not run to the end (Known issues 8) | `make pnr-unit` |
 | Synthesized netlist passes one top-level test and leaves reset with every control output known from X in Icarus | not met for the whole design (Known issues 7); four unit netlists of the two-lane build equal their RTL from unknown flops | `make gate` |
 | CI within half an hour | 34 minutes on two cores; 18 minutes on eight on an earlier version with 10 fewer tests | `.ci/run` |
 
@@ -128,8 +130,8 @@ make formal-ci  # every proof of the sample path, and the simulation of every pr
 make formal     # the same set as formal-ci
 make test-long  # long top-level runs outside CI (dv/tb/long*.txt)
 make synth      # ASAP7 synthesis of the full build, unit netlists stitched and timed whole
-make pnr        # ASAP7 layout of the two-lane build, block by block (PNR_UNITS=seq for one)
-make pnr-unit   # one block (PNR_UNIT=apod) after its PNR_MACROS_* children, or one submodule
+make pnr        # ASAP7 layout of the two-lane build: every submodule, then every unit (PNR_UNITS=seq for one)
+make pnr-unit   # one unit (PNR_UNIT=apod) after its PNR_MACROS_* submodules, or one submodule
 make gate       # unit netlists against their RTL in Icarus, from unknown flops
 ```
 
@@ -253,30 +255,60 @@ jbf_out and test builds beside it, and peaked at 14.4 GB.
 one config.mk and one SDC: the shared units whole and the per-lane units as
 one-lane slices. Each unit takes only the configuration fields it reads, and
 each die is sized for the larger of its cells (40% utilization) and its pins.
-`syn/pnr_report.py` reads every block's reports and fails on a missing one.
-Assembling the top level from block abstracts is not set up, and a block laid
-out by its submodules counts as done when each submodule has a routed, timed
-row. Assembling a parent with its children as macros is not required, and
-the block power grid of such a parent is left as it is (Known issues).
+jbf_seq, jbf_out, jbf_afe and the jbf_echo lane are laid out whole. The other
+seven units are past 40,000 cells and are laid out unit by unit: each of
+their submodules on its own, then the unit with its submodules placed as
+macros and its own logic as standard cells. `syn/pnr_report.py` reads every
+block's reports, with the rows of its submodules below it, and fails on a
+missing report, a negative setup or hold slack, a router violation or an
+unrouted net, so `make pnr` fails whenever a layout misses. Assembling the
+top level from the unit abstracts is not set up.
 
-Blocks too large for one layout are laid out by their submodules.
-`PNR_MACROS_<block>` in the Makefile lists the children that a block places
+`PNR_MACROS_<unit>` in the Makefile lists the submodules that a unit places
 as macros, by module name without the jbf_ prefix (for example
-`PNR_MACROS_apod := apod_lane recip`). `make pnr-unit PNR_UNIT=apod` first
-lays out each child on its own with the same flow, config.mk and SDC, then
-writes its abstract with the flow's generate_abstract: a LEF and a Liberty
-model for each corner, WC for setup and BC for hold. A child takes the
-parameters of its instances in the two-lane build, which `syn/pnr_params.py`
-reads from the elaborated design, and a child whose instances differ between
-parents is laid out per parent (apod.recip). Each child is laid out once
-however many instances it has, and it is reused while the RTL, config.mk, the
-SDC, the sizing script, its parameters, the flow version and the core count
-are unchanged. The parent is then synthesized with its children as black
-boxes, sized for its own cells at 40% plus its macros with their halos, or
-for its pins, placed with the stock macro placer, and laid out and timed at
-both corners against the children's models. `make pnr-unit
-PNR_UNIT=post_beam` lays out one submodule alone, and `make pnr-macro` also
-writes its abstract.
+`PNR_MACROS_apod := apod_lane recip`). Where the module between is only glue,
+a unit names its grandchildren, and the glue is laid out with the unit:
+jbf_tx places jbf_sincos, jbf_tx_order, jbf_tx_mul and the four
+jbf_tx_pulse_group, and jbf_delay places jbf_sincos and the delay submodules
+with the logic of jbf_delay_setup, jbf_delay_bound and jbf_delay_lane in its
+own cells. `make pnr` first lays out every submodule, `PNR_JOBS` at a time
+(two by default, each on `PNR_CORES` cores, also two), and then every unit.
+A unit whose submodule failed is not started and is reported missing, and a
+submodule that failed is not tried again in the same run.
+`make pnr-unit PNR_UNIT=apod` lays out one unit after its submodules, and
+`make pnr-macro PNR_UNIT=post_beam` one submodule with its abstract.
+
+A submodule is routed on M2 to M6 only, so that M7 stays free above it. The
+flow's generate_abstract then writes its LEF, which obstructs M1 to M6 and
+brings its power grid out as M6 pins, and a Liberty model for each corner,
+WC for setup and BC for hold. A submodule takes the parameters of its
+instances in the two-lane build, which `syn/pnr_params.py` reads from the
+elaborated design, and one whose instances differ between units is laid out
+per unit (apod.recip and sum.recip). It is laid out once however many
+instances it has, and reused while the RTL, config.mk, the SDC, the sizing
+script, its parameters, the flow version, the core count and its routing
+layers are unchanged.
+
+The unit is synthesized with its submodules as black boxes, sized for its own
+cells at 40% plus its macros with their halos, or for its pins, placed with
+the stock macro placer, and laid out and timed at both corners against the
+submodules' models. Its macros keep 5 um halos, so that every strip of rows
+left between two of them is wide enough for an M6 stripe of each net. Its power grid (`syn/pdn_block.tcl`) is the platform's
+block grid with M7 stripes over the whole core. They reach the M6 pins of
+every submodule and join the pieces of the M5 and M6 grid that the macros cut
+apart. The RAM macros of jbf_regs connect on M4 and M5 as on the platform
+grid. `syn/pdn_check.tcl` stops the flow after detailed placement if any
+shape of VDD or VSS is unconnected, and not earlier, because the macro placer
+leaves the standard cells at the centres of their clusters, off the rails.
+After clock tree synthesis `syn/cts_block.tcl` repairs timing as the flow
+does, but with up to 60% of the instances as new buffers instead of 20%, and
+lets detailed placement move them up to 100 um. The clock reaches the
+registers of a unit spread around its macros 300 ps or more after the clock
+port, so every register fed from an input port needs about that much hold
+delay (Known issues 12), and jbf_post, for example, has only about 2,500
+cells of its own. The repair of a unit keeps 20 ps of setup slack
+(`SETUP_SLACK_MARGIN`), because hold buffers on an input that also feeds a
+long path left jbf_demod 0.7 ps short after routing without it.
 
 The submodules of the large units were drawn so that no module's own logic
 is above about 30,000 cells in the full build (`make synth-unit`): the post
@@ -296,42 +328,56 @@ Four blocks are laid out whole.
 | jbf_afe, 1,631 pins | finished | +297.2 ps | +17.4 ps | 3,480 um^2, 41% | 0, no unrouted net | 36 minutes, 5.6 GB peak |
 | jbf_echo, one lane, 437 pins (second attempt) | finished | +337.9 ps | +12.4 ps | 7,428 um^2, 42% | 0, no unrouted net | 1 h 43 min, 4.6 GB peak |
 
-The other blocks are laid out by their submodules, one row per submodule.
-jbf_sincos serves both jbf_tx and jbf_delay with the same parameters, so it is
-laid out once.
+Four units are laid out with their submodules placed as macros. A unit's
+row is its own layout, timed against its submodules' models, and the rows of
+its submodules follow it.
 
-| Block: submodule | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time, memory |
+| Unit or submodule | Stage reached | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time, memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| jbf_apod: jbf_recip (apod.recip), 42 pins, platform grid | finished | +355.0 ps | +46.6 ps | 1,598 um^2, 40% | 0, no unrouted net | 1 h 46 min |
-| jbf_apod: jbf_apod_lane, 660 pins (second attempt) | finished | +301.8 ps | +36.5 ps | 4,645 um^2, 42% | 0, no unrouted net | 1 h 48 min, 6.8 GB peak |
-| jbf_tx: jbf_tx_pulse_group (four in jbf_tx_pulse), 692 pins | finished | +451.7 ps | +32.4 ps | 1,755 um^2, 44% | 0, no unrouted net | 60 minutes, 3.3 GB peak |
-| jbf_tx: jbf_tx_order, 2,385 pins | finished | +321.1 ps | +36.4 ps | 3,111 um^2, 41% | 0, no unrouted net | 1 h 57 min, 4.6 GB peak |
-| jbf_tx: jbf_tx_mul, 105 pins | finished | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
-| jbf_tx and jbf_delay: jbf_sincos, 74 pins | finished (second attempt) | +151.8 ps | +39.3 ps | 4,599 um^2, 41% | 0, no unrouted net | 1 h 12 min, 6.8 GB peak |
-| jbf_delay: jbf_delay_load, 8,273 pins, 265 um pin-bound die (second attempt) | finished | +155.9 ps | +31.7 ps | 2,853 um^2, 4% | 0, no unrouted net | 2 h 58 min, 11.1 GB peak |
-| jbf_delay: jbf_delay_beam, 2,062 pins | finished | +191.3 ps | +33.5 ps | 5,419 um^2, 46% | 0, no unrouted net | 1 h 56 min, 7.7 GB peak |
-| jbf_delay: jbf_delay_share, 740 pins | finished | +338.7 ps | +12.2 ps | 3,847 um^2, 42% | 0, no unrouted net | 56 minutes, 5.6 GB peak |
-| jbf_delay: jbf_delay_nudge, 108 pins | finished | +304.9 ps | +40.9 ps | 1,657 um^2, 40% | 0, no unrouted net | 26 minutes, 3.0 GB peak |
-| jbf_delay: jbf_delay_bound_slot (four in jbf_delay_bound), 993 pins | finished | +382.5 ps | +39.7 ps | 2,858 um^2, 43% | 0, no unrouted net | 59 minutes, 4.7 GB peak |
-| jbf_delay: jbf_delay_bound_feed, 1,950 pins | finished | +238.4 ps | +42.1 ps | 1,704 um^2, 44% | 0, no unrouted net | 41 minutes, 4.3 GB peak |
-| jbf_sum: jbf_sum_coef, 89 pins | finished | +280.8 ps | +48.4 ps | 696 um^2, 41% | 0, no unrouted net | 42 minutes, 4.2 GB peak |
-| jbf_sum: jbf_sum_interp, 172 pins | finished | +186.5 ps | +45.7 ps | 1,873 um^2, 41% | 0, no unrouted net | 30 minutes, 3.4 GB peak |
-| jbf_sum: jbf_sum_rotate, 70 pins | finished | +141.4 ps | +43.3 ps | 1,342 um^2, 41% | 0, no unrouted net | 26 minutes, 2.7 GB peak |
-| jbf_sum: jbf_sum_term, 161 pins | finished | +123.8 ps | +43.5 ps | 2,954 um^2, 41% | 0, no unrouted net | 55 minutes, 4.7 GB peak |
-| jbf_sum: jbf_recip (sum.recip), 241 pins | finished | +518.9 ps | +37.1 ps | 1,657 um^2, 41% | 0, no unrouted net | 25 minutes, 3.0 GB peak |
-| jbf_demod: jbf_demod_trim, 237 pins | finished | +446.6 ps | +25.9 ps | 745 um^2, 42% | 0, no unrouted net | 13 minutes, 2.1 GB peak |
-| jbf_demod: jbf_demod_mix, 58 pins | finished | +270.2 ps | +51.2 ps | 491 um^2, 41% | 0, no unrouted net | 11 minutes, 1.7 GB peak |
-| jbf_demod: jbf_demod_hb1, 50 pins | finished | +634.8 ps | +24.0 ps | 1,651 um^2, 42% | 0, no unrouted net | 27 minutes, 2.5 GB peak |
-| jbf_demod: jbf_demod_hb2_line, 95 pins | finished | +538.9 ps | +21.5 ps | 4,027 um^2, 42% | 0, no unrouted net | 1 h 4 min, 5.1 GB peak |
-| jbf_demod: jbf_demod_hb2_mac, 116 pins | finished | +160.9 ps | +49.5 ps | 1,002 um^2, 41% | 0, no unrouted net | 17 minutes, 2.1 GB peak |
-| jbf_post: jbf_post_beam, 261 pins | finished | +461.1 ps | +38.8 ps | 3,342 um^2, 42% | 0, no unrouted net | 60 minutes, 4.9 GB peak |
-| jbf_post: jbf_post_mac, 549 pins | finished | +423.0 ps | +30.3 ps | 1,625 um^2, 41% | 0, no unrouted net | 24 minutes, 2.9 GB peak |
-| jbf_post: jbf_post_gain, 157 pins | finished | +160.3 ps | +35.1 ps | 1,383 um^2, 41% | 0, no unrouted net | 27 minutes, 2.7 GB peak |
-| jbf_regs: jbf_regs_position, 1,835 pins (second attempt) | finished | +26.2 ps | +36.1 ps | 2,951 um^2, 45% | 0, no unrouted net | 1 h 14 min, 4.7 GB peak |
-| jbf_regs: jbf_regs_gain, 1,643 pins | finished | +21.9 ps | +35.4 ps | 2,624 um^2, 45% | 0, no unrouted net | 51 minutes, 4.4 GB peak |
-| jbf_regs: jbf_regs_channel, 1,131 pins | finished | +54.4 ps | +30.5 ps | 1,739 um^2, 46% | 0, no unrouted net | 34 minutes, 3.2 GB peak |
-| jbf_regs: jbf_regs_table, 1,130 pins | finished | +71.0 ps | +39.4 ps | 1,352 um^2, 45% | 0, no unrouted net | 27 minutes, 2.6 GB peak |
-| jbf_regs: jbf_regs_setting, 670 pins | finished | +131.9 ps | +37.7 ps | 924 um^2, 46% | 0, no unrouted net | 22 minutes, 2.4 GB peak |
+| jbf_post, 314 pins, 6 macros, 2 um macro halo | finished | +45.4 ps | +8.7 ps | 42,216 um^2, 62% | 0, no unrouted net | 1 h 5 min, 6.4 GB peak |
+| jbf_post_beam (four in jbf_post), 261 pins | finished | +389.1 ps | +38.7 ps | 3,343 um^2, 42% | 0, no unrouted net | 63 minutes, 4.8 GB peak |
+| jbf_post_mac, 549 pins | finished | +430.4 ps | +30.8 ps | 1,625 um^2, 41% | 0, no unrouted net | 21 minutes, 2.9 GB peak |
+| jbf_post_gain, 157 pins | finished | +175.5 ps | +36.0 ps | 1,382 um^2, 41% | 0, no unrouted net | 22 minutes, 2.6 GB peak |
+| jbf_demod, 1,672 pins, 9 macros (second attempt, without the setup margin) | finished | -0.7 ps, one endpoint (Known issues 25) | +19.6 ps | 40,656 um^2, 67% | 0, no unrouted net | 1 h 22 min, 6.9 GB peak |
+| jbf_demod_trim, 237 pins | finished | +445.9 ps | +24.0 ps | 745 um^2, 42% | 0, no unrouted net | 17 minutes, 1.8 GB peak |
+| jbf_demod_mix, 58 pins | finished | +275.1 ps | +50.3 ps | 491 um^2, 41% | 0, no unrouted net | 8 minutes, 1.6 GB peak |
+| jbf_demod_hb1, 50 pins | finished | +620.8 ps | +26.6 ps | 1,650 um^2, 42% | 0, no unrouted net | 24 minutes, 2.4 GB peak |
+| jbf_demod_hb2_line, 95 pins | finished | +506.7 ps | +24.7 ps | 4,029 um^2, 42% | 0, no unrouted net | 1 h 2 min, 5.0 GB peak |
+| jbf_demod_hb2_mac, 116 pins | finished | +166.5 ps | +49.5 ps | 1,002 um^2, 41% | 0, no unrouted net | 17 minutes, 2.1 GB peak |
+| jbf_apod, one lane, 7,528 pins, 2 macros | finished | +47.9 ps | +19.2 ps | 18,849 um^2, 34% | 0, no unrouted net | 2 h 39 min, 11.0 GB peak |
+| jbf_apod_lane, 660 pins | finished | +309.2 ps | +35.5 ps | 4,642 um^2, 42% | 0, no unrouted net | 1 h 17 min, 6.7 GB peak |
+| jbf_recip (apod.recip), 42 pins | finished | +358.6 ps | +46.0 ps | 1,598 um^2, 40% | 0, no unrouted net | 23 minutes, 2.9 GB peak |
+| jbf_sum, one lane, 312 pins, 6 macros | finished | +37.1 ps | +31.4 ps | 30,291 um^2, 57% | 0, no unrouted net | 1 h 22 min, 9.1 GB peak |
+| jbf_sum_coef, 89 pins | finished | +185.0 ps | +37.3 ps | 697 um^2, 41% | 0, no unrouted net | 33 minutes, 3.1 GB peak |
+| jbf_sum_interp, 172 pins | finished | +202.8 ps | +48.2 ps | 1,873 um^2, 41% | 0, no unrouted net | 27 minutes, 3.3 GB peak |
+| jbf_sum_rotate, 70 pins | finished | +139.2 ps | +44.2 ps | 1,343 um^2, 41% | 0, no unrouted net | 26 minutes, 2.7 GB peak |
+| jbf_sum_term, 161 pins | finished | +114.9 ps | +42.3 ps | 2,954 um^2, 41% | 0, no unrouted net | 45 minutes, 4.7 GB peak |
+| jbf_recip (sum.recip), 241 pins | finished | +533.2 ps | +39.1 ps | 1,656 um^2, 41% | 0, no unrouted net | 30 minutes, 2.9 GB peak |
+
+jbf_tx, jbf_delay and jbf_regs have not been laid out on this flow (Known
+issues 8). Of their submodules, three of jbf_regs were laid out on it,
+routed on M2 to M6. The others come from the earlier flow, which routed a
+submodule on M2 to M7, so their abstracts cannot be placed in their units as
+they are. jbf_sincos serves both jbf_tx and jbf_delay with the same
+parameters, so it is laid out once.
+
+| Unit: submodule | Flow | Worst setup (WC) | Worst hold (BC) | Area, utilization | Router violations | Wall time, memory |
+| --- | --- | --- | --- | --- | --- | --- |
+| jbf_regs: jbf_regs_setting, 670 pins | this flow | +122.9 ps | +39.2 ps | 923 um^2, 46% | 0, no unrouted net | 23 minutes, 2.4 GB peak |
+| jbf_regs: jbf_regs_table, 1,130 pins | this flow | +61.0 ps | +40.5 ps | 1,350 um^2, 45% | 0, no unrouted net | 29 minutes, 2.6 GB peak |
+| jbf_regs: jbf_regs_channel, 1,131 pins | this flow | +84.6 ps | +30.0 ps | 1,738 um^2, 46% | 0, no unrouted net | 42 minutes, 3.2 GB peak |
+| jbf_regs: jbf_regs_position, 1,835 pins (second attempt) | earlier flow | +26.2 ps | +36.1 ps | 2,951 um^2, 45% | 0, no unrouted net | 1 h 14 min, 4.7 GB peak |
+| jbf_regs: jbf_regs_gain, 1,643 pins | earlier flow | +21.9 ps | +35.4 ps | 2,624 um^2, 45% | 0, no unrouted net | 51 minutes, 4.4 GB peak |
+| jbf_tx: jbf_tx_pulse_group (four), 692 pins | earlier flow | +451.7 ps | +32.4 ps | 1,755 um^2, 44% | 0, no unrouted net | 60 minutes, 3.3 GB peak |
+| jbf_tx: jbf_tx_order, 2,385 pins | earlier flow | +321.1 ps | +36.4 ps | 3,111 um^2, 41% | 0, no unrouted net | 1 h 57 min, 4.6 GB peak |
+| jbf_tx: jbf_tx_mul, 105 pins | earlier flow | +248.8 ps | +30.3 ps | 1,024 um^2, 41% | 0, no unrouted net | 35 minutes, 2.3 GB peak |
+| jbf_tx and jbf_delay: jbf_sincos, 74 pins (second attempt) | earlier flow | +151.8 ps | +39.3 ps | 4,599 um^2, 41% | 0, no unrouted net | 1 h 12 min, 6.8 GB peak |
+| jbf_delay: jbf_delay_load, 8,273 pins, 265 um pin-bound die (second attempt) | earlier flow | +155.9 ps | +31.7 ps | 2,853 um^2, 4% | 0, no unrouted net | 2 h 58 min, 11.1 GB peak |
+| jbf_delay: jbf_delay_beam, 2,062 pins | earlier flow | +191.3 ps | +33.5 ps | 5,419 um^2, 46% | 0, no unrouted net | 1 h 56 min, 7.7 GB peak |
+| jbf_delay: jbf_delay_share, 740 pins | earlier flow | +338.7 ps | +12.2 ps | 3,847 um^2, 42% | 0, no unrouted net | 56 minutes, 5.6 GB peak |
+| jbf_delay: jbf_delay_nudge, 108 pins | earlier flow | +304.9 ps | +40.9 ps | 1,657 um^2, 40% | 0, no unrouted net | 26 minutes, 3.0 GB peak |
+| jbf_delay: jbf_delay_bound_slot (four), 993 pins | earlier flow | +382.5 ps | +39.7 ps | 2,858 um^2, 43% | 0, no unrouted net | 59 minutes, 4.7 GB peak |
+| jbf_delay: jbf_delay_bound_feed, 1,950 pins | earlier flow | +238.4 ps | +42.1 ps | 1,704 um^2, 44% | 0, no unrouted net | 41 minutes, 4.3 GB peak |
 
 These earlier or stopped attempts are kept for the record.
 
@@ -341,6 +387,12 @@ These earlier or stopped attempts are kept for the record.
 | jbf_echo, one lane, 437 pins, platform grid (first attempt) | fourth detailed routing pass (65 violations), stopped | | | 6,979 um^2 of cells | 106 after the third pass | 17 minutes to global route, 88 minutes of detailed routing |
 | jbf_apod_lane, 660 pins, platform grid (first attempt) | detailed routing, stopped during pin access | | | 35,785 cells | | |
 | jbf_apod, parent with both macros (17,016 cells, 7,528 pins) | power grid check failed on a trial with early abstracts | | | | | |
+| jbf_post, 314 pins, 5 um macro halo (third attempt) | second detailed routing pass at 50% (396 violations, 4.7 GB), stopped to keep four layouts within the machine's memory | | | | | |
+| jbf_post, 314 pins (first attempt on this flow) | clock tree synthesis: the flow's timing repair stopped at its limit of 1,318 buffers (20% of the instances) with hold at -80.0 ps | | | | | |
+| jbf_demod, 1,672 pins (first attempt on this flow) | power grid: a strip of rows 1.1 um high between two macros 5.1 um apart could not be reached (PDN-0179) | | | | | |
+| jbf_demod, 1,672 pins, 20 ps setup margin (third and fourth attempts) | detailed routing, stopped twice to keep three layouts within the machine's memory: at 40% of the first pass (454 violations, 4.6 GB), and as the first pass began | | | | | |
+| jbf_apod, 7,528 pins (first attempt on this flow) | clock tree synthesis: detailed placement found no site for 163 of 7,492 hold buffers | | | | | |
+| jbf_demod with jbf_demod_mix as its only macro (trial) | power grid checked at the floorplan, where it failed on the standard cells that the macro placer leaves off the rails; checked again after detailed placement, where every shape was connected, and stopped there | | | | | |
 | jbf_sincos, 74 pins (first attempt) | first detailed routing pass at 50% (825 violations, 4.8 GB), stopped to keep three layouts under 18 GB | | | | | 46 minutes |
 | jbf_post, 280 pins, whole | global route (99,711 instances); detailed routing killed for memory at 22.3 GB, 20% into the first pass, on the second attempt | +194.4 ps after global route | | 15,233 um^2, 38% | | 2 h 54 min to the kill |
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
@@ -356,35 +408,45 @@ These earlier or stopped attempts are kept for the record.
 | jbf_delay_load, 8,273 pins, 265 um pin-bound die (first attempt) | second detailed routing pass at 90% (568 violations), stopped | | | 1,756 um^2 of cells, 2.5% | 568 | 2 h 57 min, 10.8 GB |
 | jbf_regs_position, 1,835 pins (first attempt) | second detailed routing pass at 30% (2,873 violations, 4.5 GB), stopped to keep the layouts under 18 GB | | | | 2,873 | 47 minutes |
 
-The rows of this RTL come from `make pnr-unit PNR_UNIT=<block> PNR_CORES=2`
-(`echo` and `out`) and `make pnr-macro PNR_UNIT=<submodule>
-PNR_CORES=2` (for example `PNR_UNIT=demod_trim` or `PNR_UNIT=sum.recip`) on
-the sparser rail cuts below, two to four at a time with two cores each, read
-by `python3 syn/pnr_report.py`, and the memory is the peak of detailed
-routing. The jbf_afe, jbf_seq and jbf_out rows were laid out from the 1.0
-RTL with `make pnr-unit PNR_UNIT=afe PNR_CORES=3`, `make pnr-unit
-PNR_UNIT=seq PNR_CORES=2` and `make pnr-unit PNR_UNIT=out PNR_CORES=2`, each
-side by side with a `make synth`, and the
-jbf_regs_position and jbf_sum_term rows from an earlier version whose RTL of
-those modules is the same, with `make pnr-unit PNR_UNIT=regs_position` and
-`PNR_UNIT=sum_term`. The other rows were laid out from earlier
-versions whose RTL of those modules and power grid script are the same as
-1.0's, whose SDC differs only in the front-end reset's false path, which
-names cells that only jbf_afe has, and whose config.mk differs at most in the
-name of the file list. The second
-attempt at jbf_delay_load ran detailed routing again, to the end, from the
-global route of its first attempt, and its wall time adds the first
-attempt's steps up to global route to its own (1 h 11 min of detailed
-routing). The jbf_recip (apod.recip) row comes from an earlier run of the same
-flow on the platform power grid. A submodule is timed on its own
-against the shared SDC (Known issues). The own logic of a parent block, for
-example the line control of jbf_delay, the NCO of jbf_demod, the APB decode
-of jbf_regs and the glue of jbf_tx_prep and of the sum lane, is laid out only
-with its parent, and no parent is assembled. The earlier attempts come from
-`make pnr-unit` on the block (for example `PNR_UNIT=post PNR_CORES=3` on the
-RTL before the split) or from `make pnr-macro` on the submodule, and the
-figures of each unfinished one are the flow's own reports at the stage it
-reached.
+The rows of the four units, their submodules and the three jbf_regs
+submodules of this flow come from `make pnr-unit PNR_UNIT=<unit>
+PNR_CORES=2` (post, demod, apod and sum) and `make pnr-macro
+PNR_UNIT=<submodule> PNR_CORES=2` (regs_setting, regs_table and
+regs_channel) on the 1.0 RTL, three to five layouts at a time on eight
+cores, read by `python3 syn/pnr_report.py`. The memory is the peak of
+detailed routing, and the wall time of a unit is its own, without its
+submodules. The submodules were laid out before the lines of config.mk that
+apply only to units with macros took their present form (the power grid
+check after detailed placement, the timing repair after clock tree
+synthesis, its setup margin and the 5 um halo), lines that a submodule does
+not read. jbf_post was laid out with the 2 um macro halo that whole blocks
+keep, the flow's reach for the new buffers and no setup margin, jbf_apod
+without the setup margin, and jbf_sum with it in the repair after global
+routing but not in the one after clock tree synthesis. jbf_demod's row is
+that of its second attempt, before the setup margin. The attempts of
+jbf_post and jbf_demod on the present config.mk were stopped for memory (see
+the earlier attempts), so no unit has yet been laid out on exactly the
+present config.mk.
+
+The jbf_afe, jbf_seq and jbf_out rows were laid out from the 1.0 RTL with
+`make pnr-unit PNR_UNIT=afe PNR_CORES=3`, `make pnr-unit PNR_UNIT=seq
+PNR_CORES=2` and `make pnr-unit PNR_UNIT=out PNR_CORES=2`, each side by side
+with a `make synth`, the jbf_echo lane with `make pnr-unit PNR_UNIT=echo
+PNR_CORES=2` on RTL whose jbf_echo is that of 1.0, and the rows of the
+earlier flow from earlier versions whose RTL of those modules and power grid
+script are the same as 1.0's, whose SDC differs only in the front-end
+reset's false path, which names cells that only jbf_afe has, and whose
+config.mk differs in the name of the file list and in the lines for
+submodules and units with macros, which did not exist. The jbf_regs_position
+row comes from `make pnr-unit PNR_UNIT=regs_position`. The second attempt at
+jbf_delay_load ran detailed routing again, to the end, from the global route
+of its first attempt, and its wall time adds the first attempt's steps up to
+global route to its own (1 h 11 min of detailed routing). A submodule's own
+row times it against the shared SDC's input and output delays (Known
+issues). The earlier attempts come from `make pnr-unit` on the block (for
+example `PNR_UNIT=post PNR_CORES=3` on the RTL before the split) or from
+`make pnr-macro` on the submodule, and the figures of each unfinished one
+are the flow's own reports at the stage it reached.
 
 Detailed routing keeps a copy of every shape near each worker of a batch
 until the whole batch is written back, so its memory follows the die area and
@@ -472,13 +534,15 @@ fails or when it crashes, times out or never starts.
 3. A demodulator clamp marks the lines that are open when its event reaches
    jbf_out. A line fired later that reads the clamped samples from the ring
    carries no Clipped flag. `ERR.CLIPPED` records every clamp.
-4. The sine and cosine of jbf_sincos take five double CORDIC steps to keep
-   29 cycles of latency, the apodization lanes an 18 x 20 multiply per stage,
-   and the sum lanes 16 x 18 multiplies in jbf_sum_interp, jbf_sum_rotate and
-   jbf_sum_term. These leaves are routed and timed alone with +151.8, +301.8,
-   +186.5, +141.4 and +123.8 ps of setup slack at WC against the shared
-   SDC's input and output delays. No assembled block times them with their
-   neighbours (item 13).
+4. The sine and cosine of jbf_sincos take five double CORDIC steps to keep 29
+   cycles of latency, the apodization lanes an 18 x 20 multiply per stage, and
+   the sum lanes 16 x 18 multiplies in jbf_sum_interp, jbf_sum_rotate and
+   jbf_sum_term. These submodules are routed and timed alone with +151.8
+   (earlier flow), +309.2, +202.8, +139.2 and +114.9 ps of setup slack at WC
+   against the shared SDC's input and output delays. jbf_apod and jbf_sum time
+   the last four with their neighbours, with +47.9 and +37.1 ps of setup slack
+   over the whole unit, and jbf_sincos is not yet timed in jbf_tx or jbf_delay
+   (item 8).
 5. The 256-sample ring limits four MLA beams at 30 cm. Lines at 0 and +-45
    degrees fit every focus at spacing up to 102, but at spacing 255 only a
    focus up to 42 (110 mm). `lag_wide_mla_deep` (spacing 255, 150 mm focus)
@@ -494,19 +558,26 @@ fails or when it crashes, times out or never starts.
    a release asks for: the whole netlist has about three million cells.
    `make gate` compares the jbf_regs, jbf_seq, jbf_out and jbf_afe netlists
    of the two-lane build with their RTL only.
-8. The layout is of leaves only (see Layout and gate level). jbf_seq,
-   jbf_out, jbf_afe, the jbf_echo lane and every submodule of jbf_apod,
-   jbf_tx, jbf_demod, jbf_post, jbf_delay, jbf_sum and jbf_regs are routed
-   and timed with no router violation and positive slack at both corners, but
-   no parent is assembled from its children (item 12), so the own logic of a
-   parent (the line control of jbf_delay, the NCO of jbf_demod, the APB
-   decode of jbf_regs, the glue of jbf_tx_prep and of the sum lane) has not
-   been laid out. The smallest setup slacks are those of the scan register
-   tables (+21.9 ps for jbf_regs_gain, +26.2 ps for jbf_regs_position,
-   +54.4 ps for jbf_regs_channel and +71.0 ps for jbf_regs_table), on the
-   read mux from the word select input to the read-word output, which has no
-   flop in the table and is timed against the shared SDC's input and output
-   delays (item 13).
+8. `make pnr` has not been run to the end on the flow described under Layout
+   and gate level. jbf_post, jbf_demod, jbf_apod and jbf_sum are laid out with
+   their submodules as macros; jbf_post, jbf_apod and jbf_sum meet every
+   figure, and jbf_demod misses setup at WC by 0.7 ps on one endpoint (item
+   25). jbf_tx, jbf_delay and jbf_regs have not been laid out on it, so their
+   own logic (the transmit preparation and pulse glue, the line control of
+   jbf_delay with its setup, bound and lane glue, the APB decode and firing
+   table of jbf_regs) has no layout, and of their submodules only
+   jbf_regs_setting, jbf_regs_table and jbf_regs_channel have been laid out on
+   M2 to M6. The rows of the others come from the earlier flow, which routed
+   them up to M7, and on their wall times the submodules of these three units
+   take about 15 hours of two-core layout (jbf_delay_load alone 3 hours), so a
+   plain `make pnr` at its two jobs needs most of a day. The smallest setup
+   slacks of the earlier flow are those of the scan register tables (+21.9 ps
+   for jbf_regs_gain and +26.2 ps for jbf_regs_position), on the read mux from
+   the word select input to the read-word output, which has no flop in the
+   table and is timed against the shared SDC's input and output delays (item
+   13). On M2 to M6 jbf_regs_table went from +71.0 to +61.0 ps and
+   jbf_regs_setting from +131.9 to +122.9 ps, while jbf_regs_channel went from
+   +54.4 to +84.6 ps.
 9. Storage held in flops (391,427 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
@@ -520,19 +591,24 @@ fails or when it crashes, times out or never starts.
 11. The receive front's marking pulse is checked cycle by cycle in the afe
     unit benches and through jbf_top, and the jbf_afe gate bench compares it
     on every cycle, but no proof covers it and the gate bench forces no mark.
-12. A block with child macros stops at its power grid. On a trial of jbf_apod
-    with early abstracts of its children, `check_power_grid` in
-    syn/pdn_check.tcl failed on VDD and VSS, with over 1,000 standard and tap
-    cells unconnected on the side where the macros sit, so no parent has been
-    laid out. The M7 stripes over the children also need the children to leave
-    M7 free, which the flow does not enforce, and the stock macro placer took
-    55 minutes on the jbf_apod trial under load.
-13. A child block is timed against the shared SDC's input and output delays,
-    not budgets from its parent. Some paths now cross block boundaries
-    without a flop on one side: the read words of the scan register tables run
-    into the APB read-data flop of jbf_regs, the table selects, address and
-    data come from the APB decode, and the phase, take and quotient inputs of
-    the read-lag bound slots come through logic in jbf_delay_bound.
+12. The SDC gives every input a minimum delay of 5% of the period (83 ps)
+    against an ideal clock, while in a unit laid out with its submodules the
+    clock reaches the registers some 300 to 460 ps after the clock port at BC.
+    Every register fed from an input port therefore takes a chain of hold
+    buffers: 1,714 in jbf_post, 4,765 in jbf_demod, 8,627 in jbf_apod and
+    4,092 in jbf_sum. In the assembled chip those inputs come from flops of
+    the neighbouring units, whose clock arrives as late, so most of these
+    buffers would not be needed, but no budget from the top level is set up
+    (item 13).
+13. A submodule's own row times it against the shared SDC's input and output
+    delays, not budgets from its unit. jbf_post, jbf_demod, jbf_apod and
+    jbf_sum time their submodules in place on the submodules' models. Some
+    paths of jbf_regs and jbf_delay cross submodule boundaries without a flop
+    on one side and have not been timed in place: the read words of the scan
+    register tables run into the APB read-data flop of jbf_regs, the table
+    selects, address and data come from the APB decode, and the phase, take
+    and quotient inputs of the read-lag bound slots come through logic in
+    jbf_delay.
 14. Synthesis maps each kept submodule on its own, which costs area against
     the same RTL flattened: the beamforming lane grows from 66,669 to 84,225
     cells (7,513 to 9,224 um^2, and 68,195 cells when the split RTL is
@@ -548,13 +624,15 @@ fails or when it crashes, times out or never starts.
     stand-in and its model share one root function). `sincos_exhaustive`,
     the sqrt bench and `delay_linear` catch both (`make test UNIT=sqrt`,
     `UNIT=delay`).
-16. The layout scripts have rough edges. `syn/pnr_params.py` accepts only
-    numeric parameters. `make -n` on the pnr targets passes -n to their
+16. The layout scripts have rough edges. A submodule's abstract is keyed by
+    the whole of config.mk, so a change to the lines that only units with
+    macros read lays out every submodule again. `syn/pnr_params.py` accepts
+    only numeric parameters. `make -n` on the pnr targets passes -n to their
     recursive makes, so it lays out nothing, but for a child whose key no
-    longer matches it deletes the child's key and abstract and then stops
-    with an error. Where the flow is not a git checkout, a child's key takes
-    the flow version from OpenROAD's and Yosys's version strings, which miss
-    an edit of the flow scripts.
+    longer matches it deletes the child's key and abstract and then stops with
+    an error. Where the flow is not a git checkout, a child's key takes the
+    flow version from OpenROAD's and Yosys's version strings, which miss an
+    edit of the flow scripts.
 17. `jbf_out_checker` checks trailer flags 18 to 23 from its own record of
     the event inputs of jbf_out, but it takes those inputs as the events. It
     cannot see whether a lane was up, a pair really missed, a line really
@@ -604,3 +682,12 @@ fails or when it crashes, times out or never starts.
     (doc/spec/post.rst). The tests that set a PRI from it with
     decimation above 1 are not misled: post_centre fires one line per frame,
     and lag_tail_after_close and lag_tail_abort expect `ERR.PRI_STRETCH`.
+25. jbf_demod, laid out with its submodules as macros, misses setup at WC by
+    0.7 ps on one endpoint, the NCO phase flop fed from the schedule input
+    `afe_all_sched_q`. The timing repair after clock tree synthesis put 16
+    hold buffers (about 600 ps) on that input ahead of its split, for the
+    registers that it also feeds directly, and the long path into the NCO then
+    came 0.7 ps short after routing. config.mk now makes the repair of a unit
+    keep 20 ps of setup slack, but the layout with that margin was stopped in
+    detailed routing to keep three layouts within the machine's memory, so
+    whether it closes jbf_demod has not been seen.
