@@ -302,10 +302,10 @@ shape of VDD or VSS is unconnected, and not earlier, because the macro placer
 leaves the standard cells at the centres of their clusters, off the rails.
 After clock tree synthesis `syn/cts_block.tcl` repairs timing as the flow
 does, but with up to 60% of the instances as new buffers instead of 20%, and
-lets detailed placement move them up to 100 um. The clock reaches the
-registers of a unit spread around its macros 300 ps or more after the clock
-port, so every register fed from an input port needs about that much hold
-delay (Known issues 12), and jbf_post, for example, has only about 2,500
+lets detailed placement move them up to 100 um. At that point the clock
+reaches the registers of a unit spread around its macros up to 355 ps after
+the clock port at BC on the placement estimate (jbf_post), so every register
+fed from an input port needs about that much hold delay (Known issues 12), and jbf_post, for example, has only about 2,500
 cells of its own. The repair of a unit keeps 20 ps of setup slack
 (`SETUP_SLACK_MARGIN`), because hold buffers on an input that also feeds a
 long path left jbf_demod 0.7 ps short after routing without it.
@@ -392,7 +392,7 @@ These earlier or stopped attempts are kept for the record.
 | jbf_demod, 1,672 pins (first attempt on this flow) | power grid: a strip of rows 1.1 um high between two macros 5.1 um apart could not be reached (PDN-0179) | | | | | |
 | jbf_demod, 1,672 pins, 20 ps setup margin (third and fourth attempts) | detailed routing, stopped twice to keep three layouts within the machine's memory: at 40% of the first pass (454 violations, 4.6 GB), and as the first pass began | | | | | |
 | jbf_apod, 7,528 pins (first attempt on this flow) | clock tree synthesis: detailed placement found no site for 163 of 7,492 hold buffers | | | | | |
-| jbf_demod with jbf_demod_mix as its only macro (trial) | power grid checked at the floorplan, where it failed on the standard cells that the macro placer leaves off the rails; checked again after detailed placement, where every shape was connected, and stopped there | | | | | |
+| jbf_demod with only jbf_demod_mix (two instances) as macros (trial) | power grid checked at the floorplan, where it failed on the standard cells that the macro placer leaves off the rails; checked again after detailed placement, where every shape was connected, and stopped there | | | | | |
 | jbf_sincos, 74 pins (first attempt) | first detailed routing pass at 50% (825 violations, 4.8 GB), stopped to keep three layouts under 18 GB | | | | | 46 minutes |
 | jbf_post, 280 pins, whole | global route (99,711 instances); detailed routing killed for memory at 22.3 GB, 20% into the first pass, on the second attempt | +194.4 ps after global route | | 15,233 um^2, 38% | | 2 h 54 min to the kill |
 | jbf_sum, one lane, whole | global route on an earlier configuration; detailed routing stopped at 50% of the first pass (17.9 GB) | +120.9 ps after global route | +36.3 ps | 10,868 um^2, 41% | | |
@@ -423,7 +423,8 @@ not read. jbf_post was laid out with the 2 um macro halo that whole blocks
 keep, the flow's reach for the new buffers and no setup margin, jbf_apod
 without the setup margin, and jbf_sum with it in the repair after global
 routing but not in the one after clock tree synthesis. jbf_demod's row is
-that of its second attempt, before the setup margin. The attempts of
+that of its second attempt, before the setup margin and with the flow's
+reach for the new buffers. The attempts of
 jbf_post and jbf_demod on the present config.mk were stopped for memory (see
 the earlier attempts), so no unit has yet been laid out on exactly the
 present config.mk.
@@ -593,13 +594,14 @@ fails or when it crashes, times out or never starts.
     on every cycle, but no proof covers it and the gate bench forces no mark.
 12. The SDC gives every input a minimum delay of 5% of the period (83 ps)
     against an ideal clock, while in a unit laid out with its submodules the
-    clock reaches the registers some 300 to 460 ps after the clock port at BC.
-    Every register fed from an input port therefore takes a chain of hold
-    buffers: 1,714 in jbf_post, 4,765 in jbf_demod, 8,627 in jbf_apod and
-    4,092 in jbf_sum. In the assembled chip those inputs come from flops of
-    the neighbouring units, whose clock arrives as late, so most of these
-    buffers would not be needed, but no budget from the top level is set up
-    (item 13).
+    clock reaches the registers late: up to 355 ps after the clock port at BC
+    on jbf_post's estimate at clock tree synthesis, where hold is repaired,
+    and 190 to 240 ps after routing on the four units. Every register fed from
+    an input port therefore takes a chain of hold buffers: 1,714 in jbf_post,
+    4,765 in jbf_demod, 8,627 in jbf_apod and 4,092 in jbf_sum. In the
+    assembled chip those inputs come from flops of the neighbouring units,
+    whose clock arrives as late, so most of these buffers would not be needed,
+    but no budget from the top level is set up (item 13).
 13. A submodule's own row times it against the shared SDC's input and output
     delays, not budgets from its unit. jbf_post, jbf_demod, jbf_apod and
     jbf_sum time their submodules in place on the submodules' models. Some
@@ -684,10 +686,11 @@ fails or when it crashes, times out or never starts.
     and lag_tail_after_close and lag_tail_abort expect `ERR.PRI_STRETCH`.
 25. jbf_demod, laid out with its submodules as macros, misses setup at WC by
     0.7 ps on one endpoint, the NCO phase flop fed from the schedule input
-    `afe_all_sched_q`. The timing repair after clock tree synthesis put 16
-    hold buffers (about 600 ps) on that input ahead of its split, for the
-    registers that it also feeds directly, and the long path into the NCO then
-    came 0.7 ps short after routing. config.mk now makes the repair of a unit
-    keep 20 ps of setup slack, but the layout with that margin was stopped in
-    detailed routing to keep three layouts within the machine's memory, so
-    whether it closes jbf_demod has not been seen.
+    `afe_all_sched_q`. The timing repair after clock tree synthesis put 15
+    hold buffers on that input ahead of its first split and one more after it
+    (about 600 ps in all), for the registers that it also feeds directly, and
+    the long path into the NCO then came 0.7 ps short after routing. config.mk
+    now makes the repair of a unit keep 20 ps of setup slack, but the layout
+    with that margin was stopped in detailed routing to keep three layouts
+    within the machine's memory, so whether it closes jbf_demod has not been
+    seen.
