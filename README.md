@@ -54,7 +54,7 @@ rest of what is open.
 | Proofs of the sample path, each property also run in simulation | all 19 proofs and the 10 simulations of their properties pass | `make formal-ci` |
 | Lint and elaboration clean on every build | clean, every waiver with its reason | `make lint`, `make elab` |
 | Full design synthesized and timed, no negative slack | +200.7 ps setup at 600 MHz and +1,051.8 ps recovery (WC), +20.9 ps hold and +55.6 ps removal (BC), with the core reset tree at a stated budget; no failing endpoint | `make synth` |
-| Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane, and jbf_post (+45.4 ps setup, +8.7 ps hold), jbf_apod (+47.9 and +19.2 ps) and jbf_sum (+37.1 and +31.4 ps) with their submodules as macros; jbf_demod misses setup by 0.7 ps on one endpoint (Known issues 25); jbf_tx, jbf_delay and jbf_regs not laid out on this flow and `make pnr` not run to the end (Known issues 8) | `make pnr-unit` |
+| Layout: every net routed, no router violation, no negative slack at WC and BC | met by jbf_seq, jbf_out, jbf_afe, the jbf_echo lane, and jbf_post (+45.4 ps setup, +8.7 ps hold), jbf_apod (+47.9 and +19.2 ps), jbf_sum (+37.1 and +31.4 ps) and jbf_demod (+1.4 and +19.6 ps) with their submodules as macros; jbf_tx, jbf_delay and jbf_regs not laid out on this flow and `make pnr` not run to the end (Known issues 8) | `make pnr-unit` |
 | Synthesized netlist passes one top-level test and leaves reset with every control output known from X in Icarus | not met for the whole design (Known issues 7); four unit netlists of the two-lane build equal their RTL from unknown flops | `make gate` |
 | CI within half an hour | 34 minutes on two cores; 18 minutes on eight on an earlier version with 10 fewer tests | `.ci/run` |
 
@@ -338,7 +338,7 @@ its submodules follow it.
 | jbf_post_beam (four in jbf_post), 261 pins | finished | +389.1 ps | +38.7 ps | 3,343 um^2, 42% | 0, no unrouted net | 63 minutes, 4.8 GB peak |
 | jbf_post_mac, 549 pins | finished | +430.4 ps | +30.8 ps | 1,625 um^2, 41% | 0, no unrouted net | 21 minutes, 2.9 GB peak |
 | jbf_post_gain, 157 pins | finished | +175.5 ps | +36.0 ps | 1,382 um^2, 41% | 0, no unrouted net | 22 minutes, 2.6 GB peak |
-| jbf_demod, 1,672 pins, 9 macros (second attempt, without the setup margin) | finished | -0.7 ps, one endpoint (Known issues 25) | +19.6 ps | 40,656 um^2, 67% | 0, no unrouted net | 1 h 22 min, 6.9 GB peak |
+| jbf_demod, 1,672 pins, 9 macros (fifth attempt) | finished | +1.4 ps | +19.6 ps | 40,658 um^2, 67% | 0, no unrouted net | 1 h 17 min, 6.8 GB peak |
 | jbf_demod_trim, 237 pins | finished | +445.9 ps | +24.0 ps | 745 um^2, 42% | 0, no unrouted net | 17 minutes, 1.8 GB peak |
 | jbf_demod_mix, 58 pins | finished | +275.1 ps | +50.3 ps | 491 um^2, 41% | 0, no unrouted net | 8 minutes, 1.6 GB peak |
 | jbf_demod_hb1, 50 pins | finished | +620.8 ps | +26.6 ps | 1,650 um^2, 42% | 0, no unrouted net | 24 minutes, 2.4 GB peak |
@@ -390,6 +390,7 @@ These earlier or stopped attempts are kept for the record.
 | jbf_post, 314 pins, 5 um macro halo (third attempt) | second detailed routing pass at 50% (396 violations, 4.7 GB), stopped to keep four layouts within the machine's memory | | | | | |
 | jbf_post, 314 pins (first attempt on this flow) | clock tree synthesis: the flow's timing repair stopped at its limit of 1,318 buffers (20% of the instances) with hold at -80.0 ps | | | | | |
 | jbf_demod, 1,672 pins (first attempt on this flow) | power grid: a strip of rows 1.1 um high between two macros 5.1 um apart could not be reached (PDN-0179) | | | | | |
+| jbf_demod, 1,672 pins, 9 macros (second attempt, without the setup margin and with the flow's reach for the new buffers) | finished | -0.7 ps, one endpoint: an input that carries hold buffers for its other loads, into the NCO phase | +19.6 ps | 40,656 um^2, 67% | 0, no unrouted net | 1 h 22 min, 6.9 GB peak |
 | jbf_demod, 1,672 pins, 20 ps setup margin (third and fourth attempts) | detailed routing, stopped twice to keep three layouts within the machine's memory: at 40% of the first pass (454 violations, 4.6 GB), and as the first pass began | | | | | |
 | jbf_apod, 7,528 pins (first attempt on this flow) | clock tree synthesis: detailed placement found no site for 163 of 7,492 hold buffers | | | | | |
 | jbf_demod with only jbf_demod_mix (two instances) as macros (trial) | power grid checked at the floorplan, where it failed on the standard cells that the macro placer leaves off the rails; checked again after detailed placement, where every shape was connected, and stopped there | | | | | |
@@ -422,12 +423,9 @@ synthesis, its setup margin and the 5 um halo), lines that a submodule does
 not read. jbf_post was laid out with the 2 um macro halo that whole blocks
 keep, the flow's reach for the new buffers and no setup margin, jbf_apod
 without the setup margin, and jbf_sum with it in the repair after global
-routing but not in the one after clock tree synthesis. jbf_demod's row is
-that of its second attempt, before the setup margin and with the flow's
-reach for the new buffers. The attempts of
-jbf_post and jbf_demod on the present config.mk were stopped for memory (see
-the earlier attempts), so no unit has yet been laid out on exactly the
-present config.mk.
+routing but not in the one after clock tree synthesis. jbf_demod's row, its
+fifth attempt, was laid out on the present config.mk. The attempt of
+jbf_post on it was stopped for memory (see the earlier attempts).
 
 The jbf_afe, jbf_seq and jbf_out rows were laid out from the 1.0 RTL with
 `make pnr-unit PNR_UNIT=afe PNR_CORES=3`, `make pnr-unit PNR_UNIT=seq
@@ -561,24 +559,22 @@ fails or when it crashes, times out or never starts.
    of the two-lane build with their RTL only.
 8. `make pnr` has not been run to the end on the flow described under Layout
    and gate level. jbf_post, jbf_demod, jbf_apod and jbf_sum are laid out with
-   their submodules as macros; jbf_post, jbf_apod and jbf_sum meet every
-   figure, and jbf_demod misses setup at WC by 0.7 ps on one endpoint (item
-   25). jbf_tx, jbf_delay and jbf_regs have not been laid out on it, so their
-   own logic (the transmit preparation and pulse glue, the line control of
-   jbf_delay with its setup, bound and lane glue, the APB decode and firing
-   table of jbf_regs) has no layout, and of their submodules only
-   jbf_regs_setting, jbf_regs_table and jbf_regs_channel have been laid out on
-   M2 to M6. The rows of the others come from the earlier flow, which routed
-   them up to M7, and on their wall times the submodules of these three units
-   take about 15 hours of two-core layout (jbf_delay_load alone 3 hours), so a
-   plain `make pnr` at its two jobs needs most of a day. The smallest setup
-   slacks of the earlier flow are those of the scan register tables (+21.9 ps
-   for jbf_regs_gain and +26.2 ps for jbf_regs_position), on the read mux from
-   the word select input to the read-word output, which has no flop in the
-   table and is timed against the shared SDC's input and output delays (item
-   13). On M2 to M6 jbf_regs_table went from +71.0 to +61.0 ps and
-   jbf_regs_setting from +131.9 to +122.9 ps, while jbf_regs_channel went from
-   +54.4 to +84.6 ps.
+   their submodules as macros; every one meets every figure. jbf_tx, jbf_delay
+   and jbf_regs have not been laid out on it, so their own logic (the transmit
+   preparation and pulse glue, the line control of jbf_delay with its setup,
+   bound and lane glue, the APB decode and firing table of jbf_regs) has no
+   layout, and of their submodules only jbf_regs_setting, jbf_regs_table and
+   jbf_regs_channel have been laid out on M2 to M6. The rows of the others
+   come from the earlier flow, which routed them up to M7, and on their wall
+   times the submodules of these three units take about 15 hours of two-core
+   layout (jbf_delay_load alone 3 hours), so a plain `make pnr` at its two
+   jobs needs most of a day. The smallest setup slacks of the earlier flow are
+   those of the scan register tables (+21.9 ps for jbf_regs_gain and +26.2 ps
+   for jbf_regs_position), on the read mux from the word select input to the
+   read-word output, which has no flop in the table and is timed against the
+   shared SDC's input and output delays (item 13). On M2 to M6 jbf_regs_table
+   went from +71.0 to +61.0 ps and jbf_regs_setting from +131.9 to +122.9 ps,
+   while jbf_regs_channel went from +54.4 to +84.6 ps.
 9. Storage held in flops (391,427 bits, see Synthesis) is far above the
    plan's estimate of about 90 kbit, mostly the demodulator's filter
    histories and the pair state of jbf_delay.
@@ -684,13 +680,3 @@ fails or when it crashes, times out or never starts.
     (doc/spec/post.rst). The tests that set a PRI from it with
     decimation above 1 are not misled: post_centre fires one line per frame,
     and lag_tail_after_close and lag_tail_abort expect `ERR.PRI_STRETCH`.
-25. jbf_demod, laid out with its submodules as macros, misses setup at WC by
-    0.7 ps on one endpoint, the NCO phase flop fed from the schedule input
-    `afe_all_sched_q`. The timing repair after clock tree synthesis put 15
-    hold buffers on that input ahead of its first split and one more after it
-    (about 600 ps in all), for the registers that it also feeds directly, and
-    the long path into the NCO then came 0.7 ps short after routing. config.mk
-    now makes the repair of a unit keep 20 ps of setup slack, but the layout
-    with that margin was stopped in detailed routing to keep three layouts
-    within the machine's memory, so whether it closes jbf_demod has not been
-    seen.
